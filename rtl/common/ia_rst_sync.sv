@@ -1,0 +1,27 @@
+// Reset synchronizer: asynchronous assertion, release after two clock edges.
+module ia_rst_sync #(
+  parameter int unsigned Stages = 2
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  logic test_mode_i,  // bypass for scan
+  output logic rst_no
+);
+
+  `include "ia_assert.svh"
+
+  logic [Stages-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = test_mode_i ? rst_ni : sync_q[Stages-1];
+
+  `IA_ASSERT_INIT(TwoStagesAtLeast, Stages >= 2)
+
+endmodule

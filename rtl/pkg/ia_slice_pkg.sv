@@ -1,0 +1,87 @@
+// Messages between the units inside one slice.
+package ia_slice_pkg;
+
+  import ia_llc_pkg::*;
+
+  // DATA ARRAY
+  localparam int unsigned DatTagBits = 12;  // opaque requester tag carried with a read
+  typedef logic [DatTagBits-1:0] dat_tag_t;
+
+  typedef struct packed {
+    set_t     set;
+    way_t     way;
+    dat_tag_t tag;
+  } dat_rd_req_t;
+
+  typedef struct packed {
+    dat_tag_t                tag;
+    logic [LineBits-1:0]     data;    // corrected
+    logic [BeatsPerLine-1:0] poison;  // stored poison or uncorrectable, per half
+  } dat_rd_rsp_t;
+
+  // A write with any strobe clear is merged into the stored line.
+  typedef struct packed {
+    set_t                    set;
+    way_t                    way;
+    logic [LineBits-1:0]     data;
+    logic [LineBytes-1:0]    strb;
+    logic [BeatsPerLine-1:0] poison;
+  } dat_wr_req_t;
+
+  typedef struct packed {
+    set_t set;
+    way_t way;
+  } dat_wr_done_t;
+
+  // TRACKER
+  typedef enum logic [2:0] {
+    TrkReadMiss     = 3'd0,  // fill, answer waiters, install clean
+    TrkReadBypass   = 3'd1,  // fill, answer the reader, no install
+    TrkWriteMiss    = 3'd2,  // fill, merge client data, install dirty
+    TrkWriteAlloc   = 3'd3,  // full line or stash, install dirty without fill
+    TrkWriteHit     = 3'd4,  // merge client data into the resident line
+    TrkWriteThrough = 3'd5   // client data to memory, no allocation
+  } trk_kind_e;
+
+  typedef struct packed {
+    trk_kind_e kind;
+    la_t       line;
+    set_t      set;
+    way_t      way;
+    part_t     part;
+    logic      victim_valid;  // dirty victim to write back
+    la_t       victim_line;
+    way_t      victim_way;    // equals way for an eviction into the same way
+    pool_idx_t fill_pool;     // fill buffer, valid for kinds that fill
+    pool_idx_t victim_pool;   // victim buffer, valid with victim_valid
+    pool_idx_t data_pool;     // client write data, valid for write kinds
+    logic      data_full;     // client write data has every strobe set
+    port_t     port;          // first reader of a read kind
+    tid_t      tid;
+    logic      poison_fill;   // set is in the error-set table: poison instead of memory
+  } trk_alloc_t;
+
+  typedef struct packed {
+    port_t port;
+    tid_t  tid;
+  } trk_waiter_t;
+
+  // Install pass that moves a way from P to C or D.
+  typedef struct packed {
+    trk_idx_t idx;
+    la_t      line;
+    set_t     set;
+    way_t     way;
+    part_t    part;
+    logic     dirty;
+  } trk_install_t;
+
+  // CAM result, one cycle after the lookup
+  typedef struct packed {
+    logic               match;      // line or victim address locked by an entry
+    trk_idx_t           idx;
+    logic               coalesce;   // matching entry still takes read waiters
+    logic [NumWays-1:0] busy_ways;  // ways of the looked-up set held by any entry
+  } trk_cam_rsp_t;
+
+endpackage
