@@ -1,0 +1,219 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had
+no part in it and worked from the requirements and the plan alone. They
+worked concrete cases through the plan (operations that meet on the same
+state, full queues, errors and resets in mid-operation), recomputed its
+budgets and kept only faults they could show with a failing case. The plan
+was fixed for each of them (DR1 to DR13). A second review of the fixed plan
+found six more cases (R2-1 to R2-6), and their fixes are now part of the plan
+and of the interface specification.
+
+The first review recomputed the budgets and found them met. The hit latency
+came to 10 of the allowed 14 cycles, all-hit reads to 3.3 to 3.5 lines per
+cycle, tracker use to 26 of 31 unreserved entries at 0.5 misses per cycle,
+and the slice to about 15,000 to 18,000 flops. These are estimates from the
+plan, not measurements.
+
+Where a test is marked not yet written, the unit it needs is not built, and
+the case stays open until that test exists and passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 33 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR1
+     - high
+     - A host RdOwn and a client write to one line reach the pipeline a cycle
+       apart. The write passes the tracker check before RdOwn has allocated,
+       back-invalidates the agent while GO_E is on its way, and the agent
+       then installs the line exclusive with old data beside the client's
+       write. The same happens when a host-held victim is read again at once.
+     - Every pass also compares its line with the line and victim addresses
+       of older passes between the tracker check and allocation, and retries
+       on a match.
+     - Top-level test ``dr1_crossing`` (client half). Host half not yet
+       written (needs the directory engine). Model ``pipe.m``.
+   * - DR2
+     - high
+     - An aggressor streams full-line write misses into sets full of dirty
+       lines. Client write data fills every unreserved pool entry, each write
+       then waits for a victim buffer and nothing is ever freed.
+     - Client write data may hold at most 24 of the 64 pool entries, enforced
+       by the entries each slice lets the front end take. Fills and victims
+       use the rest.
+     - Top-level test ``dr2_write_aggressor``.
+   * - DR3
+     - high
+     - Two partial writes hit one line in consecutive cycles. The second
+       reads the line before the first merge is written back, so the first
+       write is lost, and a host read in between sees stale data.
+     - A line with a read-modify-write in flight is locked in a table checked
+       with the tracker, and the data array never lets an access to a line
+       overtake a queued write of it.
+     - Top-level test ``dr3_partial_pair``. Unit test ``data_array``
+       (ordering).
+   * - DR4
+     - high
+     - A client read that finds no eligible way is served without
+       allocation. A host RdShared to the same line joins that fill and gets
+       GO_S, so the host holds a line that is neither resident nor held, and a
+       later client write sends it no back-invalidate.
+     - Host requests never join a fill in flight. They retry on the lock and
+       allocate in their own pass.
+     - Model ``host.m``. Top-level test not yet written (needs the directory
+       engine).
+   * - DR5
+     - medium
+     - With the header partition at its maximum its lines per set stop
+       changing, so a stash to a set holding none of them writes through. At
+       a 256 KiB maximum about 60% of stashes fall back and the 95% hit target
+       fails.
+     - The stash target is measured with the header partition's maximum at 2
+       MiB, where about 2% fall back, and the write-through counters by reason
+       show it.
+     - Not yet written (the stash target test needs the quota unit).
+   * - DR6
+     - high
+     - A double-bit tag error cancels and replays the pass, the row cannot be
+       corrected, and every later pass to that set replays forever, including
+       the install of a pending way. The slice hangs.
+     - The entry is rewritten with its disabled bit set and valid check bits.
+       Lookup and replacement skip the way until reset.
+     - Unit test ``tag_array`` (error injection). Top-level test
+       ``tag_errors``.
+   * - DR7
+     - high
+     - The tag entry of a dirty or host-held line is lost to an uncorrectable
+       error. A core read then gets stale memory data with OKAY, the host's
+       later DirtyEvict is dropped so the agent never gets WbCmp, and the
+       occupancy counter drifts.
+     - The set enters an error-set table and misses to it return poison
+       until software clears it. An orphan writeback is written to memory
+       and answered with WbCmp. The counter of the damaged entry's partition
+       is decremented and a status bit marks the counters approximate until
+       reset.
+     - Unit test ``tag_array`` (error injection). Top-level test
+       ``tag_errors``. Host half not yet written (needs the directory
+       engine).
+   * - DR8
+     - high
+     - A clean by partition starts, and a client miss evicts a dirty line of
+       that partition before the walker reaches its set. The write-back waits
+       behind memory backpressure, the walker finds nothing and reports done
+       while memory is still stale.
+     - When the walk ends the slice takes a snapshot of its busy tracker and
+       write-back entries and reports done only after they have drained.
+     - Not yet written (maintenance walker not built).
+   * - DR9
+     - high
+     - Every unlocked way of a set belongs to a partition at or below its
+       minimum. A host request to that set can neither allocate under the
+       minimum rule nor be refused, because inclusion needs the allocation.
+     - The host request takes the best protected way and the override is
+       counted. The specification states this as the only case in which a
+       partition drops below its minimum. A way per set reserved for host
+       partitions would cost capacity in every set and was not taken.
+     - Not yet written (needs the directory engine and the quota unit).
+   * - DR10
+     - high
+     - A single-ported pool is touched four times per stash beat (ingress,
+       install, victim in, victim out), which loads it to about 96%. The W
+       channel stalls and 338 million stashes per second is missed. Read
+       misses at 0.5 lines per cycle need the whole port as well.
+     - The pool is stored a beat per row and interleaved by entry over four
+       banks, and allocation steers to a free bank.
+     - Unit test ``miss_path`` (pool bank steering). Top-level test
+       ``pool_bandwidth``.
+   * - DR11
+     - high
+     - Quotas checked per slice against a quarter of the quota make stashes
+       fall back in one slice while the partition is 192 lines under its
+       maximum, and let a victim partition exactly at its minimum, spread
+       unevenly, lose lines in its fuller slice.
+     - The quota unit adds the four slice counters and broadcasts
+       at-maximum and protected flags per partition. Protection includes a
+       guard band that covers the allocations made during the broadcast
+       delay.
+     - Not yet written (quota unit not built).
+   * - DR12
+     - high
+     - Line registers at the crossbar, write data assembly in every port,
+       output registers, queues and tables bring the front end to about
+       20,000 flops before the host port, write response tracking, APB and
+       counters are added.
+     - Write beats stream into the slice pools, read lines go straight into
+       reorder buffers in RAM macros with one bypass beat register, and wide
+       counters are central registers fed by narrow increments.
+     - Synthesis flop count, not yet measured.
+   * - DR13
+     - medium
+     - The 256 KiB build that is placed and routed has 256 sets, a 24-bit tag
+       and a 49-bit entry, so its tag row needs a fourth macro and differs
+       from the product's.
+     - The reduced build narrows the physical address to 37 bits, which keeps
+       the tag at 21 bits and the entry at 48.
+     - Elaboration of the reduced build (``make lint``, ``make elab``).
+   * - R2-1
+     - high
+     - A host RdOwn hits line A, and in the next cycle a client read of B in
+       the same set misses and picks A as its only eligible victim while GO_E
+       for A is on its way. The host ends up owning A with no directory
+       entry for it.
+     - Victim choice leaves out every way of the set that an older pass, a
+       tracker entry or a data merge uses (set and way compare). If only such
+       ways remain, the request retries.
+     - Model ``pipe.m``. Top-level test not yet written (host half).
+   * - R2-2
+     - high
+     - A host DirtyEvict arrives one cycle behind a client miss that picked
+       its line as the victim. It is handled as a writeback of a lost line,
+       and the eviction later overwrites the host's newer data in memory.
+     - A host writeback that matches an older pass in flight is held in
+       lookup until that pass has allocated. The tracker check is then
+       repeated and the entry absorbs the writeback.
+     - Not built yet (directory engine). Models ``host.m`` and ``pipe.m``.
+   * - R2-3
+     - high
+     - With one write-data beat per slice per cycle, two stash ports that
+       often target the same slice carry at most 0.875 lines per cycle,
+       below the 0.939 lines per cycle that 338 million stashes per second
+       need.
+     - Every slice has two write-data lanes, so it accepts beats from both
+       stash ports in the same cycle, and the pool entries of the two lanes
+       are steered to different banks.
+     - Top-level test ``stash_rate`` not yet written (needs the stash target
+       set-up). Unit test ``miss_path`` (lane bank steering).
+   * - R2-4
+     - high
+     - Host credits granted just after reset are lost, because the block's
+       credit counters are still held in reset, and the link can never send
+       on that channel.
+     - A link-ready level in each direction. Neither side sends credits or
+       messages until both levels are high, and the block raises its level
+       after tag initialization.
+     - Not built yet (host port). Model and check not yet written.
+   * - R2-5
+     - medium
+     - The oldest retry needs two buffers while entries are freed one at a
+       time, and each freed entry is taken by a younger request first. The
+       oldest retry can starve.
+     - When the oldest retry fails for lack of a tracker or pool entry,
+       freed entries of that kind are withheld from younger requests until it
+       has allocated. Host-reserved entries are not affected.
+     - Unit test ``retry_queue``.
+   * - R2-6
+     - high
+     - Dirty data waiting in the line buffer pool, and read data in the
+       reorder buffers, has no ECC, so a single-bit upset there corrupts data
+       silently although every array is protected.
+     - Eight check bits per 64-bit word are stored in the pool and the
+       reorder buffers, and the data is corrected or poisoned on read.
+     - Unit test ``miss_path`` (pool error injection). Unit test ``fe_port``
+       (reorder buffer error injection).

@@ -1,0 +1,1045 @@
+Intarsia-LLC interface specification
+=====================================
+
+Intarsia-LLC is an inclusive last-level cache for a SmartNIC. It sits between
+eight AXI4 client ports and four AXI4 memory ports, one per slice, and keeps a
+directory of the lines that up to eight remote host agents hold through the
+host coherence port. The full build holds 8 MiB in four slices of 2048 sets
+with 16 ways of 64-byte lines. Configuration, error logs and counters are
+reached through an APB4 port.
+
+This note specifies what is seen at the ports and registers. Verification
+works from it. Where it says that an order is free, a testbench must accept
+any outcome that the stated rules allow.
+
+Builds and parameters
+---------------------
+
+The top level is ``ia_llc_top``. Two builds are shipped and both are
+verified. Most tests run the reduced build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Parameter
+     - Full build
+     - Reduced build
+     - Meaning
+   * - ``SetsPerSlice``
+     - 2048
+     - 256
+     - Sets in each slice
+   * - ``PaWidth``
+     - 40
+     - 37
+     - Physical address bits the block decodes
+   * - Capacity
+     - 8 MiB
+     - 1 MiB
+     - 4 slices x sets x 16 ways x 64 B
+
+The reduced build keeps all ports at full width. It ignores address bits
+39:37 on the client ports, so addresses that differ only in those bits name
+the same line, and it drives them as zero on the memory ports. Host messages
+carry line addresses, and the reduced build ignores line address bits 33:31
+in the same way and sends them as zero.
+
+The other sizes are fixed in both builds: 8 client ports, 4 slices, 16 ways,
+32 partitions, 8 host agents and 256 receive queues.
+
+Address mapping
+~~~~~~~~~~~~~~~
+
+The line address (LA) is PA[39:6]. Each line belongs to one slice, and that
+slice alone caches it, orders all accesses to it and moves it to and from
+memory on its memory port. The slice number is
+
+``slice = LA[1:0] ^ LA[3:2] ^ LA[5:4] ^ ... ^ LA[33:32]``
+
+that is, LA[1:0] XOR the sixteen two-bit groups of LA[33:2]. The set within
+the slice is LA[SetBits+1:2], where SetBits is log2(SetsPerSlice), and the
+remaining bits LA[33:SetBits+2] form the stored tag (21 bits in both builds).
+In the reduced build the bits above PaWidth are taken as zero before the
+slice is computed. The functions ``slice_of``, ``set_of`` and ``tag_of`` in
+``ia_llc_pkg`` implement this mapping and testbenches may call them.
+
+Clock
+~~~~~
+
+The block has one clock, ``clk_i``, with a target frequency of 360 MHz, and
+one clock domain. All ports are synchronous to ``clk_i``.
+
+Top-level ports
+---------------
+
+The struct types are defined in ``ia_llc_pkg`` or ``ia_host_pkg``. Client
+signals are arrays indexed by port (0 to 7) and memory signals are arrays
+indexed by slice (0 to 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - Clock and active-low asynchronous reset
+   * - ``cl_aw_valid_i``, ``cl_aw_ready_o``, ``cl_aw_i``
+     - in, out, in
+     - ``axi_ax_t``
+     - Client write address, per port
+   * - ``cl_w_valid_i``, ``cl_w_ready_o``, ``cl_w_i``
+     - in, out, in
+     - ``axi_w_t``
+     - Client write data
+   * - ``cl_b_valid_o``, ``cl_b_ready_i``, ``cl_b_o``
+     - out, in, out
+     - ``axi_b_t``
+     - Client write response
+   * - ``cl_ar_valid_i``, ``cl_ar_ready_o``, ``cl_ar_i``
+     - in, out, in
+     - ``axi_ax_t``
+     - Client read address
+   * - ``cl_r_valid_o``, ``cl_r_ready_i``, ``cl_r_o``
+     - out, in, out
+     - ``axi_r_t``
+     - Client read data
+   * - ``host_link_ready_i``
+     - in
+     - logic
+     - The host link is out of reset and can receive
+   * - ``host_link_ready_o``
+     - out
+     - logic
+     - The block is initialized and can receive
+   * - ``hreq_valid_i``, ``hreq_i``, ``hreq_credit_o``
+     - in, in, out
+     - ``hreq_msg_t``
+     - Host requests
+   * - ``hwb_valid_i``, ``hwb_i``, ``hwb_credit_o``
+     - in, in, out
+     - ``hwb_msg_t``
+     - Host writebacks
+   * - ``hrsp_valid_i``, ``hrsp_i``, ``hrsp_credit_o``
+     - in, in, out
+     - ``hrsp_msg_t``
+     - Host responses
+   * - ``hdat_valid_i``, ``hdat_i``, ``hdat_credit_o``
+     - in, in, out
+     - ``hdat_msg_t``
+     - Host data beats
+   * - ``dbi_valid_o``, ``dbi_o``, ``dbi_credit_i``
+     - out, out, in
+     - ``dbi_msg_t``
+     - Back-invalidate requests
+   * - ``drsp_valid_o``, ``drsp_o``, ``drsp_credit_i``
+     - out, out, in
+     - ``drsp_msg_t``
+     - Responses to the host
+   * - ``ddat_valid_o``, ``ddat_o``, ``ddat_credit_i``
+     - out, out, in
+     - ``ddat_msg_t``
+     - Data beats to the host
+   * - ``mem_aw_valid_o``, ``mem_aw_ready_i``, ``mem_aw_o``
+     - out, in, out
+     - ``mem_ax_t``
+     - Memory write address, per slice
+   * - ``mem_w_valid_o``, ``mem_w_ready_i``, ``mem_w_o``
+     - out, in, out
+     - ``mem_w_t``
+     - Memory write data
+   * - ``mem_b_valid_i``, ``mem_b_ready_o``, ``mem_b_i``
+     - in, out, in
+     - ``mem_b_t``
+     - Memory write response
+   * - ``mem_ar_valid_o``, ``mem_ar_ready_i``, ``mem_ar_o``
+     - out, in, out
+     - ``mem_ax_t``
+     - Memory read address
+   * - ``mem_r_valid_i``, ``mem_r_ready_o``, ``mem_r_i``
+     - in, out, in
+     - ``mem_r_t``
+     - Memory read data
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - logic
+     - APB4 control
+   * - ``apb_paddr_i``
+     - in
+     - logic [15:0]
+     - APB byte address
+   * - ``apb_pwdata_i``, ``apb_pstrb_i``, ``apb_pprot_i``
+     - in
+     - [31:0], [3:0], [2:0]
+     - APB write data, byte strobes, protection
+   * - ``apb_pready_o``, ``apb_prdata_o``, ``apb_pslverr_o``
+     - out
+     - logic, [31:0], logic
+     - APB completion, read data, error
+   * - ``irq_o``
+     - out
+     - logic
+     - Interrupt, active-high level
+
+Client ports
+------------
+
+The eight client ports are AXI4 subordinates with 256-bit data, 40-bit
+addresses, 8-bit IDs and a 10-bit AxUSER. Ports 0 to 3 serve packet engines
+and ports 4 to 7 core clusters. Ports 0 and 1 also accept stash writes. Apart
+from stash, all eight ports behave alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 8 42
+
+   * - AXI signal
+     - Port and field
+     - Bits
+     - Use
+   * - AWVALID, AWREADY
+     - ``cl_aw_valid_i``, ``cl_aw_ready_o``
+     - 1
+     -
+   * - AWID
+     - ``cl_aw_i.id``
+     - 8
+     -
+   * - AWADDR
+     - ``cl_aw_i.addr``
+     - 40
+     - Any byte address
+   * - AWLEN
+     - ``cl_aw_i.len``
+     - 8
+     - 1 to 256 beats
+   * - AWSIZE
+     - ``cl_aw_i.size``
+     - 3
+     - 1 to 32 bytes per beat
+   * - AWBURST
+     - ``cl_aw_i.burst``
+     - 2
+     - FIXED, INCR or WRAP
+   * - AWLOCK
+     - ``cl_aw_i.lock``
+     - 1
+     - Exclusive is performed as a normal access
+   * - AWCACHE, AWPROT, AWQOS
+     - ``cl_aw_i.cache``, ``.prot``, ``.qos``
+     - 4, 3, 4
+     - Ignored
+   * - AWUSER
+     - ``cl_aw_i.user``
+     - 10
+     - Partition and stash, see below
+   * - WVALID, WREADY
+     - ``cl_w_valid_i``, ``cl_w_ready_o``
+     - 1
+     -
+   * - WDATA, WSTRB, WLAST
+     - ``cl_w_i.data``, ``.strb``, ``.last``
+     - 256, 32, 1
+     -
+   * - BVALID, BREADY
+     - ``cl_b_valid_o``, ``cl_b_ready_i``
+     - 1
+     -
+   * - BID, BRESP
+     - ``cl_b_o.id``, ``.resp``
+     - 8, 2
+     - BRESP is always OKAY
+   * - AR channel
+     - ``cl_ar_valid_i``, ``cl_ar_ready_o``, ``cl_ar_i``
+     -
+     - Same fields as AW. ARUSER bit 9 is ignored
+   * - RVALID, RREADY
+     - ``cl_r_valid_o``, ``cl_r_ready_i``
+     - 1
+     -
+   * - RID, RDATA, RRESP, RLAST
+     - ``cl_r_o.id``, ``.data``, ``.resp``, ``.last``
+     - 8, 256, 2, 1
+     - RRESP is OKAY or SLVERR
+
+The ports have no region, WID, BUSER or RUSER signals.
+
+Transfers
+~~~~~~~~~
+
+All three AXI4 burst types are supported:
+
+- INCR bursts of 1 to 256 beats.
+- WRAP bursts of 2, 4, 8 or 16 beats with a start address aligned to the
+  transfer size. The wrap region can span several lines (up to 512 bytes).
+- FIXED bursts of 1 to 16 beats. Each beat of a FIXED burst is a separate
+  access to the same bytes, performed in beat order.
+
+Transfer sizes from 1 to 32 bytes are supported, with any start address. A
+narrow or unaligned beat moves the bytes of its active byte lanes as AXI4
+defines them. RDATA on the other lanes is not specified. WSTRB selects the
+bytes a write changes, and a strobe outside the active lanes is a manager
+error that the block need not detect. A beat with no strobe set changes
+nothing.
+
+AXI4 forbids a manager to issue an INCR burst that crosses a 4 KiB boundary.
+The block does not depend on that rule and keeps incrementing the address
+across the boundary.
+
+The block splits each burst into line accesses, one for each 64-byte line
+the burst touches (one for each beat of a FIXED burst). All the bytes a burst
+writes within one line are written by one line access. A line access is
+performed by the line's slice at one point in time, as described under
+Ordering and outcomes. Lines of one burst are performed independently.
+
+WREADY can stay low until the burst's AW handshake. The block takes the
+burst length from AWLEN, so WLAST must agree with it.
+
+Exclusive accesses (AxLOCK set) are performed as normal reads and writes and
+are answered OKAY, never EXOKAY, which is the AXI4 answer of a subordinate
+without exclusive monitors. An exclusive write therefore always updates
+memory. AxCACHE, AxPROT and AxQOS are accepted and have no effect. All
+accesses are cacheable.
+
+AxUSER
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Meaning
+   * - 9
+     - AWUSER: stash request, honoured on ports 0 and 1 only. ARUSER: ignored
+   * - 8
+     - Direct partition. When set, bits 4:0 give the partition and bits 7:5
+       are ignored
+   * - 7:0
+     - When bit 8 is clear, a receive queue number. The queue-to-partition
+       table (see Registers) maps it to a partition
+
+The partition is the one a missing line is allocated to. It has no effect on
+a hit.
+
+A stash is honoured only for a line access that writes all 64 bytes of the
+line. Any other line access of a stash burst, and a stash on ports 2 to 7, is
+performed as an ordinary write. Stash allocation is described under Stash.
+
+Responses
+~~~~~~~~~
+
+- RRESP is SLVERR on each beat whose bytes come from a poisoned 32-byte half
+  of a line, and OKAY on the others. RDATA of a SLVERR beat is not
+  specified. A beat of any size lies within one half, so the rule is exact for
+  narrow beats.
+- BRESP is always OKAY. Errors of the write-back to memory are reported
+  through the error log and the interrupt, because they happen after the
+  client's write has completed.
+- DECERR is not used, because all addresses map to memory.
+
+Per-port ordering
+~~~~~~~~~~~~~~~~~
+
+- Read bursts with the same ARID return their data in issue order, and write
+  bursts with the same AWID receive their B responses in issue order.
+- Bursts with different IDs complete in any order.
+- The beats of one read burst are returned back to back, without beats of
+  another burst in between, and the last beat carries RLAST.
+- The B response of a write burst is sent only after all line accesses of
+  that burst are ordered in their slices (see below).
+- Reads and writes are not ordered with each other, even with the same ID.
+  A client that needs a read to see its own write waits for the B response.
+
+Ordering and outcomes
+---------------------
+
+Each slice is the single point of order for the lines it owns. For each line
+there is one sequence of operations, the slice order, which contains the
+client line accesses, host requests, host writebacks and evictions of that
+line. Each line access takes its place in this sequence at one instant,
+its order point, which lies within a window:
+
+- For a read, from the AR handshake of the burst to the first cycle in which
+  RVALID is asserted for a beat of that line access.
+- For a write, from the later of the AW handshake and the handshake of the
+  last W beat of that line access, to the first cycle in which BVALID of the
+  burst is asserted.
+
+A read returns, for each byte of the line, the value written by the last
+write before it in the slice order that wrote that byte, or the value in
+memory if there is none. A line read is atomic, so it sees either all or none
+of the bytes of any one write of that line.
+
+A write is ordered in its slice once its order point has passed. Because a
+burst's B response waits for all its line accesses to be ordered, a read
+whose AR handshake is in the cycle of the B handshake or later returns that
+write or a later one, on any port.
+
+A testbench can check each response against a golden memory under these
+rules. Where the windows of two accesses to one line overlap, both orders are
+allowed, and the checker must accept either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Accesses that meet
+     - Outcome
+   * - Two writes to one line from different ports
+     - Order free. A byte that both write ends with the value of the write
+       that is later in the slice order, and all reads placed after both
+       return it
+   * - A read and a write of one line in flight together, from different
+       ports
+     - Order free. The read returns the line as it was either before or after
+       the write, byte by byte as the slice order gives it, not a part of
+       one write
+   * - Two accesses of one port with different IDs
+     - Order free, as between ports
+   * - Two accesses of one port with the same ID
+     - AXI4 order. Same-ID writes to one line are placed in issue order, and
+       so are same-ID reads of one line. A read and a write are not ordered
+   * - Lines of one write burst in different slices
+     - Each line is placed independently. Until BVALID a reader can see some
+       lines of the burst written and others not
+   * - Lines of one read burst
+     - Each line is read independently, so lines written meanwhile may appear in
+       some lines of the burst and not in others
+   * - A read or write of a line whose fill from memory is in flight
+     - Client reads of the line join that fill or wait for it to install,
+       so they add no memory read. A write waits for the install. Outcomes
+       follow the slice order
+   * - A client write or stash to a line that host agents hold
+     - All sharers are back-invalidated before the write is performed, and
+       dirty data returned by the host is merged under it (directory engine,
+       not yet built)
+   * - A client read of a line that a host agent owns
+     - The owner is downgraded with BISnpData first, and the read returns the
+       host's data (directory engine, not yet built)
+   * - Reads of poisoned data
+     - SLVERR on each beat from a poisoned half, see Errors
+   * - A memory error on a line
+     - A read error or RUSER poison poisons the whole line, so reads placed
+       after the fill get SLVERR until its halves are rewritten. A write
+       error leaves the line's memory content undefined, so a later miss on
+       that line returns unspecified data
+   * - A host RdOwn and a client write of one line
+     - Order free, with one writer at a time. Either the write is performed
+       first and GO_E carries its data, or the grant comes first and the
+       write back-invalidates the agent and is merged over the host's dirty
+       data (directory engine, not yet built)
+   * - A back-invalidate crossing a host writeback of the same line
+     - The writeback is absorbed by the transaction that sent the
+       back-invalidate and answered with WbCmp, and the agent then answers
+       RspI (directory engine, not yet built)
+   * - A full slice (tracker entries, buffers or retry queue in use)
+     - Backpressure only. Ports with work for that slice may hold AWREADY,
+       WREADY or ARREADY low. No request is dropped or answered with an
+       error. A request waiting for a tracker or buffer entry is not overtaken
+       indefinitely by younger requests, because the oldest waiting request
+       gets the next freed entry of the kind it needs
+   * - Stash writes from ports 0 and 1 to one slice in the same cycle
+     - Each slice accepts write data from both stash ports in the same cycle,
+       so neither port is stalled by the other
+
+A port that has a request for a busy slice at the head of its queue for that
+slice keeps sending requests for the other slices. Requests from the eight
+ports to one slice are served round robin.
+
+Memory ports
+------------
+
+Memory port *s* is an AXI4 manager that carries the memory accesses of
+slice *s*. Each slice reads and writes only the lines it owns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 8 40
+
+   * - AXI signal
+     - Port and field
+     - Bits
+     - Value or use
+   * - AxID
+     - ``mem_aw_o.id``, ``mem_ar_o.id``
+     - 7
+     - Chosen by the block
+   * - AxADDR
+     - ``.addr``
+     - 40
+     - Line address, 64-byte aligned
+   * - AxLEN
+     - ``.len``
+     - 8
+     - 1 (two beats)
+   * - AxSIZE
+     - ``.size``
+     - 3
+     - 5 (32 bytes)
+   * - AxBURST
+     - ``.burst``
+     - 2
+     - INCR
+   * - AxCACHE
+     - ``.cache``
+     - 4
+     - 4'b0011 (normal, bufferable)
+   * - AxPROT
+     - ``.prot``
+     - 3
+     - 3'b000
+   * - WDATA, WSTRB, WLAST
+     - ``mem_w_o.data``, ``.strb``, ``.last``
+     - 256, 32, 1
+     -
+   * - WUSER
+     - ``mem_w_o.poison``
+     - 1
+     - The beat's data is poisoned
+   * - BID, BRESP
+     - ``mem_b_i.id``, ``.resp``
+     - 7, 2
+     -
+   * - RID, RDATA, RRESP, RLAST
+     - ``mem_r_i.id``, ``.data``, ``.resp``, ``.last``
+     - 7, 256, 2, 1
+     -
+   * - RUSER
+     - ``mem_r_i.poison``
+     - 1
+     - The beat's data is poisoned
+
+Each memory access moves one 64-byte line as an aligned two-beat INCR burst
+of 32-byte beats. The first beat carries bytes 0 to 31 of the line.
+
+Read and write IDs are separate spaces, as AXI4 defines them. The block does not
+have two reads with the same ARID outstanding on one port. The memory
+subordinate may complete reads with different IDs in any order, and may
+interleave their R beats. The block may present W data before, with or after
+its AW, as AXI4 allows, and W beats follow the order of the AW handshakes.
+The ports have no AxLOCK, AxQOS or AxREGION signals, and their only user
+signals are the poison bits.
+
+Memory traffic is that of a write-back cache:
+
+- A read miss reads the line. Several read misses to one line share one
+  memory read.
+- A write that covers all 64 bytes of a missing line allocates it without a
+  memory read. A partial write to a missing line reads the line first.
+- A dirty line is written back, with all strobes set, when it is evicted.
+  A clean line is dropped.
+- A write that cannot allocate (see Replacement) is written through with the
+  client's strobes. A half with no strobes set is still sent, with WSTRB zero.
+- A read that cannot allocate reads the line and does not keep it.
+
+The block keeps accesses to one line in order at its memory port:
+
+- It does not issue a read of a line between the AW handshake of a write of
+  that line and that write's B handshake.
+- It does not issue a write of a line while a read of that line is
+  outstanding.
+- Two writes of one line that are outstanding together carry the same AWID,
+  so AXI4 same-ID ordering keeps them in issue order. A memory subordinate
+  must therefore perform same-ID writes in order.
+
+Memory errors:
+
+- An RRESP of SLVERR or DECERR, or RUSER set, on either beat of a line read
+  fills the whole line with poison (both halves) and logs ErrMemRead. The
+  poisoned line is then handled like any other poisoned line (see Errors).
+- A BRESP of SLVERR or DECERR logs ErrMemWrite and raises the interrupt when
+  it is enabled. The block does not retry, and the memory content of that line
+  is undefined from then on.
+- WUSER is set on each beat of a write-back or write-through whose half is
+  poisoned. WDATA of such a beat is not specified.
+
+Host coherence port
+-------------------
+
+Host agents cache lines of card memory in the states I, S, E and M through
+the host link. The block keeps a directory in its tag entries, with a sharer
+bit per agent and an owner flag for each line. It is exact for E and M and a
+superset for S, because agents drop clean lines silently. The cache is
+inclusive of all host-held lines. The link layer is a testbench model.
+
+**Status.** The directory engine is not built in this version. The block
+keeps ``host_link_ready_o`` low, grants no credits and sends no message. A
+message or credit pulse that arrives anyway after initialization is dropped
+and logged as ErrHostProto. The rest of this section is the behaviour that
+will apply, and testbenches check for now that the port stays silent.
+
+Channels and messages
+~~~~~~~~~~~~~~~~~~~~~
+
+Each channel carries one message in a cycle in which its valid is asserted.
+There is no ready. Flow control is by credits, one credit per message and per
+data beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 22 20 40
+
+   * - Channel
+     - Dir
+     - Type
+     - Initial credits
+     - Messages
+   * - HREQ
+     - in
+     - ``hreq_msg_t``
+     - 8, granted by the block
+     - RdShared, RdOwn
+   * - HWB
+     - in
+     - ``hwb_msg_t``
+     - 8, granted by the block
+     - DirtyEvict (two HDAT beats follow), CleanEvict
+   * - HRSP
+     - in
+     - ``hrsp_msg_t``
+     - 8, granted by the block
+     - RspI, RspS, RspIFwdM and RspSFwdM (two HDAT beats follow), GOAck
+   * - HDAT
+     - in
+     - ``hdat_msg_t``
+     - 16, granted by the block
+     - One 256-bit beat with its half and poison bit
+   * - DBI
+     - out
+     - ``dbi_msg_t``
+     - Granted by the link
+     - BISnpInv, BISnpData
+   * - DRSP
+     - out
+     - ``drsp_msg_t``
+     - Granted by the link
+     - GO_S and GO_E (two DDAT beats follow), WbCmp
+   * - DDAT
+     - out
+     - ``ddat_msg_t``
+     - Granted by the link
+     - One 256-bit beat with its half and poison bit
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Message type
+     - Fields (MSB first)
+     - Encoding
+   * - ``hreq_msg_t``
+     - agent[2:0], op[0], line[33:0]
+     - op: 0 RdShared, 1 RdOwn
+   * - ``hwb_msg_t``
+     - agent[2:0], op[0], line[33:0]
+     - op: 0 DirtyEvict, 1 CleanEvict
+   * - ``hrsp_msg_t``
+     - agent[2:0], op[2:0], line[33:0]
+     - op: 0 RspI, 1 RspS, 2 RspIFwdM, 3 RspSFwdM, 4 GOAck
+   * - ``dbi_msg_t``
+     - agent[2:0], op[0], line[33:0]
+     - op: 0 BISnpInv, 1 BISnpData
+   * - ``drsp_msg_t``
+     - agent[2:0], op[1:0], line[33:0]
+     - op: 0 GO_S, 1 GO_E, 2 WbCmp
+   * - ``hdat_msg_t``, ``ddat_msg_t``
+     - agent[2:0], line[33:0], half, poison, data[255:0]
+     - half 0 carries bytes 0 to 31 of the line
+
+``agent`` names the host agent that sends or receives the message. ``line``
+is the line address. Each message is routed to the line's slice, and so is
+each data beat by itself.
+
+Data beats follow the message they belong to. An inbound beat arrives in the
+cycle of its HWB or HRSP message or later, the two beats of one message can
+come in either order, and beats of different messages can interleave. The
+block pairs each beat with its message by agent and line, which is enough
+because the agent rules below allow one data-carrying message per agent and
+line at a time. Outbound, the block sends the two DDAT beats of a GO in the
+cycle of the GO or later, half 0 first.
+
+Link-ready levels and credits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link drives ``host_link_ready_i`` high when it has left reset and can
+receive. The block drives ``host_link_ready_o`` high when its tag arrays are
+initialized. No credit and no message moves in either direction until both
+levels are high. The block drops inbound messages and credit pulses that
+arrive while either level is low, and logs them as ErrHostProto once it is
+initialized. The link holds its level high until it is reset, and the
+link model is reset together with the block.
+
+Once both levels are high, each receiver grants its initial credits by
+pulsing the credit signal of the channel once per credit, in consecutive
+cycles or not. From then on the receiver returns one credit with each pulse
+as it frees the space that a message or beat used. A credit that arrives in
+cycle *n* can be used from cycle *n* + 1. A sender does not send on a channel
+for which it holds no credit. The link may grant at most 63 credits per
+outbound channel.
+
+Host agent rules
+~~~~~~~~~~~~~~~~
+
+The block relies on the host agents to follow these rules, and the host
+model in the testbench obeys them:
+
+- An agent has at most one outstanding request or writeback per line. A
+  request is outstanding until its GO and data arrive, a writeback until its
+  WbCmp arrives.
+- It sends GOAck after it has received a GO and both of its data beats.
+- It answers every back-invalidate. If it has a writeback of that line
+  outstanding, it answers RspI only after the WbCmp arrives. Otherwise it
+  answers at once and does not wait for its own outstanding requests.
+- It answers BISnpInv with RspI, or RspIFwdM when it holds the line
+  modified. It answers BISnpData with RspS or RspSFwdM when it keeps a shared
+  copy, and with RspI or RspIFwdM when it has none.
+- It accepts all DRSP and DDAT messages.
+- It may drop a clean line (S or E) silently.
+
+Slice actions
+~~~~~~~~~~~~~
+
+Each host message acts on its line in the slice order together with the
+client accesses of that line.
+
+- **RdShared** gets GO_S with the line's data. If another agent owns the line
+  it is first downgraded with BISnpData. A requester that is itself recorded
+  as owner (it dropped the line silently) is answered without a snoop.
+- **RdOwn** gets GO_E with the line's data after all other sharers have been
+  invalidated with BISnpInv. The requester becomes the only sharer and the
+  owner. GO always carries data, which also covers an upgrade from S that
+  crossed an invalidation.
+- A host request that misses allocates the line (filling it from memory)
+  before the GO. Host requests do not share a fill in flight with client
+  reads. They wait and allocate separately.
+- After a GO the line stays locked until the agent's GOAck arrives, so an
+  agent never receives a back-invalidate for a line whose grant is still on
+  its way.
+- **DirtyEvict** writes its data into the line, marks it dirty, clears the
+  agent's sharer bit and owner flag and is answered with WbCmp.
+  **CleanEvict** clears the sharer bit and is answered with WbCmp. Each
+  writeback gets one WbCmp.
+- Dirty data returned with RspIFwdM or RspSFwdM is written into the line,
+  which becomes dirty, or, for an eviction, into the victim's buffer.
+- A client read of an owned line, and a maintenance clean, downgrade the owner
+  with BISnpData first. A client write, a stash, an eviction and a
+  maintenance invalidate send BISnpInv to all sharers first.
+- An evicted host-held line stays held by the block, with its data and its
+  address locked, until all back-invalidates for it have been answered, and is
+  then written back if dirty. A host-held line is therefore always either
+  resident or held as a victim.
+- A writeback of a line that is locked by a transaction in progress (for
+  example a back-invalidate or an eviction) is absorbed by that transaction,
+  which takes its data and clears the agent's sharer bit. This includes a
+  writeback that arrives just behind the eviction of its line, which is
+  absorbed by that eviction and not handled as a lost line.
+- A writeback of a line that is neither resident nor held can only follow a
+  lost tag entry. Its data (for DirtyEvict) is written to memory, it is
+  answered with WbCmp so that the agent does not hang, and ErrOrphanWb is
+  logged.
+- A message that the line's state does not expect (for example a GOAck with
+  no grant pending, or a response with no back-invalidate outstanding) is
+  logged as ErrHostProto and dropped. A writeback of this kind is still
+  answered with WbCmp and its data is discarded.
+- GO data carries the poison bit of each half. Poisoned data from the host is
+  stored as poisoned.
+- A host request that misses is allocated to the partition that the
+  host-agent partition map (see Registers) gives the agent.
+
+Caching, replacement and partitions
+-----------------------------------
+
+Each of the 32 partitions has an occupancy counter per slice. A way counts
+for the partition in its tag entry while it is pending a fill, clean or dirty
+and not disabled. The configuration port shows the sum of the four slice
+counters of each partition, and verification checks it against a recount of
+the tag arrays.
+
+Replacement
+~~~~~~~~~~~
+
+A miss that allocates picks a victim way in the line's set and rewrites the
+set with the new line pending its fill. A way is never chosen while an older
+operation uses it: a pass ahead of it in the slice pipeline, a tracker entry
+(a fill, a held victim, a grant awaiting GOAck or a back-invalidate) or a
+partial-write merge. A line that a host holds can be evicted with
+back-invalidates, but not while it is locked. Disabled ways and ways
+pending a fill are not eligible.
+
+Among the eligible ways the order is:
+
+1. invalid ways (only when the partition is below its maximum),
+2. ways of partitions over their maximum,
+3. the rest.
+
+Within a class, ways that no host holds come first, then the highest
+re-reference value, then the lowest way number. The re-reference value is
+the usual 2-bit RRIP value. A line inserted by a read or a write starts at 2,
+a stashed line at 1, and a hit sets it to 0. When no candidate is at 3, all
+candidates in the set age by the same amount in the same row write, so that
+the oldest reaches 3.
+
+When no way is eligible, a client read is answered from memory without
+allocating and a client write or stash is written through to memory. A host
+request is the exception, because inclusion needs the allocation. It waits
+until a way becomes eligible and does not bypass the cache.
+
+Partitions and quotas (not yet built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The quota unit is not built in this version, so partitions are unconstrained.
+Each partition counts as below its maximum and above its minimum, and the
+partition only labels the lines for the occupancy counters.
+
+Once the quota unit is built the following rules will apply:
+
+- Each partition has a minimum and a maximum quota, in lines, for the whole
+  cache. The quota unit adds the four slice counters and tells each slice
+  which partitions are at or above their maximum and which are protected.
+- A partition is protected while its total is at or below its minimum plus a
+  guard band that covers the allocations of all slices during the broadcast
+  delay. The band will be stated with the quota registers.
+- A way is eligible as a victim for a request of partition *p* when it belongs
+  to *p*, or when *p* is below its maximum and the way's partition is not
+  protected. Invalid ways are eligible only while *p* is below its maximum.
+  The order above then applies.
+- No partition drops below its minimum, with one exception. A host request
+  for which every unlocked way is protected takes the best of them, and a
+  status counter records the override.
+- A partition may overshoot its maximum by at most the guard band, and
+  replacement takes the excess back first.
+- Lowering a quota never evicts lines by itself. Fills already allocated stay
+  and later allocations bring the partition back down.
+
+Stash
+~~~~~
+
+A stash allocates its line without reading memory and marks it dirty. A stash
+that hits overwrites the line. A stash writes through to memory only when the
+set has no eligible way or, once quotas are built, when its partition is at
+its maximum and the set holds none of its lines. It does not write through for
+lack of a tracker entry or buffer, and waits instead. Stashes that write
+through are counted by reason.
+
+Errors
+------
+
+Tags are protected by a (48,41) SECDED code per entry, and data by a (72,64)
+code per 64-bit word, with the first word of each 32-byte half coded
+together with the half's poison bit as a 65-bit word. Data at rest in the
+block's buffers (the line buffer pools of the slices and the reorder buffers
+of the client ports) is protected in the same way, so a single-bit error in
+any stored data is corrected and a double-bit error poisons its half.
+
+Tag errors
+~~~~~~~~~~
+
+- A correctable tag error is corrected and written back, and ErrTagCorr is
+  logged. The access in progress completes normally, a little later.
+- An uncorrectable tag error disables the entry's way until reset. The way
+  is skipped by lookup and replacement from then on, and the line it held is
+  lost. If that line was dirty or host-held, its newest data is lost too.
+  ErrTagUncorr is logged. The occupancy counter of the partition found in the
+  damaged entry is decremented, and the counters-approximate status bit is
+  set until reset, because that partition field may itself be wrong.
+- The set then enters the slice's error-set table (4 entries per slice).
+  While a set is listed, each miss to it is filled with poison instead of
+  memory data, because the lost line may have been dirty. A client read then
+  gets SLVERR on all beats, and a host read gets poisoned data. Hits in the
+  set are served normally. Writing ERRSET_CLEAR empties the tables of all
+  slices. Lines filled with poison while their set was listed stay poisoned
+  until they are overwritten or evicted.
+- When the table is full the set is not listed and ErrErrsetFull is logged
+  along with ErrTagUncorr.
+- A patrol scrubber reads one set per scrub interval (a register) while it
+  is enabled, and corrects tag errors as above.
+
+Data errors and poison
+~~~~~~~~~~~~~~~~~~~~~~
+
+- A correctable data error is corrected in the data returned and ErrDataCorr
+  is logged. The stored line is not rewritten, so each read of it logs the
+  error again until the line is written or evicted.
+- An uncorrectable data error poisons the 32-byte half it is in and
+  ErrDataUncorr is logged. A client read gets SLVERR on each beat from that
+  half, a host read gets the half with its poison bit set, and a dirty victim
+  is written to memory with WUSER set on that beat. A clean victim is dropped,
+  so the next read of the line gets memory's data.
+- Errors in a slice's line buffer pool are logged as ErrDataCorr and
+  ErrDataUncorr. Errors in the reorder buffers of the client ports are
+  corrected or poisoned but not logged in this version.
+- A poisoned half of a cached line stays poisoned until a write sets all 32
+  of its bytes, or until the line is dropped as a clean victim. A partial
+  write into a poisoned half leaves it poisoned.
+- A dirty line with a poisoned half is written back with WUSER set on that
+  beat, and the memory model is expected to return RUSER set for it. Because
+  RUSER on either beat poisons the whole line, both halves of such a line are
+  poisoned when it is read back from memory.
+
+Error log
+~~~~~~~~~
+
+The configuration unit keeps the error log. Each slice reports error events
+with a kind, the set, the way and, where it is known, the line address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 52 20
+
+   * - Code
+     - Kind
+     - Event
+     - Interrupt at reset
+   * - 1
+     - ErrTagCorr
+     - Correctable tag error
+     - disabled
+   * - 2
+     - ErrTagUncorr
+     - Uncorrectable tag error
+     - enabled
+   * - 3
+     - ErrDataCorr
+     - Correctable data error
+     - disabled
+   * - 4
+     - ErrDataUncorr
+     - Uncorrectable data error
+     - enabled
+   * - 5
+     - ErrMemRead
+     - Memory read error or RUSER poison
+     - disabled
+   * - 6
+     - ErrMemWrite
+     - Memory write error
+     - enabled
+   * - 7
+     - ErrOrphanWb
+     - Host writeback of a line neither resident nor held
+     - enabled
+   * - 8
+     - ErrHostProto
+     - Unexpected host message
+     - enabled
+   * - 9
+     - ErrErrsetFull
+     - Uncorrectable tag error with the error-set table full
+     - disabled
+
+For each kind the log keeps a saturating 16-bit count and a status bit.
+Each event is counted and sets its status bit, even when several slices
+report in the same cycle. Status bits are cleared by writing 1 (W1C).
+
+The first-error capture holds the kind, slice, set, way and line address of
+one event, and a valid bit. It is filled by an event while the valid bit is
+clear and stays frozen until software clears the valid bit by writing 1 to
+it. When several events arrive in the same cycle, the one from the lowest
+slice and then the lowest source is captured.
+
+``irq_o`` is high while any status bit whose interrupt enable is set is
+high. Clearing the status bit or the enable lowers it.
+
+Configuration port
+------------------
+
+The APB4 port has a 16-bit byte address and 32-bit data. Bits 1:0 of the
+address are ignored. A transfer completes without wait states, and
+``apb_pready_o`` is low only while the block is held in reset. PSTRB is
+honoured byte by byte and PPROT is ignored. An access to an unmapped address,
+or a write to a read-only register, completes with ``apb_pslverr_o`` asserted
+and changes nothing. Such a read returns zero.
+
+Registers
+---------
+
+The register map is given in the tables below.
+
+Reset and initialization
+------------------------
+
+``rst_ni`` is asserted asynchronously. Its release is synchronized inside the
+block, and the block leaves reset at the second rising edge of ``clk_i``
+after ``rst_ni`` rises. The block has one clock domain and one reset, and
+there is no partial reset.
+
+While ``rst_ni`` is low the block drops all transactions in progress. All
+valid, ready and credit outputs of the block are low, ``host_link_ready_o`` and
+``irq_o`` are low, and the memory ports are idle. The memory model and the
+host link model must be reset together with the block. A write that was in
+flight may or may not have reached memory, and dirty lines in the cache are
+lost, so after a reset the expected content of each line is what the memory
+model holds.
+
+After the block leaves reset:
+
+- The APB port works from the first cycle. Registers hold their reset values.
+- Each slice initializes its tag array, which takes SetsPerSlice/8 cycles
+  (256 at full size, 32 in the reduced build). Until all slices are done, no
+  client port asserts AWREADY, ARREADY or WREADY, and the memory ports stay
+  idle. The client ports accept their first transfer no later than
+  SetsPerSlice/8 + 16 cycles after ``rst_ni`` rises. A client that raises a
+  valid in the first cycle after reset holds it, as AXI4 requires, and the
+  transfer is accepted in the first cycle in which the ready is high.
+- The host port raises ``host_link_ready_o`` only after initialization. In
+  this version it stays low.
+- The cache starts empty. All ways are invalid, the occupancy counters are
+  zero, the error-set tables are empty and disabled ways are enabled again.
+
+Performance targets
+-------------------
+
+The block must meet the following targets. ``make test`` measures the first
+two and fails when one is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Measure
+     - Target
+     - Conditions
+   * - First read-data beat of a hit
+     - 14 cycles or fewer
+     - Counted from the AR handshake to the first RVALID, on an idle block,
+       RREADY high. The pipeline is built to deliver it at 10 cycles
+   * - All-hit read throughput
+     - At least 3.0 lines per cycle
+     - All eight ports issue single-line reads (64-byte aligned, AxLEN 1,
+       AxSIZE 5) to random resident lines, RREADY high
+   * - Stash rate
+     - 338 million lines per second (0.939 lines per cycle)
+     - Ports 0 and 1 stash one header line per packet together. Cores on ports
+       4 to 7 read each header once within 2,000 packets of its arrival. No
+       stash writes through for lack of resources while its partition is under
+       its maximum, and at least 95% of the core reads hit. Measured with the
+       header partition's maximum at 2 MiB
+   * - Victim partition protection
+     - At least 98% of its standalone hit rate
+     - Victim partition with a 1 MiB minimum and a 512 KiB working set, while
+       an aggressor partition streams write misses over four times the
+       capacity
+
+The stash target is measured with a 2 MiB maximum because a partition at its
+maximum keeps its number of lines in each set, so a stash to a set that holds
+none of its lines writes through. At a 2 MiB maximum (about four lines per
+set) such write-throughs stay near 2%.
+
+The stash and victim partition targets are not measured in this version.
+The stash test needs the stash set-up in the testbench, and the victim
+partition test needs the quota unit.
+
+Not built in this version
+-------------------------
+
+- The host directory engine. The host port stays silent as described above.
+- The quota unit. Partitions are unconstrained.
+- Maintenance operations (clean and invalidate by address range or by
+  partition), the per-partition hit and miss counters, the stash write-through
+  counters and the quota override counter.
