@@ -160,10 +160,6 @@ package ia_llc_pkg;
     return upper | la_t'(slice_t'(slice ^ fold_slice(upper)));
   endfunction
 
-  function automatic logic [BankBits-1:0] bank_of(set_t set);
-    return set[BankBits-1:0];
-  endfunction
-
   // CLIENT AXI
   typedef struct packed {
     logic [AxiIdWidth-1:0]   id;
