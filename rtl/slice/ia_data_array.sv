@@ -1,0 +1,815 @@
+// Data lines of one slice in eight single-port banks, SECDED per 64 bits, poison per beat.
+module ia_data_array
+  import ia_llc_pkg::*;
+  import ia_slice_pkg::*;
+#(
+  parameter int unsigned SetsPerSlice = 2048
+) (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  logic         a_valid_i,
+  output logic         a_ready_o,
+  input  dat_rd_req_t  a_req_i,
+  output logic         a_rsp_valid_o,
+  output dat_rd_rsp_t  a_rsp_o,
+  input  logic         b_valid_i,
+  output logic         b_ready_o,
+  input  dat_rd_req_t  b_req_i,
+  output logic         b_rsp_valid_o,
+  input  logic         b_rsp_ready_i,
+  output dat_rd_rsp_t  b_rsp_o,
+  input  logic         w_valid_i,
+  output logic         w_ready_o,
+  input  dat_wr_req_t  w_req_i,
+  output logic         w_done_o,
+  output dat_wr_done_t w_done_info_o,
+  output err_event_t   err_o
+);
+
+  `include "ia_assert.svh"
+
+  localparam int unsigned SetBits = $clog2(SetsPerSlice);
+  localparam int unsigned LinesPerBank = SetsPerSlice * NumWays / NumBanks;
+  localparam int unsigned LineIdxBits = $clog2(LinesPerBank);
+  localparam int unsigned WordsPerBeat = BeatBits / 64;
+  localparam int unsigned AQueueDepth = 4;
+  localparam int unsigned BQueueDepth = 2;
+  localparam int unsigned WriteEntries = 2;
+  localparam int unsigned WaitBits = 3;
+  localparam int unsigned WriteWaitLimit = 4;  // cycles a queued write yields to reads
+  localparam int unsigned BWaitLimit = 4;  // cycles a queued port B read yields to port A
+
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [LineIdxBits-1:0] line_idx_t;
+  typedef logic [WaitBits-1:0] wait_t;
+  typedef logic [WriteEntries-1:0] write_mask_t;
+  typedef logic [AQueueDepth-1:0] a_mask_t;
+  typedef logic [BQueueDepth-1:0] b_mask_t;
+  typedef logic [$clog2(AQueueDepth)-1:0] a_ptr_t;
+  typedef logic [$clog2(BQueueDepth)-1:0] b_ptr_t;
+  typedef logic [$clog2(WriteEntries)-1:0] write_idx_t;
+
+  // A line is named by its set and way; the bank is set[2:0].
+  typedef struct packed {
+    logic [SetBits-BankBits-1:0] upper;
+    bank_t                       bank;
+    way_t                        way;
+  } line_key_t;
+
+  typedef struct packed {
+    logic                                    poison;
+    logic [WordsPerBeat-1:0][DataCheckBits-1:0] check;
+    logic [BeatBits-1:0]                     data;
+  } beat_code_t;
+
+  typedef beat_code_t [BeatsPerLine-1:0] line_code_t;
+
+  function automatic write_idx_t other_entry(write_idx_t entry);
+    return ~entry;
+  endfunction
+
+  line_key_t a_new_key;
+  line_key_t b_new_key;
+  line_key_t w_new_key;
+
+  assign a_new_key = '{upper: a_req_i.set[SetBits-1:BankBits], bank: a_req_i.set[BankBits-1:0],
+                       way: a_req_i.way};
+  assign b_new_key = '{upper: b_req_i.set[SetBits-1:BankBits], bank: b_req_i.set[BankBits-1:0],
+                       way: b_req_i.way};
+  assign w_new_key = '{upper: w_req_i.set[SetBits-1:BankBits], bank: w_req_i.set[BankBits-1:0],
+                       way: w_req_i.way};
+
+  // Set bits above SetBits are unused in the reduced build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_set_bits;
+  assign unused_set_bits = ^{a_req_i.set, b_req_i.set, w_req_i.set};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic a_ready_q;
+  logic b_ready_q;
+  logic w_ready_q;
+  logic a_accept;
+  logic b_accept;
+  logic w_accept;
+
+  assign a_ready_o = a_ready_q;
+  assign b_ready_o = b_ready_q;
+  assign w_ready_o = w_ready_q;
+  assign a_accept  = a_valid_i && a_ready_q;
+  assign b_accept  = b_valid_i && b_ready_q;
+  assign w_accept  = w_valid_i && w_ready_q;
+
+  // QUEUE STATE
+  // Port A and port B reads wait in small in-order queues. Each read keeps a
+  // mask of the queued writes of its line that were accepted before it.
+  logic        a_slot_valid_q[AQueueDepth];
+  line_key_t   a_key_q       [AQueueDepth];
+  dat_tag_t    a_tag_q       [AQueueDepth];
+  write_mask_t a_wait_q      [AQueueDepth];
+  a_ptr_t      a_rptr_q;
+  a_ptr_t      a_wptr_q;
+
+  logic        b_slot_valid_q[BQueueDepth];
+  line_key_t   b_key_q       [BQueueDepth];
+  dat_tag_t    b_tag_q       [BQueueDepth];
+  write_mask_t b_wait_q      [BQueueDepth];
+  b_ptr_t      b_rptr_q;
+  b_ptr_t      b_wptr_q;
+  wait_t       b_age_q;
+
+  // Writes wait in two line-wide entries. Each keeps a mask of the queued
+  // reads of its line that were accepted before it.
+  logic                    w_valid_q [WriteEntries];
+  logic                    w_busy_q  [WriteEntries];  // merge read issued
+  line_key_t               w_key_q   [WriteEntries];
+  logic [LineBits-1:0]     w_data_q  [WriteEntries];
+  logic [LineBytes-1:0]    w_strb_q  [WriteEntries];
+  logic [BeatsPerLine-1:0] w_poison_q[WriteEntries];
+  logic                    w_full_q  [WriteEntries];
+  wait_t                   w_age_q   [WriteEntries];
+  a_mask_t                 w_wait_a_q[WriteEntries];
+  b_mask_t                 w_wait_b_q[WriteEntries];
+  write_idx_t              w_oldest_q;
+
+  // LANE STATE
+  // Lane A carries port A reads and merge reads: macro, raw register, correct.
+  logic       la1_valid_q;
+  logic       la1_merge_q;
+  line_key_t  la1_key_q;
+  dat_tag_t   la1_tag_q;
+  write_idx_t la1_widx_q;
+  logic       la2_valid_q;
+  logic       la2_merge_q;
+  line_key_t  la2_key_q;
+  dat_tag_t   la2_tag_q;
+  write_idx_t la2_widx_q;
+  line_code_t la2_raw_q;
+
+  // Lane B carries port B reads: macro, correct into the output register.
+  logic       lb1_valid_q;
+  line_key_t  lb1_key_q;
+  dat_tag_t   lb1_tag_q;
+
+  // SCHEDULING INPUTS
+  logic      merge_write;
+  bank_t     merge_bank;
+  a_ptr_t    a_head;
+  b_ptr_t    b_head;
+  logic      a_head_valid;
+  logic      b_head_valid;
+  line_key_t a_head_key;
+  line_key_t b_head_key;
+
+  assign merge_write  = la2_valid_q && la2_merge_q;
+  assign merge_bank   = la2_key_q.bank;
+  assign a_head       = a_rptr_q;
+  assign b_head       = b_rptr_q;
+  assign a_head_valid = a_slot_valid_q[a_head];
+  assign b_head_valid = b_slot_valid_q[b_head];
+  assign a_head_key   = a_key_q[a_head];
+  assign b_head_key   = b_key_q[b_head];
+
+  // Queued writes of the line of each new read.
+  write_mask_t a_new_wait;
+  write_mask_t b_new_wait;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < WriteEntries; entry++) begin
+      a_new_wait[entry] = w_valid_q[entry] && w_key_q[entry] == a_new_key;
+      b_new_wait[entry] = w_valid_q[entry] && w_key_q[entry] == b_new_key;
+    end
+  end
+
+  // WRITE ELIGIBILITY
+  // A write goes when every older read and older write of its line has gone.
+  // A full write needs the shared encoder, which a merge write holds in its
+  // third cycle.
+  logic [WriteEntries-1:0] w_ready_to_go;
+  logic [WriteEntries-1:0] w_expired;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < WriteEntries; entry++) begin
+      write_idx_t other;
+      logic       older_same_line;
+      other           = other_entry(write_idx_t'(entry));
+      older_same_line = w_valid_q[other] && w_oldest_q == other &&
+                        w_key_q[other] == w_key_q[entry];
+      w_ready_to_go[entry] = w_valid_q[entry] && !w_busy_q[entry] &&
+                             w_wait_a_q[entry] == '0 && w_wait_b_q[entry] == '0 &&
+                             !older_same_line &&
+                             !(merge_write && merge_bank == w_key_q[entry].bank) &&
+                             !(merge_write && w_full_q[entry]);
+      w_expired[entry] = (w_age_q[entry] >= wait_t'(WriteWaitLimit));
+    end
+  end
+
+  function automatic logic pick_second(logic first_ok, logic second_ok, write_idx_t oldest);
+    if (first_ok && second_ok) return oldest == write_idx_t'(1);
+    return second_ok;
+  endfunction
+
+  // BANK ARBITRATION
+  // Order: an expired write, an expired port B read, port A (queue head or
+  // the new request), port B, then a write that fits in what is left.
+  logic        exp_write_any;
+  write_idx_t  exp_write_idx;
+  logic        exp_write_merge;
+  logic [NumBanks-1:0] bank_taken_write;
+
+  logic        b_slot_free;
+  logic        b_ok;
+  logic        b_expired;
+  logic        b_go_expired;
+
+  logic        a_cand;
+  line_key_t   a_cand_key;
+  dat_tag_t    a_cand_tag;
+  logic        a_go;
+  logic        a_fast;
+
+  logic        b_go;
+
+  logic [WriteEntries-1:0] late_write_ok;
+  logic        late_write_any;
+  write_idx_t  late_write_idx;
+
+  logic        write_go;
+  write_idx_t  write_idx;
+  logic        full_write;
+  logic        merge_read;
+
+  always_comb begin
+    logic [WriteEntries-1:0] expired_ok;
+    logic [NumBanks-1:0]     taken;
+
+    // expired write
+    for (int unsigned entry = 0; entry < WriteEntries; entry++) begin
+      expired_ok[entry] = w_ready_to_go[entry] && w_expired[entry];
+    end
+    exp_write_any    = (expired_ok != '0);
+    exp_write_idx    = write_idx_t'(pick_second(expired_ok[0], expired_ok[1], w_oldest_q));
+    exp_write_merge  = !w_full_q[exp_write_idx];
+    bank_taken_write = '0;
+    if (exp_write_any) bank_taken_write[w_key_q[exp_write_idx].bank] = 1'b1;
+    taken = bank_taken_write;
+    if (merge_write) taken[merge_bank] = 1'b1;
+
+    // expired port B read
+    b_slot_free  = !lb1_valid_q && (!b_rsp_valid_o || b_rsp_ready_i);
+    b_ok         = b_head_valid && b_wait_q[b_head] == '0 && b_slot_free;
+    b_expired    = (b_age_q >= wait_t'(BWaitLimit));
+    b_go_expired = b_ok && b_expired && !taken[b_head_key.bank];
+    if (b_go_expired) taken[b_head_key.bank] = 1'b1;
+
+    // port A
+    if (a_head_valid) begin
+      a_cand     = (a_wait_q[a_head] == '0);
+      a_cand_key = a_head_key;
+      a_cand_tag = a_tag_q[a_head];
+    end else begin
+      a_cand     = a_accept && (a_new_wait == '0);
+      a_cand_key = a_new_key;
+      a_cand_tag = a_req_i.tag;
+    end
+    a_go   = a_cand && !(exp_write_any && exp_write_merge) && !taken[a_cand_key.bank];
+    a_fast = a_go && !a_head_valid;
+    if (a_go) taken[a_cand_key.bank] = 1'b1;
+
+    // port B
+    b_go = b_go_expired || (b_ok && !b_expired && !taken[b_head_key.bank]);
+    if (b_go) taken[b_head_key.bank] = 1'b1;
+
+    // write in the remaining slots
+    for (int unsigned entry = 0; entry < WriteEntries; entry++) begin
+      late_write_ok[entry] = w_ready_to_go[entry] && !taken[w_key_q[entry].bank] &&
+                             (w_full_q[entry] || !a_go);
+    end
+    late_write_any = !exp_write_any && (late_write_ok != '0);
+    late_write_idx = write_idx_t'(pick_second(late_write_ok[0], late_write_ok[1], w_oldest_q));
+
+    write_go   = exp_write_any || late_write_any;
+    write_idx  = exp_write_any ? exp_write_idx : late_write_idx;
+    full_write = write_go && w_full_q[write_idx];
+    merge_read = write_go && !w_full_q[write_idx];
+  end
+
+  // ENTRIES LEAVING
+  write_mask_t w_leaving;
+  a_mask_t     a_pop_mask;
+  b_mask_t     b_pop_mask;
+  logic        a_pop;
+  logic        a_push;
+  logic        b_pop;
+
+  assign a_pop  = a_go && a_head_valid;
+  assign a_push = a_accept && !a_fast;
+  assign b_pop  = b_go;
+
+  always_comb begin
+    w_leaving = '0;
+    if (full_write) w_leaving[write_idx] = 1'b1;
+    if (merge_write) w_leaving[la2_widx_q] = 1'b1;
+    a_pop_mask = '0;
+    if (a_pop) a_pop_mask[a_head] = 1'b1;
+    b_pop_mask = '0;
+    if (b_pop) b_pop_mask[b_head] = 1'b1;
+  end
+
+  // PORT A QUEUE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_rptr_q <= '0;
+      a_wptr_q <= '0;
+      for (int unsigned slot = 0; slot < AQueueDepth; slot++) begin
+        a_slot_valid_q[slot] <= 1'b0;
+        a_wait_q[slot]       <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < AQueueDepth; slot++) begin
+        a_wait_q[slot] <= a_wait_q[slot] & ~w_leaving;
+      end
+      if (a_pop) begin
+        a_slot_valid_q[a_head] <= 1'b0;
+        a_rptr_q               <= a_rptr_q + 1'b1;
+      end
+      if (a_push) begin
+        a_slot_valid_q[a_wptr_q] <= 1'b1;
+        a_wait_q[a_wptr_q]       <= a_new_wait & ~w_leaving;
+        a_wptr_q                 <= a_wptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_push) begin
+      a_key_q[a_wptr_q] <= a_new_key;
+      a_tag_q[a_wptr_q] <= a_req_i.tag;
+    end
+  end
+
+  // PORT B QUEUE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_rptr_q <= '0;
+      b_wptr_q <= '0;
+      b_age_q  <= '0;
+      for (int unsigned slot = 0; slot < BQueueDepth; slot++) begin
+        b_slot_valid_q[slot] <= 1'b0;
+        b_wait_q[slot]       <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < BQueueDepth; slot++) begin
+        b_wait_q[slot] <= b_wait_q[slot] & ~w_leaving;
+      end
+      if (b_pop) begin
+        b_slot_valid_q[b_head] <= 1'b0;
+        b_rptr_q               <= b_rptr_q + 1'b1;
+      end
+      if (b_accept) begin
+        b_slot_valid_q[b_wptr_q] <= 1'b1;
+        b_wait_q[b_wptr_q]       <= b_new_wait & ~w_leaving;
+        b_wptr_q                 <= b_wptr_q + 1'b1;
+      end
+      if (b_pop || !b_head_valid) begin
+        b_age_q <= '0;
+      end else if (b_age_q != '1) begin
+        b_age_q <= b_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_accept) begin
+      b_key_q[b_wptr_q] <= b_new_key;
+      b_tag_q[b_wptr_q] <= b_req_i.tag;
+    end
+  end
+
+  // WRITE ENTRIES
+  // A new write waits for the queued reads of its line, including one pushed
+  // in the same cycle, because same-cycle requests are ordered A, B, W.
+  write_idx_t w_alloc_idx;
+  a_mask_t    w_new_wait_a;
+  b_mask_t    w_new_wait_b;
+
+  always_comb begin
+    w_alloc_idx = w_valid_q[0] ? write_idx_t'(1) : write_idx_t'(0);
+    for (int unsigned slot = 0; slot < AQueueDepth; slot++) begin
+      w_new_wait_a[slot] = a_slot_valid_q[slot] && !a_pop_mask[slot] &&
+                           a_key_q[slot] == w_new_key;
+    end
+    if (a_push && a_new_key == w_new_key) w_new_wait_a[a_wptr_q] = 1'b1;
+    for (int unsigned slot = 0; slot < BQueueDepth; slot++) begin
+      w_new_wait_b[slot] = b_slot_valid_q[slot] && !b_pop_mask[slot] &&
+                           b_key_q[slot] == w_new_key;
+    end
+    if (b_accept && b_new_key == w_new_key) w_new_wait_b[b_wptr_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_oldest_q <= '0;
+      for (int unsigned entry = 0; entry < WriteEntries; entry++) begin
+        w_valid_q[entry]  <= 1'b0;
+        w_busy_q[entry]   <= 1'b0;
+        w_age_q[entry]    <= '0;
+        w_wait_a_q[entry] <= '0;
+        w_wait_b_q[entry] <= '0;
+        w_full_q[entry]   <= 1'b0;
+        w_key_q[entry]    <= '0;
+      end
+    end else begin
+      for (int unsigned entry = 0; entry < WriteEntries; entry++) begin
+        w_wait_a_q[entry] <= w_wait_a_q[entry] & ~a_pop_mask;
+        w_wait_b_q[entry] <= w_wait_b_q[entry] & ~b_pop_mask;
+        if (w_valid_q[entry] && w_age_q[entry] != '1) w_age_q[entry] <= w_age_q[entry] + 1'b1;
+        if (merge_read && write_idx == write_idx_t'(entry)) w_busy_q[entry] <= 1'b1;
+        if (w_leaving[entry]) begin
+          w_valid_q[entry] <= 1'b0;
+          w_busy_q[entry]  <= 1'b0;
+        end
+      end
+      if (w_accept) begin
+        w_valid_q[w_alloc_idx]  <= 1'b1;
+        w_busy_q[w_alloc_idx]   <= 1'b0;
+        w_age_q[w_alloc_idx]    <= '0;
+        w_wait_a_q[w_alloc_idx] <= w_new_wait_a;
+        w_wait_b_q[w_alloc_idx] <= w_new_wait_b;
+        w_full_q[w_alloc_idx]   <= (w_req_i.strb == '1);
+        w_key_q[w_alloc_idx]    <= w_new_key;
+      end
+      if (w_accept) begin
+        w_oldest_q <= (w_valid_q[other_entry(w_alloc_idx)] &&
+                       !w_leaving[other_entry(w_alloc_idx)]) ?
+                      other_entry(w_alloc_idx) : w_alloc_idx;
+      end else if (w_leaving[w_oldest_q]) begin
+        w_oldest_q <= other_entry(w_oldest_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_accept) begin
+      w_data_q[w_alloc_idx]   <= w_req_i.data;
+      w_strb_q[w_alloc_idx]   <= w_req_i.strb;
+      w_poison_q[w_alloc_idx] <= w_req_i.poison;
+    end
+  end
+
+  // READY
+  // Each ready is registered and leaves room for one more request.
+  logic [$clog2(AQueueDepth+1)-1:0]  a_count_d;
+  logic [$clog2(BQueueDepth+1)-1:0]  b_count_d;
+  logic [$clog2(WriteEntries+1)-1:0] w_count_d;
+
+  always_comb begin
+    a_count_d = '0;
+    b_count_d = '0;
+    w_count_d = '0;
+    for (int unsigned slot = 0; slot < AQueueDepth; slot++) begin
+      a_count_d += ($bits(a_count_d))'(a_slot_valid_q[slot] && !a_pop_mask[slot]);
+    end
+    a_count_d += ($bits(a_count_d))'(a_push);
+    for (int unsigned slot = 0; slot < BQueueDepth; slot++) begin
+      b_count_d += ($bits(b_count_d))'(b_slot_valid_q[slot] && !b_pop_mask[slot]);
+    end
+    b_count_d += ($bits(b_count_d))'(b_accept);
+    for (int unsigned entry = 0; entry < WriteEntries; entry++) begin
+      w_count_d += ($bits(w_count_d))'(w_valid_q[entry] && !w_leaving[entry]);
+    end
+    w_count_d += ($bits(w_count_d))'(w_accept);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_ready_q <= 1'b0;
+      b_ready_q <= 1'b0;
+      w_ready_q <= 1'b0;
+    end else begin
+      a_ready_q <= (a_count_d < ($bits(a_count_d))'(AQueueDepth));
+      b_ready_q <= (b_count_d < ($bits(b_count_d))'(BQueueDepth));
+      w_ready_q <= (w_count_d < ($bits(w_count_d))'(WriteEntries));
+    end
+  end
+
+  // WRITE DATA
+  // One encoder serves both a full write and the merged line of a partial
+  // write in its third cycle.
+  logic [LineBits-1:0]     merged_data;
+  logic [BeatsPerLine-1:0] merged_poison;
+  logic [LineBits-1:0]     encode_data;
+  logic [BeatsPerLine-1:0] encode_poison;
+  line_code_t              encoded_line;
+  line_key_t               write_key;
+
+  assign encode_data   = merge_write ? merged_data : w_data_q[write_idx];
+  assign encode_poison = merge_write ? merged_poison : w_poison_q[write_idx];
+  assign write_key     = merge_write ? la2_key_q : w_key_q[write_idx];
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_beat_enc
+    assign encoded_line[beat].data   = encode_data[beat*BeatBits+:BeatBits];
+    assign encoded_line[beat].poison = encode_poison[beat];
+
+    ia_data_beat_enc u_enc (
+      .data_i  (encode_data[beat*BeatBits+:BeatBits]),
+      .poison_i(encode_poison[beat]),
+      .check_o (encoded_line[beat].check)
+    );
+  end
+
+  // BANKS
+  line_code_t          bank_rdata[NumBanks];
+  logic [NumBanks-1:0] bank_a_sel;
+  logic [NumBanks-1:0] bank_b_sel;
+  logic [NumBanks-1:0] bank_w_sel;
+  logic                lane_a_issue;
+  line_key_t           lane_a_key;
+
+  assign lane_a_issue = a_go || merge_read;
+  assign lane_a_key   = a_go ? a_cand_key : w_key_q[write_idx];
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
+    logic      ram_ce;
+    logic      ram_we;
+    line_idx_t ram_addr;
+
+    assign bank_a_sel[bank] = lane_a_issue && lane_a_key.bank == bank_t'(bank);
+    assign bank_b_sel[bank] = b_go && b_head_key.bank == bank_t'(bank);
+    assign bank_w_sel[bank] = (full_write || merge_write) && write_key.bank == bank_t'(bank);
+    assign ram_ce           = bank_a_sel[bank] || bank_b_sel[bank] || bank_w_sel[bank];
+    assign ram_we           = bank_w_sel[bank];
+    assign ram_addr         = bank_w_sel[bank] ? {write_key.upper, write_key.way} :
+                              bank_a_sel[bank] ? {lane_a_key.upper, lane_a_key.way} :
+                              {b_head_key.upper, b_head_key.way};
+
+    // Error injection in simulation goes through this instance's backdoor
+    // tasks, as gen_bank[bank].u_ram.backdoor_flip(line, bit), where line is
+    // {set[SetBits-1:3], way} and bit indexes the beat_code_t pair (beat 1 on top).
+    ia_ram #(
+      .Depth(LinesPerBank),
+      .Width(LineCodeBits)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .ce_i   (ram_ce),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(encoded_line),
+      .rdata_o(bank_rdata[bank])
+    );
+
+    `IA_ASSERT(OneAccessPerBank, $onehot0({bank_a_sel[bank], bank_b_sel[bank], bank_w_sel[bank]}))
+  end
+
+  // LANE A
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      la1_valid_q <= 1'b0;
+      la2_valid_q <= 1'b0;
+      la1_merge_q <= 1'b0;
+      la2_merge_q <= 1'b0;
+    end else begin
+      la1_valid_q <= lane_a_issue;
+      la1_merge_q <= merge_read;
+      la2_valid_q <= la1_valid_q;
+      la2_merge_q <= la1_merge_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lane_a_issue) begin
+      la1_key_q  <= lane_a_key;
+      la1_tag_q  <= a_cand_tag;
+      la1_widx_q <= write_idx;
+    end
+    if (la1_valid_q) begin
+      la2_key_q  <= la1_key_q;
+      la2_tag_q  <= la1_tag_q;
+      la2_widx_q <= la1_widx_q;
+      la2_raw_q  <= bank_rdata[la1_key_q.bank];
+    end
+  end
+
+  logic [LineBits-1:0]     la2_data;
+  logic [BeatsPerLine-1:0] la2_poison;
+  logic [BeatsPerLine-1:0] la2_corr;
+  logic [BeatsPerLine-1:0] la2_uncorr;
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_lane_a_dec
+    ia_data_beat_dec u_dec (
+      .data_i  (la2_raw_q[beat].data),
+      .check_i (la2_raw_q[beat].check),
+      .poison_i(la2_raw_q[beat].poison),
+      .data_o  (la2_data[beat*BeatBits+:BeatBits]),
+      .poison_o(la2_poison[beat]),
+      .corr_o  (la2_corr[beat]),
+      .uncorr_o(la2_uncorr[beat])
+    );
+  end
+
+  // MERGE
+  // Bytes without a strobe come from the corrected stored line. A beat that
+  // the write covers completely takes the write's poison alone.
+  logic [LineBits-1:0]     merge_new_data;
+  logic [LineBytes-1:0]    merge_strb;
+  logic [BeatsPerLine-1:0] merge_new_poison;
+
+  assign merge_new_data   = w_data_q[la2_widx_q];
+  assign merge_strb       = w_strb_q[la2_widx_q];
+  assign merge_new_poison = w_poison_q[la2_widx_q];
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      merged_data[byte_index*8+:8] = merge_strb[byte_index] ?
+                                     merge_new_data[byte_index*8+:8] :
+                                     la2_data[byte_index*8+:8];
+    end
+    for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
+      merged_poison[beat] = merge_new_poison[beat] ||
+                            (la2_poison[beat] && merge_strb[beat*BeatBytes+:BeatBytes] != '1);
+    end
+  end
+
+  // PORT A RESPONSE
+  logic        a_rsp_valid_q;
+  dat_rd_rsp_t a_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_rsp_valid_q <= 1'b0;
+    end else begin
+      a_rsp_valid_q <= la2_valid_q && !la2_merge_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (la2_valid_q && !la2_merge_q) begin
+      a_rsp_q.tag    <= la2_tag_q;
+      a_rsp_q.data   <= la2_data;
+      a_rsp_q.poison <= la2_poison;
+    end
+  end
+
+  assign a_rsp_valid_o = a_rsp_valid_q;
+  assign a_rsp_o       = a_rsp_q;
+
+  // LANE B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb1_valid_q <= 1'b0;
+    end else begin
+      lb1_valid_q <= b_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_go) begin
+      lb1_key_q <= b_head_key;
+      lb1_tag_q <= b_tag_q[b_head];
+    end
+  end
+
+  line_code_t              lb1_raw;
+  logic [LineBits-1:0]     lb1_data;
+  logic [BeatsPerLine-1:0] lb1_poison;
+  logic [BeatsPerLine-1:0] lb1_corr;
+  logic [BeatsPerLine-1:0] lb1_uncorr;
+
+  assign lb1_raw = bank_rdata[lb1_key_q.bank];
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_lane_b_dec
+    ia_data_beat_dec u_dec (
+      .data_i  (lb1_raw[beat].data),
+      .check_i (lb1_raw[beat].check),
+      .poison_i(lb1_raw[beat].poison),
+      .data_o  (lb1_data[beat*BeatBits+:BeatBits]),
+      .poison_o(lb1_poison[beat]),
+      .corr_o  (lb1_corr[beat]),
+      .uncorr_o(lb1_uncorr[beat])
+    );
+  end
+
+  logic        b_rsp_valid_q;
+  dat_rd_rsp_t b_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_rsp_valid_q <= 1'b0;
+    end else if (lb1_valid_q) begin
+      b_rsp_valid_q <= 1'b1;
+    end else if (b_rsp_ready_i) begin
+      b_rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lb1_valid_q) begin
+      b_rsp_q.tag    <= lb1_tag_q;
+      b_rsp_q.data   <= lb1_data;
+      b_rsp_q.poison <= lb1_poison;
+    end
+  end
+
+  assign b_rsp_valid_o = b_rsp_valid_q;
+  assign b_rsp_o       = b_rsp_q;
+
+  // WRITE DONE
+  logic         w_done_q;
+  dat_wr_done_t w_done_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_done_q      <= 1'b0;
+      w_done_info_q <= '0;
+    end else begin
+      w_done_q <= full_write || merge_write;
+      if (full_write || merge_write) begin
+        w_done_info_q.set <= set_t'({write_key.upper, write_key.bank});
+        w_done_info_q.way <= write_key.way;
+      end
+    end
+  end
+
+  assign w_done_o      = w_done_q;
+  assign w_done_info_o = w_done_info_q;
+
+  // ERROR EVENTS
+  // Lane A reports first. A lane B event that meets one waits a cycle in a
+  // holding register; if that is still full, the correctable one of the two
+  // is dropped.
+  err_event_t lane_a_event;
+  err_event_t lane_b_event;
+  err_event_t err_q;
+  err_event_t err_hold_q;
+  err_event_t err_d;
+  err_event_t err_hold_d;
+
+  always_comb begin
+    lane_a_event       = '0;
+    lane_a_event.valid = la2_valid_q && (la2_corr != '0 || la2_uncorr != '0);
+    lane_a_event.kind  = (la2_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
+    lane_a_event.set   = set_t'({la2_key_q.upper, la2_key_q.bank});
+    lane_a_event.way   = la2_key_q.way;
+
+    lane_b_event       = '0;
+    lane_b_event.valid = lb1_valid_q && (lb1_corr != '0 || lb1_uncorr != '0);
+    lane_b_event.kind  = (lb1_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
+    lane_b_event.set   = set_t'({lb1_key_q.upper, lb1_key_q.bank});
+    lane_b_event.way   = lb1_key_q.way;
+
+    if (lane_a_event.valid) begin
+      err_d = lane_a_event;
+      if (!err_hold_q.valid ||
+          (lane_b_event.valid && lane_b_event.kind == ErrDataUncorr &&
+           err_hold_q.kind == ErrDataCorr)) begin
+        err_hold_d = lane_b_event;
+      end else begin
+        err_hold_d = err_hold_q;
+      end
+    end else if (err_hold_q.valid) begin
+      err_d      = err_hold_q;
+      err_hold_d = lane_b_event;
+    end else begin
+      err_d      = lane_b_event;
+      err_hold_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q      <= '0;
+      err_hold_q <= '0;
+    end else begin
+      err_q      <= err_d;
+      err_hold_q <= err_hold_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ASSERTIONS
+  `IA_ASSERT_INIT(SetsPerSliceSupported, SetsPerSlice >= 2 * NumBanks &&
+                                         (1 << SetBits) == SetsPerSlice)
+  `IA_ASSERT_KNOWN(AValidKnown, a_valid_i)
+  `IA_ASSERT_KNOWN(BValidKnown, b_valid_i)
+  `IA_ASSERT_KNOWN(WValidKnown, w_valid_i)
+  `IA_ASSERT_KNOWN(BReadyKnown, b_rsp_ready_i)
+  `IA_ASSERT_HANDSHAKE(AHandshake, a_valid_i, a_ready_o, a_req_i)
+  `IA_ASSERT_HANDSHAKE(BHandshake, b_valid_i, b_ready_o, b_req_i)
+  `IA_ASSERT_HANDSHAKE(WHandshake, w_valid_i, w_ready_o, w_req_i)
+  `IA_ASSERT_HANDSHAKE(BRspHandshake, b_rsp_valid_o, b_rsp_ready_i, b_rsp_o)
+  `IA_ASSERT(AQueueNoOverflow, a_push |-> !a_slot_valid_q[a_wptr_q])
+  `IA_ASSERT(BQueueNoOverflow, b_accept |-> !b_slot_valid_q[b_wptr_q])
+  `IA_ASSERT(WriteNoOverflow, w_accept |-> !w_valid_q[w_alloc_idx])
+  `IA_ASSERT(OneWritePerCycle, !(full_write && merge_write))
+  `IA_ASSERT(LaneBLandsFree, lb1_valid_q |-> !b_rsp_valid_q || b_rsp_ready_i)
+  `IA_ASSERT(MergeEntryBusy, merge_write |-> w_valid_q[la2_widx_q] && w_busy_q[la2_widx_q])
+  `IA_ASSERT(AResponseKnown, a_rsp_valid_o |-> !$isunknown(a_rsp_o.tag))
+  `IA_COVER(FastPathRead, a_fast)
+  `IA_COVER(ExpiredWrite, exp_write_any)
+  `IA_COVER(ExpiredBRead, b_go_expired)
+  `IA_COVER(MergeWrite, merge_write)
+  `IA_COVER(ReadWaitsForWrite, a_push && a_new_wait != '0)
+  `IA_COVER(WriteWaitsForRead, w_accept && (w_new_wait_a != '0 || w_new_wait_b != '0))
+  `IA_COVER(HitReadAndWriteTogether, a_go && full_write)
+
+endmodule
