@@ -1,0 +1,286 @@
+// Four-slice last-level cache with its client, host, memory and APB ports.
+module ia_llc_top
+  import ia_llc_pkg::*;
+  import ia_host_pkg::*;
+#(
+  parameter int unsigned SetsPerSlice = FullSetsPerSlice,
+  parameter int unsigned PaWidth      = FullPaWidth
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // CLIENT PORTS
+  input  logic       [NumPorts-1:0]           cl_aw_valid_i,
+  output logic       [NumPorts-1:0]           cl_aw_ready_o,
+  input  axi_ax_t    [NumPorts-1:0]           cl_aw_i,
+  input  logic       [NumPorts-1:0]           cl_w_valid_i,
+  output logic       [NumPorts-1:0]           cl_w_ready_o,
+  input  axi_w_t     [NumPorts-1:0]           cl_w_i,
+  output logic       [NumPorts-1:0]           cl_b_valid_o,
+  input  logic       [NumPorts-1:0]           cl_b_ready_i,
+  output axi_b_t     [NumPorts-1:0]           cl_b_o,
+  input  logic       [NumPorts-1:0]           cl_ar_valid_i,
+  output logic       [NumPorts-1:0]           cl_ar_ready_o,
+  input  axi_ax_t    [NumPorts-1:0]           cl_ar_i,
+  output logic       [NumPorts-1:0]           cl_r_valid_o,
+  input  logic       [NumPorts-1:0]           cl_r_ready_i,
+  output axi_r_t     [NumPorts-1:0]           cl_r_o,
+
+  // HOST PORT
+  input  logic                                host_link_ready_i,
+  output logic                                host_link_ready_o,
+  input  logic                                hreq_valid_i,
+  input  hreq_msg_t                           hreq_i,
+  output logic                                hreq_credit_o,
+  input  logic                                hwb_valid_i,
+  input  hwb_msg_t                            hwb_i,
+  output logic                                hwb_credit_o,
+  input  logic                                hrsp_valid_i,
+  input  hrsp_msg_t                           hrsp_i,
+  output logic                                hrsp_credit_o,
+  input  logic                                hdat_valid_i,
+  input  hdat_msg_t                           hdat_i,
+  output logic                                hdat_credit_o,
+  output logic                                dbi_valid_o,
+  output dbi_msg_t                            dbi_o,
+  input  logic                                dbi_credit_i,
+  output logic                                drsp_valid_o,
+  output drsp_msg_t                           drsp_o,
+  input  logic                                drsp_credit_i,
+  output logic                                ddat_valid_o,
+  output ddat_msg_t                           ddat_o,
+  input  logic                                ddat_credit_i,
+
+  // MEMORY PORTS
+  output logic       [NumSlices-1:0]          mem_aw_valid_o,
+  input  logic       [NumSlices-1:0]          mem_aw_ready_i,
+  output mem_ax_t    [NumSlices-1:0]          mem_aw_o,
+  output logic       [NumSlices-1:0]          mem_w_valid_o,
+  input  logic       [NumSlices-1:0]          mem_w_ready_i,
+  output mem_w_t     [NumSlices-1:0]          mem_w_o,
+  input  logic       [NumSlices-1:0]          mem_b_valid_i,
+  output logic       [NumSlices-1:0]          mem_b_ready_o,
+  input  mem_b_t     [NumSlices-1:0]          mem_b_i,
+  output logic       [NumSlices-1:0]          mem_ar_valid_o,
+  input  logic       [NumSlices-1:0]          mem_ar_ready_i,
+  output mem_ax_t    [NumSlices-1:0]          mem_ar_o,
+  input  logic       [NumSlices-1:0]          mem_r_valid_i,
+  output logic       [NumSlices-1:0]          mem_r_ready_o,
+  input  mem_r_t     [NumSlices-1:0]          mem_r_i,
+
+  // APB
+  input  logic                                apb_psel_i,
+  input  logic                                apb_penable_i,
+  input  logic                                apb_pwrite_i,
+  input  logic       [15:0]                   apb_paddr_i,
+  input  logic       [31:0]                   apb_pwdata_i,
+  input  logic       [3:0]                    apb_pstrb_i,
+  input  logic       [2:0]                    apb_pprot_i,
+  output logic                                apb_pready_o,
+  output logic       [31:0]                   apb_prdata_o,
+  output logic                                apb_pslverr_o,
+
+  output logic                                irq_o
+);
+
+  `include "ia_assert.svh"
+
+  // RESET
+  logic rst_n;
+
+  ia_rst_sync u_rst_sync (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(1'b0),
+    .rst_no     (rst_n)
+  );
+
+  // INTERCONNECT
+  logic         [NumSlices-1:0]              slice_init_done;
+  logic                                      init_done;
+
+  logic         [NumSlices-1:0]              sl_req_valid;
+  logic         [NumSlices-1:0]              sl_req_ready;
+  slice_req_t   [NumSlices-1:0]              sl_req;
+  logic         [NumSlices-1:0][WdLanes-1:0] sl_wd_valid;
+  logic         [NumSlices-1:0][WdLanes-1:0] sl_wd_ready;
+  wd_beat_t     [NumSlices-1:0][WdLanes-1:0] sl_wd;
+  pool_idx_t    [NumSlices-1:0][WdLanes-1:0] sl_wd_entry;
+  logic         [NumSlices-1:0]              sl_rsp_valid;
+  logic         [NumSlices-1:0]              sl_rsp_ready;
+  slice_rsp_t   [NumSlices-1:0]              sl_rsp;
+  logic         [NumSlices-1:0]              sl_ack_valid;
+  logic         [NumSlices-1:0]              sl_ack_ready;
+  slice_ack_t   [NumSlices-1:0]              sl_ack;
+
+  logic         [NumQueues-1:0][PartBits-1:0] part_table;
+  logic         [NumAgents-1:0][PartBits-1:0] agent_part;
+  slice_cfg_t                                 slice_cfg;
+  quota_flags_t                               quota;
+  occ_count_t   [NumSlices-1:0][NumParts-1:0] occ;
+  logic         [NumSlices-1:0]               occ_approx;
+  err_event_t   [NumSlices-1:0][SliceErrSources-1:0] slice_err;
+  err_event_t   [NumSlices-1:0][SliceErrSources-1:0] err;
+  err_event_t                                 host_err;
+
+  assign init_done = &slice_init_done;
+
+  // CLIENT FRONT END
+  ia_fe #(
+    .SetsPerSlice(SetsPerSlice),
+    .PaWidth     (PaWidth)
+  ) u_fe (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .init_done_i   (init_done),
+    .part_table_i  (part_table),
+    .cl_aw_valid_i (cl_aw_valid_i),
+    .cl_aw_ready_o (cl_aw_ready_o),
+    .cl_aw_i       (cl_aw_i),
+    .cl_w_valid_i  (cl_w_valid_i),
+    .cl_w_ready_o  (cl_w_ready_o),
+    .cl_w_i        (cl_w_i),
+    .cl_b_valid_o  (cl_b_valid_o),
+    .cl_b_ready_i  (cl_b_ready_i),
+    .cl_b_o        (cl_b_o),
+    .cl_ar_valid_i (cl_ar_valid_i),
+    .cl_ar_ready_o (cl_ar_ready_o),
+    .cl_ar_i       (cl_ar_i),
+    .cl_r_valid_o  (cl_r_valid_o),
+    .cl_r_ready_i  (cl_r_ready_i),
+    .cl_r_o        (cl_r_o),
+    .sl_req_valid_o(sl_req_valid),
+    .sl_req_ready_i(sl_req_ready),
+    .sl_req_o      (sl_req),
+    .sl_wd_valid_o (sl_wd_valid),
+    .sl_wd_ready_i (sl_wd_ready),
+    .sl_wd_o       (sl_wd),
+    .sl_wd_entry_i (sl_wd_entry),
+    .sl_rsp_valid_i(sl_rsp_valid),
+    .sl_rsp_ready_o(sl_rsp_ready),
+    .sl_rsp_i      (sl_rsp),
+    .sl_ack_valid_i(sl_ack_valid),
+    .sl_ack_ready_o(sl_ack_ready),
+    .sl_ack_i      (sl_ack)
+  );
+
+  // SLICES
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
+    ia_slice #(
+      .SliceId     (s),
+      .SetsPerSlice(SetsPerSlice),
+      .PaWidth     (PaWidth)
+    ) u_slice (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .init_done_o   (slice_init_done[s]),
+      .req_valid_i   (sl_req_valid[s]),
+      .req_ready_o   (sl_req_ready[s]),
+      .req_i         (sl_req[s]),
+      .wd_valid_i    (sl_wd_valid[s]),
+      .wd_ready_o    (sl_wd_ready[s]),
+      .wd_i          (sl_wd[s]),
+      .wd_entry_o    (sl_wd_entry[s]),
+      .rsp_valid_o   (sl_rsp_valid[s]),
+      .rsp_ready_i   (sl_rsp_ready[s]),
+      .rsp_o         (sl_rsp[s]),
+      .ack_valid_o   (sl_ack_valid[s]),
+      .ack_ready_i   (sl_ack_ready[s]),
+      .ack_o         (sl_ack[s]),
+      .mem_aw_valid_o(mem_aw_valid_o[s]),
+      .mem_aw_ready_i(mem_aw_ready_i[s]),
+      .mem_aw_o      (mem_aw_o[s]),
+      .mem_w_valid_o (mem_w_valid_o[s]),
+      .mem_w_ready_i (mem_w_ready_i[s]),
+      .mem_w_o       (mem_w_o[s]),
+      .mem_b_valid_i (mem_b_valid_i[s]),
+      .mem_b_ready_o (mem_b_ready_o[s]),
+      .mem_b_i       (mem_b_i[s]),
+      .mem_ar_valid_o(mem_ar_valid_o[s]),
+      .mem_ar_ready_i(mem_ar_ready_i[s]),
+      .mem_ar_o      (mem_ar_o[s]),
+      .mem_r_valid_i (mem_r_valid_i[s]),
+      .mem_r_ready_o (mem_r_ready_o[s]),
+      .mem_r_i       (mem_r_i[s]),
+      .cfg_i         (slice_cfg),
+      .quota_i       (quota),
+      .occ_o         (occ[s]),
+      .occ_approx_o  (occ_approx[s]),
+      .err_o         (slice_err[s])
+    );
+  end
+
+  // HOST PORT
+  ia_host_port u_host (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .init_done_i      (init_done),
+    .host_link_ready_i(host_link_ready_i),
+    .host_link_ready_o(host_link_ready_o),
+    .hreq_valid_i     (hreq_valid_i),
+    .hreq_i           (hreq_i),
+    .hreq_credit_o    (hreq_credit_o),
+    .hwb_valid_i      (hwb_valid_i),
+    .hwb_i            (hwb_i),
+    .hwb_credit_o     (hwb_credit_o),
+    .hrsp_valid_i     (hrsp_valid_i),
+    .hrsp_i           (hrsp_i),
+    .hrsp_credit_o    (hrsp_credit_o),
+    .hdat_valid_i     (hdat_valid_i),
+    .hdat_i           (hdat_i),
+    .hdat_credit_o    (hdat_credit_o),
+    .dbi_valid_o      (dbi_valid_o),
+    .dbi_o            (dbi_o),
+    .dbi_credit_i     (dbi_credit_i),
+    .drsp_valid_o     (drsp_valid_o),
+    .drsp_o           (drsp_o),
+    .drsp_credit_i    (drsp_credit_i),
+    .ddat_valid_o     (ddat_valid_o),
+    .ddat_o           (ddat_o),
+    .ddat_credit_i    (ddat_credit_i),
+    .err_o            (host_err)
+  );
+
+  // Host port errors travel in the host slot of slice 0, which the slices
+  // leave idle until the directory engine is built.
+  always_comb begin
+    err = slice_err;
+    err[0][SliceErrSources-1] = host_err;
+  end
+
+  // CONFIGURATION
+  ia_cfg u_cfg (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .apb_psel_i   (apb_psel_i),
+    .apb_penable_i(apb_penable_i),
+    .apb_pwrite_i (apb_pwrite_i),
+    .apb_paddr_i  (apb_paddr_i),
+    .apb_pwdata_i (apb_pwdata_i),
+    .apb_pstrb_i  (apb_pstrb_i),
+    .apb_pprot_i  (apb_pprot_i),
+    .apb_pready_o (apb_pready_o),
+    .apb_prdata_o (apb_prdata_o),
+    .apb_pslverr_o(apb_pslverr_o),
+    .init_done_i  (slice_init_done),
+    .part_table_o (part_table),
+    .agent_part_o (agent_part),
+    .slice_cfg_o  (slice_cfg),
+    .quota_o      (quota),
+    .occ_i        (occ),
+    .occ_approx_i (occ_approx),
+    .err_i        (err),
+    .irq_o        (irq_o)
+  );
+
+  // The host-agent partition map is used by the directory engine.
+  logic unused_agent_part;
+  assign unused_agent_part = ^agent_part;
+
+  `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
+                                                      (cl_ar_ready_o == '0) &&
+                                                      (cl_w_ready_o == '0), clk_i, rst_n)
+  `IA_ASSERT(MemoryIdleBeforeInit, !init_done |-> (mem_aw_valid_o == '0) &&
+                                                  (mem_ar_valid_o == '0), clk_i, rst_n)
+
+endmodule
