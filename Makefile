@@ -1,0 +1,67 @@
+SHELL := /bin/bash
+BUILD ?= build
+JOBS  ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_F    := rtl/ia_llc.f
+MACROS_F := rtl/macros/macros.f
+INCDIRS  := -Irtl/common
+TOP      := ia_llc_top
+
+BUILDS          := full reduced
+PARAMS_full     := SetsPerSlice=2048 PaWidth=40
+PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
+MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
+
+.PHONY: all ci lint test elab model clean
+
+all: lint test elab
+
+ci: lint test elab
+
+# LINT
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint-verilator-%: | $(BUILD)
+	@echo "lint (verilator), $* build"
+	@verilator --lint-only -Wall -Wno-fatal --error-limit 200 $(INCDIRS) rtl/lint/waivers.vlt \
+	  -f $(RTL_F) -f $(MACROS_F) --top-module $(TOP) \
+	  $(foreach p,$(PARAMS_$*),-G$(p)) >$(BUILD)/lint-verilator-$*.log 2>&1; \
+	if grep -E '^%(Warning|Error)' $(BUILD)/lint-verilator-$*.log; then \
+	  echo "lint (verilator): findings in the $* build"; exit 1; fi
+
+lint-slang-%: | $(BUILD)
+	@echo "lint (slang), $* build"
+	@slang --error-limit=200 $(INCDIRS) -f $(RTL_F) -f $(MACROS_F) --top $(TOP) \
+	  $(foreach p,$(PARAMS_$*),-G $(p)) >$(BUILD)/lint-slang-$*.log 2>&1 || \
+	  { cat $(BUILD)/lint-slang-$*.log; exit 1; }
+	@if grep -E ' (warning|error): ' $(BUILD)/lint-slang-$*.log; then \
+	  echo "lint (slang): findings in the $* build"; exit 1; fi
+
+$(BUILD):
+	@mkdir -p $(BUILD)
+
+# ELABORATION CHECK
+# Latches, loops, undriven and multiply driven nets are refused. The macro
+# models are trusted files and stay black boxes, as in synthesis.
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+elab-%: | $(BUILD)
+	@echo "elaboration check, $* build"
+	@$(ELAB_CHECK) --top $(TOP) $(INCDIRS) --empty-blackboxes \
+	  $(foreach f,$(MACRO_FILES),--ours $(f) --blackbox $(basename $(notdir $(f)))) \
+	  $(foreach p,$(PARAMS_$*),-G $(p)) -f $(RTL_F) >$(BUILD)/elab-$*.log 2>&1 || \
+	  { cat $(BUILD)/elab-$*.log; exit 1; }
+	@printf '  passed with %s warnings (see %s)\n' "$$(grep -c Warning $(BUILD)/elab-$*.log)" "$(BUILD)/elab-$*.log"
+
+# TESTS
+test: | $(BUILD)
+	@bash dv/run_suite.sh dv/suite.txt $(BUILD)/tests
+
+# MODEL CHECK (outside CI)
+model:
+	@bash dv/model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
