@@ -1,0 +1,26 @@
+// Simulation model of the 256 x 34 single-port SRAM macro of the ASAP7 platform.
+module fakeram7_256x34 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+
+  // The wrapper reaches this array by name for error injection.
+  logic [33:0] mem[256];
+
+  // Read data changes only on a read and holds through writes and idle
+  // cycles. A plain always block, because error injection writes the array.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
