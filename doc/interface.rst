@@ -951,7 +951,7 @@ Configuration port
 
 The APB4 port has a 16-bit byte address and 32-bit data. Bits 1:0 of the
 address are ignored. A transfer completes without wait states, and
-``apb_pready_o`` is low only while the block is held in reset. PSTRB is
+``apb_pready_o`` is low while the block is held in reset and for one cycle after. PSTRB is
 honoured byte by byte and PPROT is ignored. An access to an unmapped address,
 or a write to a read-only register, completes with ``apb_pslverr_o`` asserted
 and changes nothing. Such a read returns zero.
@@ -959,7 +959,245 @@ and changes nothing. Such a read returns zero.
 Registers
 ---------
 
-The register map is given in the tables below.
+The configuration unit is an APB4 subordinate with 32-bit data and a 16-bit
+byte address. Every register is one 32-bit word, and the two low address
+bits are ignored. PREADY is low while the block is in reset and in the first
+cycle after it, and high otherwise, so every later transfer completes in its
+first access phase. Byte strobes are honoured on writes, and a field changes
+only where the strobe of its byte is set. PPROT is accepted and ignored. The
+port works as soon as reset is released, while the slices are still
+initializing their tag arrays.
+
+PSLVERR is asserted in the access phase of a transfer to an address that
+holds no register, and of a write to a read-only register. Such a write
+changes nothing. Reads of write-only fields and reserved bits return zero,
+and writes to reserved bits are ignored.
+
+Read data is sampled in the setup phase of a read, so a read returns the
+register values of the cycle before its access phase.
+
+The C register header of the block gives every offset, mask and shift below
+with the prefix ``IA_LLC_``, and the address macros of the tables.
+
+Access types
+~~~~~~~~~~~~
+
+====== =====================================================================
+Type   Meaning
+====== =====================================================================
+RO     Read only. A write is answered with PSLVERR.
+RW     Read and write.
+W1C    Writing 1 clears the bit. Writing 0 has no effect.
+W1P    Writing 1 produces a one-cycle pulse. Reads return 0.
+WC     Any write whose strobes cover the field clears it.
+====== =====================================================================
+
+Summary
+~~~~~~~
+
+================= ===================== ====== ================================
+Offset            Name                  Access Contents
+================= ===================== ====== ================================
+0x0000            ID                    RO     Block identifier
+0x0004            VERSION               RO     Register map version
+0x0008            STATUS                RO     Initialization and counter state
+0x0010            CTRL                  RW     Patrol scrub control
+0x0014            ERRSET_CLEAR          W1P    Clears the error-set tables
+0x0100            ERR_STATUS            W1C    One bit per error kind
+0x0104            ERR_IRQ_EN            RW     Interrupt enable per error kind
+0x0108            ERR_CAPTURE           RO/W1C First error, fields and valid bit
+0x010C            ERR_ADDR_LO           RO     First error, address bits 31:0
+0x0110            ERR_ADDR_HI           RO     First error, address bits 39:32
+0x0144 to 0x0164  ERR_COUNT[1..9]       WC     Count per error kind
+0x0200 to 0x021C  AGENT_PART[0..7]      RW     Partition of each host agent
+0x0300 to 0x037C  OCC[0..31]            RO     Occupancy of each partition
+0x0400 to 0x05FC  reserved              \-     Quota registers
+0x0600 to 0x07FC  reserved              \-     Maintenance registers
+0x0800 to 0x0FFC  reserved              \-     Hit, miss and fallback counters
+0x1000 to 0x13FC  QUEUE_PART[0..255]    RW     Queue-to-partition table
+================= ===================== ====== ================================
+
+Every other address, including the reserved windows, 0x000C, 0x0018 to
+0x00FC, 0x0114 to 0x0140 and 0x0168 to 0x01FC, answers with PSLVERR. The
+reserved windows will hold later registers, and software must not rely on
+them answering with an error.
+
+Identification and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ID (0x0000) reads 0x49414C43.
+
+VERSION (0x0004) reads 0x00000100.
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+7:0     MINOR      RO     0x00  Minor version
+15:8    MAJOR      RO     0x01  Major version
+======= ========== ====== ===== ==============================================
+
+STATUS (0x0008)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+3:0     INIT_DONE  RO     \-    Bit s is set once slice s has initialized its
+                                tag array
+8       OCC_APPROX RO     \-    Set while any slice's occupancy counters are
+                                approximate, after an uncorrectable tag error
+                                and until reset
+======= ========== ====== ===== ==============================================
+
+Both fields follow their inputs from the slices and have no reset value of
+their own.
+
+Control
+~~~~~~~
+
+CTRL (0x0010)
+
+======= ============== ====== ====== =========================================
+Bits    Field          Access Reset  Meaning
+======= ============== ====== ====== =========================================
+0       SCRUB_EN       RW     1      Patrol scrub enable in every slice
+31:16   SCRUB_INTERVAL RW     1024   Cycles between patrol scrub passes
+======= ============== ====== ====== =========================================
+
+ERRSET_CLEAR (0x0014)
+
+======= ============== ====== ====== =========================================
+Bits    Field          Access Reset  Meaning
+======= ============== ====== ====== =========================================
+0       CLEAR          W1P    0      Empties the error-set table of every
+                                     slice, so misses to those sets read
+                                     memory again
+======= ============== ====== ====== =========================================
+
+The pulse reaches the slices in the cycle after the access phase.
+
+Error log
+~~~~~~~~~
+
+Each slice reports errors from four sources, numbered as follows, and up to
+sixteen events can arrive in one cycle.
+
+====== ====================
+Source Unit
+====== ====================
+0      Tag path
+1      Data array
+2      Memory interface
+3      Host port
+====== ====================
+
+Each event carries one of these kinds. The kind is the bit position in
+ERR_STATUS and ERR_IRQ_EN and the index of ERR_COUNT.
+
+==== ============ ============================================== =============
+Kind Name         Event                                          IRQ at reset
+==== ============ ============================================== =============
+1    TAG_CORR     Correctable tag error, corrected and rewritten No
+2    TAG_UNCORR   Uncorrectable tag error, way disabled          Yes
+3    DATA_CORR    Correctable data error                         No
+4    DATA_UNCORR  Uncorrectable data error, beat poisoned        Yes
+5    MEM_READ     Memory read error or poisoned fill             No
+6    MEM_WRITE    Memory write error                             Yes
+7    ORPHAN_WB    Host writeback of a line that is not held      Yes
+8    HOST_PROTO   Host message that its state does not expect    Yes
+9    ERRSET_FULL  Error-set table full                           No
+==== ============ ============================================== =============
+
+An event is logged two cycles after the slice presents it. Every event is
+counted in ERR_COUNT of its kind and sets its bit in ERR_STATUS, also when
+several slices and sources report in the same cycle. When ERR_CAPTURE.VALID
+is clear, the next event is captured, and if several arrive in one cycle the
+one with the lowest slice number and then the lowest source number is taken.
+The capture then stays frozen until software clears VALID.
+
+When an event and a software clear meet in the same cycle, the event wins:
+its status bit stays set, its count restarts from the events of that cycle,
+and the event is captured if VALID was being cleared.
+
+IRQ is a level, asserted while any bit of ERR_STATUS is set whose
+ERR_IRQ_EN bit is set. It follows the registers in the same cycle.
+
+ERR_STATUS (0x0100)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+9:1     STATUS     W1C    0     Bit k is set by an event of kind k
+======= ========== ====== ===== ==============================================
+
+ERR_IRQ_EN (0x0104)
+
+======= ========== ====== ====== =============================================
+Bits    Field      Access Reset  Meaning
+======= ========== ====== ====== =============================================
+9:1     ENABLE     RW     0x1D4  Bit k lets ERR_STATUS bit k raise IRQ
+======= ========== ====== ====== =============================================
+
+ERR_CAPTURE (0x0108)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+3:0     KIND       RO     0     Error kind
+5:4     SLICE      RO     0     Reporting slice
+7:6     SOURCE     RO     0     Reporting source within the slice
+18:8    SET        RO     0     Set, where the source knows one
+23:20   WAY        RO     0     Way, where the source knows one
+31      VALID      W1C    0     An event is captured
+======= ========== ====== ===== ==============================================
+
+ERR_ADDR_LO (0x010C) and ERR_ADDR_HI (0x0110) hold the byte address of the
+captured line, bits 31:0 and 39:32 (in ERR_ADDR_HI bits 7:0). The six line
+offset bits read as zero. The address is the request line where the source
+knows one and is zero otherwise. Every capture field and both address
+registers read as zero while VALID is clear.
+
+ERR_COUNT[k] (0x0140 + 4k, for k from 1 to 9)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+15:0    COUNT      WC     0     Events of kind k, saturating at 0xFFFF
+======= ========== ====== ===== ==============================================
+
+A write with the strobe of byte 0 or byte 1 set clears the count, whatever
+the data. The word at 0x0140 belongs to no kind and answers with PSLVERR.
+
+Tables and occupancy
+~~~~~~~~~~~~~~~~~~~~
+
+AGENT_PART[a] (0x0200 + 4a, for host agent a from 0 to 7)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+4:0     PART       RW     0     Partition charged for lines that agent a
+                                brings in
+======= ========== ====== ===== ==============================================
+
+OCC[p] (0x0300 + 4p, for partition p from 0 to 31)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+17:0    LINES      RO     \-    Lines of partition p in the whole cache, the
+                                sum of the four slice counters
+======= ========== ====== ===== ==============================================
+
+QUEUE_PART[q] (0x1000 + 4q, for receive queue q from 0 to 255)
+
+======= ========== ====== ====== =============================================
+Bits    Field      Access Reset  Meaning
+======= ========== ====== ====== =============================================
+4:0     PART       RW     q % 32 Partition of requests that name queue q in
+                                 AxUSER
+======= ========== ====== ====== =============================================
+
+A table entry changes in the cycle after the access phase of its write.
 
 Reset and initialization
 ------------------------

@@ -1,0 +1,104 @@
+#include <string.h>
+
+#include "../../../sw/ia_llc_regs.h"
+
+/* Some simulators build this file as C++. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define ENTRY(name) {#name, (long long)(name)}
+
+static const struct {
+  const char *name;
+  long long value;
+} constants[] = {
+    ENTRY(IA_LLC_ID_OFFSET),
+    ENTRY(IA_LLC_ID_VALUE),
+    ENTRY(IA_LLC_VERSION_OFFSET),
+    ENTRY(IA_LLC_VERSION_VALUE),
+    ENTRY(IA_LLC_VERSION_MAJOR_MASK),
+    ENTRY(IA_LLC_VERSION_MAJOR_SHIFT),
+    ENTRY(IA_LLC_VERSION_MINOR_MASK),
+    ENTRY(IA_LLC_VERSION_MINOR_SHIFT),
+    ENTRY(IA_LLC_STATUS_OFFSET),
+    ENTRY(IA_LLC_STATUS_INIT_DONE_SHIFT),
+    ENTRY(IA_LLC_STATUS_INIT_DONE_MASK),
+    ENTRY(IA_LLC_STATUS_OCC_APPROX_SHIFT),
+    ENTRY(IA_LLC_STATUS_OCC_APPROX_MASK),
+    ENTRY(IA_LLC_CTRL_OFFSET),
+    ENTRY(IA_LLC_CTRL_SCRUB_EN_SHIFT),
+    ENTRY(IA_LLC_CTRL_SCRUB_EN_MASK),
+    ENTRY(IA_LLC_CTRL_SCRUB_INTERVAL_SHIFT),
+    ENTRY(IA_LLC_CTRL_SCRUB_INTERVAL_MASK),
+    ENTRY(IA_LLC_CTRL_RESET),
+    ENTRY(IA_LLC_ERRSET_CLEAR_OFFSET),
+    ENTRY(IA_LLC_ERRSET_CLEAR_SHIFT),
+    ENTRY(IA_LLC_ERRSET_CLEAR_MASK),
+    ENTRY(IA_LLC_ERR_TAG_CORR),
+    ENTRY(IA_LLC_ERR_TAG_UNCORR),
+    ENTRY(IA_LLC_ERR_DATA_CORR),
+    ENTRY(IA_LLC_ERR_DATA_UNCORR),
+    ENTRY(IA_LLC_ERR_MEM_READ),
+    ENTRY(IA_LLC_ERR_MEM_WRITE),
+    ENTRY(IA_LLC_ERR_ORPHAN_WB),
+    ENTRY(IA_LLC_ERR_HOST_PROTO),
+    ENTRY(IA_LLC_ERR_ERRSET_FULL),
+    ENTRY(IA_LLC_ERR_KINDS),
+    ENTRY(IA_LLC_ERR_KIND_MASK),
+    ENTRY(IA_LLC_ERR_STATUS_OFFSET),
+    ENTRY(IA_LLC_ERR_IRQ_EN_OFFSET),
+    ENTRY(IA_LLC_ERR_IRQ_EN_RESET),
+    ENTRY(IA_LLC_ERR_CAPTURE_OFFSET),
+    ENTRY(IA_LLC_ERR_CAPTURE_KIND_SHIFT),
+    ENTRY(IA_LLC_ERR_CAPTURE_KIND_MASK),
+    ENTRY(IA_LLC_ERR_CAPTURE_SLICE_SHIFT),
+    ENTRY(IA_LLC_ERR_CAPTURE_SLICE_MASK),
+    ENTRY(IA_LLC_ERR_CAPTURE_SOURCE_SHIFT),
+    ENTRY(IA_LLC_ERR_CAPTURE_SOURCE_MASK),
+    ENTRY(IA_LLC_ERR_CAPTURE_SET_SHIFT),
+    ENTRY(IA_LLC_ERR_CAPTURE_SET_MASK),
+    ENTRY(IA_LLC_ERR_CAPTURE_WAY_SHIFT),
+    ENTRY(IA_LLC_ERR_CAPTURE_WAY_MASK),
+    ENTRY(IA_LLC_ERR_CAPTURE_VALID_SHIFT),
+    ENTRY(IA_LLC_ERR_CAPTURE_VALID_MASK),
+    ENTRY(IA_LLC_ERR_ADDR_LO_OFFSET),
+    ENTRY(IA_LLC_ERR_ADDR_HI_OFFSET),
+    ENTRY(IA_LLC_ERR_ADDR_HI_MASK),
+    ENTRY(IA_LLC_ERR_COUNT_BASE),
+    ENTRY(IA_LLC_ERR_COUNT_MASK),
+    ENTRY(IA_LLC_ERR_SOURCE_TAG),
+    ENTRY(IA_LLC_ERR_SOURCE_DATA),
+    ENTRY(IA_LLC_ERR_SOURCE_MEMORY),
+    ENTRY(IA_LLC_ERR_SOURCE_HOST),
+    ENTRY(IA_LLC_AGENTS),
+    ENTRY(IA_LLC_AGENT_PART_BASE),
+    ENTRY(IA_LLC_AGENT_PART_MASK),
+    ENTRY(IA_LLC_PARTS),
+    ENTRY(IA_LLC_OCC_BASE),
+    ENTRY(IA_LLC_OCC_MASK),
+    ENTRY(IA_LLC_QUEUES),
+    ENTRY(IA_LLC_QUEUE_PART_BASE),
+    ENTRY(IA_LLC_QUEUE_PART_MASK),
+};
+
+/* Value of a constant of the register header, or -1 if it has none. */
+long long ia_llc_reg(const char *name) {
+  for (unsigned i = 0; i < sizeof(constants) / sizeof(constants[0]); i++) {
+    if (strcmp(constants[i].name, name) == 0) return constants[i].value;
+  }
+  return -1;
+}
+
+/* Offset given by one of the header's indexed address macros. */
+long long ia_llc_reg_indexed(const char *name, int index) {
+  if (strcmp(name, "IA_LLC_ERR_COUNT_OFFSET") == 0) return IA_LLC_ERR_COUNT_OFFSET(index);
+  if (strcmp(name, "IA_LLC_AGENT_PART_OFFSET") == 0) return IA_LLC_AGENT_PART_OFFSET(index);
+  if (strcmp(name, "IA_LLC_OCC_OFFSET") == 0) return IA_LLC_OCC_OFFSET(index);
+  if (strcmp(name, "IA_LLC_QUEUE_PART_OFFSET") == 0) return IA_LLC_QUEUE_PART_OFFSET(index);
+  return -1;
+}
+
+#ifdef __cplusplus
+}
+#endif

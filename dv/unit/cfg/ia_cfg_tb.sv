@@ -1,0 +1,725 @@
+// APB testbench of the configuration unit against a cycle model built from the register header.
+module ia_cfg_tb;
+
+  import ia_llc_pkg::*;
+
+  import "DPI-C" function longint ia_llc_reg(input string name);
+  import "DPI-C" function longint ia_llc_reg_indexed(input string name, input int index);
+
+  localparam int unsigned WatchdogCycles = 400000;
+
+  // DUT SIGNALS
+  logic                                            clk;
+  logic                                            rst_n;
+  logic                                            psel;
+  logic                                            penable;
+  logic                                            pwrite;
+  logic [15:0]                                     paddr;
+  logic [31:0]                                     pwdata;
+  logic [3:0]                                      pstrb;
+  logic [2:0]                                      pprot;
+  logic                                            pready;
+  logic [31:0]                                     prdata;
+  logic                                            pslverr;
+  logic [NumSlices-1:0]                            init_done;
+  logic [NumQueues-1:0][PartBits-1:0]              part_table;
+  logic [NumAgents-1:0][PartBits-1:0]              agent_part;
+  slice_cfg_t                                      slice_cfg;
+  quota_flags_t                                    quota;
+  occ_count_t [NumSlices-1:0][NumParts-1:0]        occ;
+  logic [NumSlices-1:0]                            occ_approx;
+  err_event_t [NumSlices-1:0][SliceErrSources-1:0] err;
+  logic                                            irq;
+
+  ia_cfg u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .apb_psel_i   (psel),
+    .apb_penable_i(penable),
+    .apb_pwrite_i (pwrite),
+    .apb_paddr_i  (paddr),
+    .apb_pwdata_i (pwdata),
+    .apb_pstrb_i  (pstrb),
+    .apb_pprot_i  (pprot),
+    .apb_pready_o (pready),
+    .apb_prdata_o (prdata),
+    .apb_pslverr_o(pslverr),
+    .init_done_i  (init_done),
+    .part_table_o (part_table),
+    .agent_part_o (agent_part),
+    .slice_cfg_o  (slice_cfg),
+    .quota_o      (quota),
+    .occ_i        (occ),
+    .occ_approx_i (occ_approx),
+    .err_i        (err),
+    .irq_o        (irq)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // HEADER CONSTANTS
+  longint unsigned id_offset, id_value, version_offset, version_value;
+  longint unsigned status_offset, status_init_mask, status_init_shift, status_approx_mask;
+  longint unsigned ctrl_offset, ctrl_reset, ctrl_en_mask, ctrl_interval_mask, ctrl_interval_shift;
+  longint unsigned errset_offset, errset_mask;
+  longint unsigned err_status_offset, irq_en_offset, irq_en_reset, kind_mask;
+  longint unsigned capture_offset, addr_lo_offset, addr_hi_offset, addr_hi_mask;
+  longint unsigned cap_kind_shift, cap_slice_shift, cap_source_shift, cap_set_shift;
+  longint unsigned cap_way_shift, cap_valid_mask, count_mask;
+  longint unsigned agent_mask, occ_mask, queue_mask;
+  longint unsigned kind_by_name[string];
+  longint unsigned count_offset[NumErrKinds];
+  longint unsigned agent_offset[NumAgents];
+  longint unsigned occ_offset[NumParts];
+  longint unsigned queue_offset[NumQueues];
+
+  int errors;
+  int checks;
+
+  function automatic longint unsigned header(string name);
+    longint value;
+    value = ia_llc_reg(name);
+    if (value < 0) $fatal(1, "register header has no %s", name);
+    return longint'(value);
+  endfunction
+
+  function automatic longint unsigned header_at(string name, int index);
+    longint value;
+    value = ia_llc_reg_indexed(name, index);
+    if (value < 0) $fatal(1, "register header has no %s", name);
+    return longint'(value);
+  endfunction
+
+  task automatic load_header();
+    id_offset           = header("IA_LLC_ID_OFFSET");
+    id_value            = header("IA_LLC_ID_VALUE");
+    version_offset      = header("IA_LLC_VERSION_OFFSET");
+    version_value       = header("IA_LLC_VERSION_VALUE");
+    status_offset       = header("IA_LLC_STATUS_OFFSET");
+    status_init_mask    = header("IA_LLC_STATUS_INIT_DONE_MASK");
+    status_init_shift   = header("IA_LLC_STATUS_INIT_DONE_SHIFT");
+    status_approx_mask  = header("IA_LLC_STATUS_OCC_APPROX_MASK");
+    ctrl_offset         = header("IA_LLC_CTRL_OFFSET");
+    ctrl_reset          = header("IA_LLC_CTRL_RESET");
+    ctrl_en_mask        = header("IA_LLC_CTRL_SCRUB_EN_MASK");
+    ctrl_interval_mask  = header("IA_LLC_CTRL_SCRUB_INTERVAL_MASK");
+    ctrl_interval_shift = header("IA_LLC_CTRL_SCRUB_INTERVAL_SHIFT");
+    errset_offset       = header("IA_LLC_ERRSET_CLEAR_OFFSET");
+    errset_mask         = header("IA_LLC_ERRSET_CLEAR_MASK");
+    err_status_offset   = header("IA_LLC_ERR_STATUS_OFFSET");
+    irq_en_offset       = header("IA_LLC_ERR_IRQ_EN_OFFSET");
+    irq_en_reset        = header("IA_LLC_ERR_IRQ_EN_RESET");
+    kind_mask           = header("IA_LLC_ERR_KIND_MASK");
+    capture_offset      = header("IA_LLC_ERR_CAPTURE_OFFSET");
+    addr_lo_offset      = header("IA_LLC_ERR_ADDR_LO_OFFSET");
+    addr_hi_offset      = header("IA_LLC_ERR_ADDR_HI_OFFSET");
+    addr_hi_mask        = header("IA_LLC_ERR_ADDR_HI_MASK");
+    cap_kind_shift      = header("IA_LLC_ERR_CAPTURE_KIND_SHIFT");
+    cap_slice_shift     = header("IA_LLC_ERR_CAPTURE_SLICE_SHIFT");
+    cap_source_shift    = header("IA_LLC_ERR_CAPTURE_SOURCE_SHIFT");
+    cap_set_shift       = header("IA_LLC_ERR_CAPTURE_SET_SHIFT");
+    cap_way_shift       = header("IA_LLC_ERR_CAPTURE_WAY_SHIFT");
+    cap_valid_mask      = header("IA_LLC_ERR_CAPTURE_VALID_MASK");
+    count_mask          = header("IA_LLC_ERR_COUNT_MASK");
+    agent_mask          = header("IA_LLC_AGENT_PART_MASK");
+    occ_mask            = header("IA_LLC_OCC_MASK");
+    queue_mask          = header("IA_LLC_QUEUE_PART_MASK");
+    count_offset[0]     = '1;  // no count for ErrNone
+    for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
+      count_offset[kind] = header_at("IA_LLC_ERR_COUNT_OFFSET", kind);
+    end
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      agent_offset[agent] = header_at("IA_LLC_AGENT_PART_OFFSET", agent);
+    end
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      occ_offset[part] = header_at("IA_LLC_OCC_OFFSET", part);
+    end
+    for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+      queue_offset[queue] = header_at("IA_LLC_QUEUE_PART_OFFSET", queue);
+    end
+
+    // the header's kind numbers must be the package's
+    kind_by_name["IA_LLC_ERR_TAG_CORR"]     = ErrTagCorr;
+    kind_by_name["IA_LLC_ERR_TAG_UNCORR"]   = ErrTagUncorr;
+    kind_by_name["IA_LLC_ERR_DATA_CORR"]    = ErrDataCorr;
+    kind_by_name["IA_LLC_ERR_DATA_UNCORR"]  = ErrDataUncorr;
+    kind_by_name["IA_LLC_ERR_MEM_READ"]     = ErrMemRead;
+    kind_by_name["IA_LLC_ERR_MEM_WRITE"]    = ErrMemWrite;
+    kind_by_name["IA_LLC_ERR_ORPHAN_WB"]    = ErrOrphanWb;
+    kind_by_name["IA_LLC_ERR_HOST_PROTO"]   = ErrHostProto;
+    kind_by_name["IA_LLC_ERR_ERRSET_FULL"]  = ErrErrsetFull;
+    foreach (kind_by_name[name]) begin
+      checks++;
+      if (header(name) != kind_by_name[name]) begin
+        $error("%s is %0d in the header and %0d in the package", name, header(name),
+               kind_by_name[name]);
+        errors++;
+      end
+    end
+    checks++;
+    if (header("IA_LLC_ERR_KINDS") != NumErrKinds || header("IA_LLC_QUEUES") != NumQueues ||
+        header("IA_LLC_PARTS") != NumParts || header("IA_LLC_AGENTS") != NumAgents) begin
+      $error("header sizes differ from the package");
+      errors++;
+    end
+  endtask
+
+  // MODEL
+  logic [PartBits-1:0]  m_table      [NumQueues];
+  logic [PartBits-1:0]  m_agent      [NumAgents];
+  logic                 m_scrub_en;
+  logic [15:0]          m_interval;
+  logic                 m_errset_pulse;
+  logic                 m_pready;  // low in reset and the first cycle after it
+  logic [NumErrKinds-1:0] m_status;
+  logic [NumErrKinds-1:0] m_irq_en;
+  int unsigned          m_count      [NumErrKinds];
+  logic                 m_cap_valid;
+  err_event_t           m_cap;
+  int unsigned          m_cap_slice;
+  int unsigned          m_cap_source;
+  // events one cycle after the port, as the log sees them
+  int unsigned          m_stage_count[NumErrKinds];
+  logic                 m_stage_valid;
+  err_event_t           m_stage_event;
+  int unsigned          m_stage_slice;
+  int unsigned          m_stage_source;
+
+  task automatic model_reset();
+    for (int unsigned queue = 0; queue < NumQueues; queue++) m_table[queue] = PartBits'(queue);
+    for (int unsigned agent = 0; agent < NumAgents; agent++) m_agent[agent] = '0;
+    m_scrub_en     = ctrl_reset[0];
+    m_interval     = 16'((ctrl_reset & ctrl_interval_mask) >> ctrl_interval_shift);
+    m_errset_pulse = 1'b0;
+    m_pready       = 1'b0;
+    m_status       = '0;
+    m_irq_en       = NumErrKinds'(irq_en_reset);
+    m_cap_valid    = 1'b0;
+    m_stage_valid  = 1'b0;
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      m_count[kind]       = 0;
+      m_stage_count[kind] = 0;
+    end
+  endtask
+
+  // Decode from the header: mapped, read-only, and what the register reads.
+  typedef struct {
+    bit          mapped;
+    bit          read_only;
+    logic [31:0] value;
+  } decode_t;
+
+  function automatic decode_t model_decode(logic [15:0] address);
+    decode_t result;
+    logic [15:0] word;
+    word             = {address[15:2], 2'b00};
+    result.mapped    = 1'b1;
+    result.read_only = 1'b0;
+    result.value     = '0;
+    if (word == id_offset) begin
+      result.read_only = 1'b1;
+      result.value     = 32'(id_value);
+    end else if (word == version_offset) begin
+      result.read_only = 1'b1;
+      result.value     = 32'(version_value);
+    end else if (word == status_offset) begin
+      result.read_only = 1'b1;
+      result.value     = (32'(init_done) << status_init_shift) & 32'(status_init_mask);
+      if (|occ_approx) result.value |= 32'(status_approx_mask);
+    end else if (word == ctrl_offset) begin
+      result.value = (32'(m_scrub_en) & 32'(ctrl_en_mask)) |
+                     (32'(m_interval) << ctrl_interval_shift);
+    end else if (word == errset_offset) begin
+      result.value = '0;
+    end else if (word == err_status_offset) begin
+      result.value = 32'(m_status);
+    end else if (word == irq_en_offset) begin
+      result.value = 32'(m_irq_en);
+    end else if (word == capture_offset) begin
+      // fields read as zero while nothing is captured
+      if (m_cap_valid) begin
+        result.value = (32'(m_cap.kind) << cap_kind_shift) |
+                       (32'(m_cap_slice) << cap_slice_shift) |
+                       (32'(m_cap_source) << cap_source_shift) |
+                       (32'(m_cap.set) << cap_set_shift) | (32'(m_cap.way) << cap_way_shift) |
+                       32'(cap_valid_mask);
+      end
+    end else if (word == addr_lo_offset) begin
+      result.read_only = 1'b1;
+      result.value     = m_cap_valid ? 32'({m_cap.line, 6'b0}) : '0;
+    end else if (word == addr_hi_offset) begin
+      result.read_only = 1'b1;
+      result.value     = m_cap_valid ? 32'(({m_cap.line, 6'b0} >> 32) & addr_hi_mask) : '0;
+    end else begin
+      result.mapped = 1'b0;
+      for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
+        if (word == count_offset[kind]) begin
+          result.mapped = 1'b1;
+          result.value  = m_count[kind] & count_mask;
+        end
+      end
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        if (word == agent_offset[agent]) begin
+          result.mapped = 1'b1;
+          result.value  = 32'(m_agent[agent]) & 32'(agent_mask);
+        end
+      end
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        if (word == occ_offset[part]) begin
+          longint unsigned sum;
+          sum = 0;
+          for (int unsigned slice = 0; slice < NumSlices; slice++) sum += occ[slice][part];
+          result.mapped    = 1'b1;
+          result.read_only = 1'b1;
+          result.value     = 32'(sum & occ_mask);
+        end
+      end
+      for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+        if (word == queue_offset[queue]) begin
+          result.mapped = 1'b1;
+          result.value  = 32'(m_table[queue]) & 32'(queue_mask);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // One clock edge of the model: apply the write of an access phase and
+  // the events staged in the previous cycle, then stage this cycle's events.
+  task automatic model_edge(bit write_now, logic [15:0] address, logic [31:0] data,
+                            logic [3:0] strobe, bit error_now);
+    logic [15:0] word;
+    logic [31:0] mask;
+    word = {address[15:2], 2'b00};
+    mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    m_pready = 1'b1;
+
+    m_errset_pulse = write_now && !error_now && word == errset_offset && strobe[0] &&
+                     (data & errset_mask) != 0;
+
+    if (write_now && !error_now) begin
+      if (word == ctrl_offset) begin
+        if (strobe[0]) m_scrub_en = data[0];
+        if (strobe[2]) m_interval[7:0] = data[23:16];
+        if (strobe[3]) m_interval[15:8] = data[31:24];
+      end
+      if (word == irq_en_offset) begin
+        m_irq_en = (m_irq_en & ~NumErrKinds'(mask)) | (NumErrKinds'(data) & NumErrKinds'(mask));
+      end
+      if (word == err_status_offset) m_status &= ~(NumErrKinds'(data) & NumErrKinds'(mask));
+      for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
+        if (word == count_offset[kind] && strobe[1:0] != 0) begin
+          m_count[kind] = 0;
+        end
+      end
+      if (word == capture_offset && strobe[3] && (data & cap_valid_mask) != 0) begin
+        m_cap_valid = 1'b0;
+      end
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        if (word == agent_offset[agent] && strobe[0]) begin
+          m_agent[agent] = PartBits'(data);
+        end
+      end
+      for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+        if (word == queue_offset[queue] && strobe[0]) begin
+          m_table[queue] = PartBits'(data);
+        end
+      end
+    end
+
+    // staged events into the log
+    for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
+      if (m_stage_count[kind] != 0) begin
+        m_status[kind] = 1'b1;
+        m_count[kind] += m_stage_count[kind];
+        if (m_count[kind] > 16'hFFFF) m_count[kind] = 16'hFFFF;
+      end
+    end
+    if (m_stage_valid && !m_cap_valid) begin
+      m_cap_valid  = 1'b1;
+      m_cap        = m_stage_event;
+      m_cap_slice  = m_stage_slice;
+      m_cap_source = m_stage_source;
+    end
+
+    // stage the events at the port, lowest slice then lowest source first
+    m_stage_valid = 1'b0;
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) m_stage_count[kind] = 0;
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      for (int unsigned source = 0; source < SliceErrSources; source++) begin
+        if (err[slice][source].valid) begin
+          m_stage_count[err[slice][source].kind]++;
+          if (!m_stage_valid) begin
+            m_stage_valid  = 1'b1;
+            m_stage_event  = err[slice][source];
+            m_stage_slice  = slice;
+            m_stage_source = source;
+          end
+        end
+      end
+    end
+  endtask
+
+  // STIMULUS
+  int unsigned event_percent;  // chance of an event per source and cycle
+  int unsigned event_kind;     // 0 for random kinds
+  int unsigned cycle_count;
+
+  function automatic err_event_t random_event();
+    err_event_t event_value;
+    event_value.valid = ($urandom_range(99) < event_percent);
+    event_value.kind  = err_kind_e'((event_kind != 0) ? event_kind :
+                                    $urandom_range(NumErrKinds - 1, 1));
+    event_value.line  = la_t'({$urandom(), $urandom()});
+    event_value.set   = set_t'($urandom());
+    event_value.way   = way_t'($urandom());
+    if (!event_value.valid) event_value.kind = ErrNone;
+    return event_value;
+  endfunction
+
+  task automatic fail(string what);
+    $error("cycle %0d: %s", cycle_count, what);
+    errors++;
+  endtask
+
+  // Outputs that follow the registers every cycle.
+  task automatic check_outputs();
+    logic [NumErrKinds-1:0] enabled;
+    checks++;
+    for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+      if (part_table[queue] !== m_table[queue]) begin
+        fail($sformatf("table entry %0d is %0d, model %0d", queue, part_table[queue],
+                       m_table[queue]));
+        break;
+      end
+    end
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      if (agent_part[agent] !== m_agent[agent]) fail($sformatf("agent %0d partition", agent));
+    end
+    if (slice_cfg.scrub_enable !== m_scrub_en) fail("scrub enable");
+    if (slice_cfg.scrub_interval !== m_interval) fail("scrub interval");
+    if (slice_cfg.errset_clear !== m_errset_pulse) begin
+      fail($sformatf("errset_clear is %b, model %b", slice_cfg.errset_clear, m_errset_pulse));
+    end
+    if (quota !== '0) fail("quota flags not zero");
+    if (pready !== m_pready) fail($sformatf("pready %b, model %b", pready, m_pready));
+    enabled = m_status & m_irq_en;
+    if (irq !== (|enabled)) fail($sformatf("irq %b, model status %h enable %h", irq, m_status,
+                                            m_irq_en));
+  endtask
+
+  // One cycle: drive the events, let the clock rise, run the model, check.
+  task automatic tick(bit write_now = 0, logic [15:0] address = '0, logic [31:0] data = '0,
+                      logic [3:0] strobe = '0, bit error_now = 0);
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      for (int unsigned source = 0; source < SliceErrSources; source++) begin
+        err[slice][source] = random_event();
+      end
+    end
+    @(posedge clk);
+    model_edge(write_now, address, data, strobe, error_now);
+    cycle_count++;
+    #1;
+    check_outputs();
+  endtask
+
+  // OPERATIONS
+  // The test is built as a list of operations and run by one driver loop,
+  // which keeps a single call site for each transfer and model task.
+  typedef enum {
+    DoRead,
+    DoWrite,
+    DoIdle,
+    DoEvents,     // event rate in data, kind in address (0 for any)
+    DoInputs,     // new occupancy, status and init inputs
+    DoReset,      // address 1 resets in the middle of a setup phase
+    DoSaturated   // the count of kind address must have saturated in the model
+  } op_kind_e;
+
+  typedef struct {
+    op_kind_e    kind;
+    logic [15:0] address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } op_t;
+
+  op_t ops[$];
+
+  function automatic void push(op_kind_e kind, logic [15:0] address = '0, logic [31:0] data = '0,
+                               logic [3:0] strobe = '0);
+    op_t op;
+    op.kind    = kind;
+    op.address = address;
+    op.data    = data;
+    op.strobe  = strobe;
+    ops.push_back(op);
+  endfunction
+
+  function automatic void push_read(longint unsigned address);
+    push(DoRead, 16'(address));
+  endfunction
+
+  function automatic void push_write(longint unsigned address, logic [31:0] data,
+                                     logic [3:0] strobe = 4'hF);
+    push(DoWrite, 16'(address), data, strobe);
+  endfunction
+
+  function automatic void push_events(int unsigned percent, int unsigned kind = 0);
+    push(DoEvents, 16'(kind), percent);
+  endfunction
+
+  // APB TRANSFER
+  task automatic apb_transfer(bit write, logic [15:0] address, logic [31:0] data,
+                              logic [3:0] strobe);
+    decode_t expected;
+    bit      expect_error;
+
+    // setup phase
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = write ? data : $urandom();
+    pstrb   = write ? strobe : 4'b0000;
+    pprot   = 3'($urandom());
+    #1;
+    expected     = model_decode(address);
+    expect_error = !expected.mapped || (write && expected.read_only);
+    tick();
+
+    // access phase
+    penable = 1'b1;
+    #1;
+    checks++;
+    if (pslverr !== expect_error) begin
+      fail($sformatf("%s of %h: pslverr %b, expected %b", write ? "write" : "read", address,
+                     pslverr, expect_error));
+    end
+    if (!write && !expect_error && prdata !== expected.value) begin
+      fail($sformatf("read of %h gave %h, expected %h", address, prdata, expected.value));
+    end
+    tick(write, address, data, strobe, expect_error);
+
+    // back to back or idle
+    psel    = 1'b0;
+    penable = 1'b0;
+    paddr   = 16'($urandom());
+    pwrite  = 1'($urandom());
+  endtask
+
+  // RESET
+  task automatic apply_reset(bit in_setup);
+    if (in_setup) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = 16'(ctrl_offset);
+      #2;
+    end
+    // a real falling edge, also at time zero
+    #1;
+    rst_n = 1'b0;
+    #1;
+    model_reset();
+    check_outputs();
+    repeat (2) @(posedge clk);
+    #2;
+    rst_n   = 1'b1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic randomize_inputs();
+    init_done  = NumSlices'($urandom());
+    occ_approx = ($urandom_range(3) == 0) ? NumSlices'($urandom()) : '0;
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        occ[slice][part] = ($urandom_range(7) == 0) ? 16'hFFFF : 16'($urandom());
+      end
+    end
+  endtask
+
+  task automatic run_ops();
+    while (ops.size() != 0) begin
+      op_t op;
+      op = ops.pop_front();
+      case (op.kind)
+        DoRead, DoWrite: begin
+          apb_transfer(op.kind == DoWrite, op.address, op.data, op.strobe);
+          if ($urandom_range(3) == 0) tick();
+        end
+        DoIdle: tick();
+        DoEvents: begin
+          event_percent = op.data;
+          event_kind    = op.address;
+        end
+        DoInputs: randomize_inputs();
+        DoReset: apply_reset(op.address[0]);
+        default: begin
+          checks++;
+          if (m_count[op.address] != 16'hFFFF) fail("saturation not reached");
+        end
+      endcase
+    end
+  endtask
+
+  // TEST PHASES
+  function automatic void push_all_registers();
+    push_read(id_offset);
+    push_read(version_offset);
+    push_read(status_offset);
+    push_read(ctrl_offset);
+    push_read(errset_offset);
+    push_read(err_status_offset);
+    push_read(irq_en_offset);
+    push_read(capture_offset);
+    push_read(addr_lo_offset);
+    push_read(addr_hi_offset);
+    for (int unsigned kind = 1; kind < NumErrKinds; kind++) push_read(count_offset[kind]);
+    for (int unsigned agent = 0; agent < NumAgents; agent++) push_read(agent_offset[agent]);
+    for (int unsigned part = 0; part < NumParts; part++) push_read(occ_offset[part]);
+    for (int unsigned queue = 0; queue < NumQueues; queue++) push_read(queue_offset[queue]);
+  endfunction
+
+  // Reads and writes everywhere in the register space, mapped or not.
+  function automatic void push_address_sweep(int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      logic [15:0] address;
+      case ($urandom_range(3))
+        0: address = 16'($urandom());
+        1: address = 16'($urandom_range(16'h0600));
+        2: address = 16'(queue_offset[0] - 8 + $urandom_range(16));
+        default: address = 16'(queue_offset[NumQueues-2] + $urandom_range(16));
+      endcase
+      if ($urandom_range(1) == 0) push_write(address, $urandom(), 4'($urandom()));
+      else push_read(address);
+    end
+  endfunction
+
+  function automatic void push_register_traffic(int unsigned count);
+    longint unsigned address;
+    for (int unsigned index = 0; index < count; index++) begin
+      case ($urandom_range(11))
+        0: address = queue_offset[$urandom_range(NumQueues-1)];
+        1: address = agent_offset[$urandom_range(NumAgents-1)];
+        2: address = ctrl_offset;
+        3: address = irq_en_offset;
+        4: address = err_status_offset;
+        5: address = capture_offset;
+        6: address = count_offset[$urandom_range(NumErrKinds-1, 1)];
+        7: address = errset_offset;
+        8: address = occ_offset[$urandom_range(NumParts-1)];
+        9: address = addr_lo_offset;
+        10: address = addr_hi_offset;
+        default: address = status_offset;
+      endcase
+      if ($urandom_range(2) == 0) begin
+        push_write(address, $urandom(), ($urandom_range(1) == 0) ? 4'hF : 4'($urandom()));
+      end else begin
+        push_read(address);
+      end
+      if ($urandom_range(15) == 0) push(DoInputs);
+    end
+  endfunction
+
+  initial begin
+    errors        = 0;
+    checks        = 0;
+    cycle_count   = 0;
+    event_percent = 0;
+    event_kind    = 0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    err           = '0;
+    rst_n         = 1'b1;  // the first operation pulls it low
+    load_header();
+    randomize_inputs();
+
+    // reset values, read in the first cycle after reset
+    push(DoReset);
+    push_all_registers();
+
+    // unmapped addresses and read-only registers
+    push_address_sweep(3000);
+
+    // every table entry written with random strobes and read back
+    for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+      push_write(queue_offset[queue], $urandom(), 4'($urandom()));
+    end
+    push_all_registers();
+
+    // scrub-set clear pulses, including a write of zero and one without its strobe
+    push_write(errset_offset, 32'h1);
+    push_write(errset_offset, 32'h0);
+    push_write(errset_offset, 32'h1, 4'b1110);
+    push_write(errset_offset, 32'hFFFF_FFFF);
+
+    // error traffic from several slices at once, alongside register traffic
+    push_events(10);
+    push_register_traffic(3000);
+    push_events(60);
+    push_register_traffic(1500);
+    push_events(2);
+    push_register_traffic(1500);
+
+    // capture frozen across many events, then released
+    push_events(30);
+    repeat (50) push(DoIdle);
+    push_read(capture_offset);
+    push_read(addr_lo_offset);
+    push_read(addr_hi_offset);
+    push_write(capture_offset, 32'(cap_valid_mask));
+    push_read(capture_offset);
+
+    // every source of every slice at once until a count saturates
+    push_events(100, ErrDataCorr);
+    repeat (4200) push(DoIdle);
+    push(DoSaturated, 16'(ErrDataCorr));
+    push_read(count_offset[ErrDataCorr]);
+    push_write(count_offset[ErrDataCorr], '0);
+    push_read(count_offset[ErrDataCorr]);
+    push_events(0);
+    repeat (3) push(DoIdle);
+    push_all_registers();
+
+    // interrupt enables and status clears
+    push_write(irq_en_offset, 32'(kind_mask));
+    push_write(err_status_offset, 32'(kind_mask), 4'b0001);
+    push_write(err_status_offset, 32'(kind_mask));
+    push_read(err_status_offset);
+    push_write(irq_en_offset, '0);
+
+    // reset in the middle of traffic and of a transfer, then an access at once
+    push_events(40);
+    repeat (20) push(DoIdle);
+    push_write(ctrl_offset, $urandom());
+    push(DoReset, 16'd1);
+    push_events(0);
+    push_all_registers();
+    push_events(20);
+    push_register_traffic(1000);
+    push_read(id_offset);
+
+    run_ops();
+
+    $display("ia_cfg: %0d cycles, %0d checks, %0d errors", cycle_count, checks, errors);
+    if (errors == 0 && checks > 10000) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "TEST FAILED: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,448 @@
+// APB4 register block: tables, scrub control, error logs and the interrupt.
+module ia_cfg
+  import ia_llc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic        apb_psel_i,
+    input  logic        apb_penable_i,
+    input  logic        apb_pwrite_i,
+    input  logic [15:0] apb_paddr_i,
+    input  logic [31:0] apb_pwdata_i,
+    input  logic [ 3:0] apb_pstrb_i,
+    input  logic [ 2:0] apb_pprot_i,
+    output logic        apb_pready_o,
+    output logic [31:0] apb_prdata_o,
+    output logic        apb_pslverr_o,
+
+    // slices
+    input  logic         [NumSlices-1:0]                      init_done_i,
+    output logic         [NumQueues-1:0][       PartBits-1:0] part_table_o,
+    output logic         [NumAgents-1:0][       PartBits-1:0] agent_part_o,
+    output slice_cfg_t                                        slice_cfg_o,
+    output quota_flags_t                                      quota_o,
+    input  occ_count_t   [NumSlices-1:0][       NumParts-1:0] occ_i,
+    input  logic         [NumSlices-1:0]                      occ_approx_i,
+    input  err_event_t   [NumSlices-1:0][SliceErrSources-1:0] err_i,
+    output logic                                              irq_o
+);
+
+  `include "ia_assert.svh"
+
+  // REGISTER MAP
+  // Byte offsets. The low two address bits are ignored.
+  localparam logic [15:0] IdOffset = 16'h0000;
+  localparam logic [15:0] VersionOffset = 16'h0004;
+  localparam logic [15:0] StatusOffset = 16'h0008;
+  localparam logic [15:0] CtrlOffset = 16'h0010;
+  localparam logic [15:0] ErrsetClearOffset = 16'h0014;
+  localparam logic [15:0] ErrStatusOffset = 16'h0100;
+  localparam logic [15:0] ErrIrqEnOffset = 16'h0104;
+  localparam logic [15:0] ErrCaptureOffset = 16'h0108;
+  localparam logic [15:0] ErrAddrLoOffset = 16'h010C;
+  localparam logic [15:0] ErrAddrHiOffset = 16'h0110;
+  localparam logic [15:0] ErrCountBase = 16'h0140;  // one word per error kind
+  localparam logic [15:0] AgentPartBase = 16'h0200;
+  localparam logic [15:0] OccBase = 16'h0300;
+  localparam logic [15:0] QueuePartBase = 16'h1000;
+
+  localparam logic [31:0] IdValue = 32'h4941_4C43;  // "IALC"
+  localparam logic [31:0] VersionValue = 32'h0000_0100;  // 1.0
+
+  // field positions
+  localparam int unsigned StatusApproxBit = 8;
+  localparam int unsigned CtrlIntervalLsb = 16;
+  localparam int unsigned CaptureKindLsb = 0;
+  localparam int unsigned CaptureSliceLsb = 4;
+  localparam int unsigned CaptureSourceLsb = 6;
+  localparam int unsigned CaptureSetLsb = 8;
+  localparam int unsigned CaptureWayLsb = 20;
+  localparam int unsigned CaptureValidBit = 31;
+  localparam int unsigned AddrLoLineBits = 32 - LineOffsetBits;
+
+  localparam logic [15:0] ScrubIntervalReset = 16'd1024;
+  localparam int unsigned SourceBits = $clog2(SliceErrSources);
+  localparam int unsigned NumEvents = NumSlices * SliceErrSources;
+  localparam int unsigned EventCountBits = $clog2(NumEvents + 1);
+  localparam int unsigned OccSumBits = $bits(occ_count_t) + SliceBits;
+
+  typedef logic [NumErrKinds-1:0] kind_mask_t;
+
+  // Uncorrectable tag and data errors, memory write errors, orphan
+  // writebacks and host protocol errors interrupt out of reset.
+  localparam kind_mask_t IrqEnReset = kind_mask_t'(
+      (1 << ErrTagUncorr) | (1 << ErrDataUncorr) | (1 << ErrMemWrite) | (1 << ErrOrphanWb) |
+      (1 << ErrHostProto));
+
+  typedef struct packed {
+    err_kind_e             kind;
+    logic [SliceBits-1:0]  slice;
+    logic [SourceBits-1:0] source;
+    la_t                   line;
+    set_t                  set;
+    way_t                  way;
+  } capture_t;
+
+  // APB DECODE
+  logic                                             pready_q;
+  logic                                             setup;
+  logic                                             access;
+  logic                                             write_access;
+  logic                                             capture_write;
+  logic                                             capture_clear;
+  logic       [NumErrKinds-1:0]                     write_mask;
+  logic       [           15:0]                     word_addr;
+  logic                                             hit_queue;
+  logic                                             hit_agent;
+  logic                                             hit_occ;
+  logic                                             hit_count;
+  logic       [  QueueBits-1:0]                     queue_index;
+  logic       [  AgentBits-1:0]                     agent_index;
+  logic       [   PartBits-1:0]                     occ_index;
+  logic       [            3:0]                     count_index;
+  logic                                             mapped;
+  logic                                             read_only;
+  logic       [           31:0]                     read_data;
+  logic       [           31:0]                     prdata_q;
+  logic                                             pslverr_q;
+
+  // REGISTERS
+  logic       [  NumQueues-1:0][      PartBits-1:0] part_table_q;
+  logic       [  NumAgents-1:0][      PartBits-1:0] agent_part_q;
+  logic                                             scrub_enable_q;
+  logic       [           15:0]                     scrub_interval_q;
+  logic                                             errset_clear_q;
+  kind_mask_t                                       err_status_q;
+  kind_mask_t                                       err_status_d;
+  kind_mask_t                                       irq_enable_q;
+  logic       [NumErrKinds-1:0][              15:0] err_count_q;
+  logic       [NumErrKinds-1:0][              15:0] err_count_d;
+  logic                                             capture_valid_q;
+  logic                                             capture_valid_d;
+  capture_t                                         capture_q;
+  capture_t                                         capture_d;
+
+  // EVENT STAGE
+  logic       [NumErrKinds-1:0][EventCountBits-1:0] kind_events;
+  logic       [NumErrKinds-1:0][EventCountBits-1:0] kind_events_q;
+  logic                                             first_valid;
+  logic                                             first_valid_q;
+  capture_t                                         first_event;
+  capture_t                                         first_event_q;
+
+  logic       [ OccSumBits-1:0]                     occ_sum;
+  logic                                             unused_pprot;
+
+  // Protection attributes are accepted and ignored.
+  assign unused_pprot = ^apb_pprot_i;
+
+  // PREADY stays low in reset and for one cycle after it, so a transfer
+  // that started during reset is decoded again before it completes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+    end
+  end
+
+  assign setup = apb_psel_i && (!apb_penable_i || !pready_q);
+  assign access = apb_psel_i && apb_penable_i && pready_q;
+  assign word_addr = {apb_paddr_i[15:2], 2'b00};
+  assign write_mask = NumErrKinds'({{8{apb_pstrb_i[1]}}, {8{apb_pstrb_i[0]}}});
+
+  // Table windows
+  assign hit_queue = (word_addr[15:10] == QueuePartBase[15:10]);
+  assign hit_agent = (word_addr[15:5] == AgentPartBase[15:5]);
+  assign hit_occ = (word_addr[15:7] == OccBase[15:7]);
+  assign queue_index = word_addr[2+:QueueBits];
+  assign agent_index = word_addr[2+:AgentBits];
+  assign occ_index = word_addr[2+:PartBits];
+  assign count_index = word_addr[5:2];
+  assign hit_count   = (word_addr[15:6] == ErrCountBase[15:6]) && (count_index != 4'(ErrNone)) &&
+                       (count_index < 4'(NumErrKinds));
+
+  // OCCUPANCY SUM
+  always_comb begin
+    occ_sum = '0;
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      occ_sum += OccSumBits'(occ_i[slice][occ_index]);
+    end
+  end
+
+  // READ MUX
+  // Read data and the error response are chosen in the setup phase and
+  // registered, so the access phase drives both straight from flops.
+  always_comb begin
+    read_data = '0;
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    if (hit_queue) begin
+      read_data[PartBits-1:0] = part_table_q[queue_index];
+    end else if (hit_agent) begin
+      read_data[PartBits-1:0] = agent_part_q[agent_index];
+    end else if (hit_occ) begin
+      read_data[OccSumBits-1:0] = occ_sum;
+      read_only = 1'b1;
+    end else if (hit_count) begin
+      for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+        if (count_index == 4'(kind)) read_data[15:0] = err_count_q[kind];
+      end
+    end else begin
+      case (word_addr)
+        IdOffset: begin
+          read_data = IdValue;
+          read_only = 1'b1;
+        end
+        VersionOffset: begin
+          read_data = VersionValue;
+          read_only = 1'b1;
+        end
+        StatusOffset: begin
+          read_data[NumSlices-1:0] = init_done_i;
+          read_data[StatusApproxBit] = |occ_approx_i;
+          read_only = 1'b1;
+        end
+        CtrlOffset: begin
+          read_data[0] = scrub_enable_q;
+          read_data[CtrlIntervalLsb+:16] = scrub_interval_q;
+        end
+        ErrsetClearOffset: begin
+          read_data = '0;
+        end
+        ErrStatusOffset: begin
+          read_data[NumErrKinds-1:0] = err_status_q;
+        end
+        ErrIrqEnOffset: begin
+          read_data[NumErrKinds-1:0] = irq_enable_q;
+        end
+        ErrCaptureOffset: begin
+          if (capture_valid_q) begin
+            read_data[CaptureKindLsb+:4]            = capture_q.kind;
+            read_data[CaptureSliceLsb+:SliceBits]   = capture_q.slice;
+            read_data[CaptureSourceLsb+:SourceBits] = capture_q.source;
+            read_data[CaptureSetLsb+:MaxSetBits]    = capture_q.set;
+            read_data[CaptureWayLsb+:WayBits]       = capture_q.way;
+            read_data[CaptureValidBit]              = 1'b1;
+          end
+        end
+        ErrAddrLoOffset: begin
+          if (capture_valid_q) begin
+            read_data = {capture_q.line[AddrLoLineBits-1:0], {LineOffsetBits{1'b0}}};
+          end
+          read_only = 1'b1;
+        end
+        ErrAddrHiOffset: begin
+          if (capture_valid_q) begin
+            read_data[LaWidth-AddrLoLineBits-1:0] = capture_q.line[LaWidth-1:AddrLoLineBits];
+          end
+          read_only = 1'b1;
+        end
+        default: begin
+          mapped = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (setup) begin
+      prdata_q  <= apb_pwrite_i ? '0 : read_data;
+      pslverr_q <= !mapped || (apb_pwrite_i && read_only);
+    end
+  end
+
+  assign apb_pready_o  = pready_q;
+  assign apb_prdata_o  = prdata_q;
+  assign apb_pslverr_o = access && pslverr_q;
+
+  // A write that is answered with an error changes nothing.
+  assign write_access  = access && apb_pwrite_i && !pslverr_q;
+  assign capture_write = write_access && (word_addr == ErrCaptureOffset);
+  assign capture_clear = capture_write && apb_pstrb_i[3] && apb_pwdata_i[CaptureValidBit];
+
+  // TABLES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+        part_table_q[queue] <= PartBits'(queue);
+      end
+      agent_part_q <= '0;
+    end else if (write_access && apb_pstrb_i[0]) begin
+      if (hit_queue) part_table_q[queue_index] <= apb_pwdata_i[PartBits-1:0];
+      if (hit_agent) agent_part_q[agent_index] <= apb_pwdata_i[PartBits-1:0];
+    end
+  end
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_enable_q   <= 1'b1;
+      scrub_interval_q <= ScrubIntervalReset;
+      irq_enable_q     <= IrqEnReset;
+      errset_clear_q   <= 1'b0;
+    end else begin
+      errset_clear_q <= write_access && (word_addr == ErrsetClearOffset) && apb_pstrb_i[0] &&
+                        apb_pwdata_i[0];
+      if (write_access && (word_addr == CtrlOffset)) begin
+        if (apb_pstrb_i[0]) scrub_enable_q <= apb_pwdata_i[0];
+        if (apb_pstrb_i[2]) scrub_interval_q[7:0] <= apb_pwdata_i[CtrlIntervalLsb+:8];
+        if (apb_pstrb_i[3]) scrub_interval_q[15:8] <= apb_pwdata_i[CtrlIntervalLsb+8+:8];
+      end
+      if (write_access && (word_addr == ErrIrqEnOffset)) begin
+        irq_enable_q <= (irq_enable_q & ~write_mask) | (apb_pwdata_i[NumErrKinds-1:0] & write_mask);
+      end
+    end
+  end
+
+  assign slice_cfg_o.scrub_enable   = scrub_enable_q;
+  assign slice_cfg_o.scrub_interval = scrub_interval_q;
+  assign slice_cfg_o.errset_clear   = errset_clear_q;
+  assign part_table_o               = part_table_q;
+  assign agent_part_o               = agent_part_q;
+  assign quota_o                    = '0;
+
+  // EVENT STAGE
+  // Every event of the cycle is counted, and the capture takes the lowest slice
+  // and then the lowest source. Kinds outside the enum are dropped.
+  always_comb begin
+    kind_events = '0;
+    first_valid = 1'b0;
+    first_event = '0;
+    for (int signed slice = NumSlices - 1; slice >= 0; slice--) begin
+      for (int signed source = SliceErrSources - 1; source >= 0; source--) begin
+        if (err_i[slice][source].valid && err_i[slice][source].kind != ErrNone &&
+            int'(err_i[slice][source].kind) < NumErrKinds) begin
+          for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+            if (err_i[slice][source].kind == err_kind_e'(kind)) kind_events[kind] += 1'b1;
+          end
+          first_valid        = 1'b1;
+          first_event.kind   = err_i[slice][source].kind;
+          first_event.slice  = SliceBits'(slice);
+          first_event.source = SourceBits'(source);
+          first_event.line   = err_i[slice][source].line;
+          first_event.set    = err_i[slice][source].set;
+          first_event.way    = err_i[slice][source].way;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_events_q <= '0;
+      first_valid_q <= 1'b0;
+    end else begin
+      kind_events_q <= kind_events;
+      first_valid_q <= first_valid;
+    end
+  end
+
+  // The staged event needs no reset because first_valid_q qualifies it.
+  always_ff @(posedge clk_i) begin
+    if (first_valid) first_event_q <= first_event;
+  end
+
+  // ERROR LOG
+  // A new event wins over a clear of the same cycle: its status bit stays
+  // set, its count restarts from the events of that cycle, and it is captured.
+  always_comb begin
+    err_status_d    = err_status_q;
+    err_count_d     = err_count_q;
+    capture_valid_d = capture_valid_q;
+    capture_d       = capture_q;
+
+    if (write_access && (word_addr == ErrStatusOffset)) begin
+      err_status_d &= ~(apb_pwdata_i[NumErrKinds-1:0] & write_mask);
+    end
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      if (write_access && hit_count && count_index == 4'(kind) && apb_pstrb_i[1:0] != '0) begin
+        err_count_d[kind] = '0;
+      end
+    end
+    if (capture_clear) begin
+      capture_valid_d = 1'b0;
+    end
+
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      if (kind_events_q[kind] != '0) begin
+        err_status_d[kind] = 1'b1;
+        if (17'(err_count_d[kind]) + 17'(kind_events_q[kind]) > 17'hFFFF) begin
+          err_count_d[kind] = '1;
+        end else begin
+          err_count_d[kind] = err_count_d[kind] + 16'(kind_events_q[kind]);
+        end
+      end
+    end
+
+    if (first_valid_q && !capture_valid_d) begin
+      capture_valid_d = 1'b1;
+      capture_d       = first_event_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_status_q    <= '0;
+      err_count_q     <= '0;
+      capture_valid_q <= 1'b0;
+    end else begin
+      err_status_q    <= err_status_d;
+      err_count_q     <= err_count_d;
+      capture_valid_q <= capture_valid_d;
+    end
+  end
+
+  // Captured fields read as zero without the valid bit, so they need no reset.
+  always_ff @(posedge clk_i) begin
+    capture_q <= capture_d;
+  end
+
+  assign irq_o = |(err_status_q & irq_enable_q);
+
+  // ASSERTIONS
+  `IA_ASSERT(AccessAfterSetup, access |-> $past(setup))
+  `IA_ASSERT(AccessFollowsSetup, setup |=> access && $stable(apb_paddr_i) && $stable(apb_pwrite_i)
+                                 && $stable(apb_pwdata_i) && $stable(apb_pstrb_i))
+  `IA_ASSERT_KNOWN(PselKnown, apb_psel_i)
+  `IA_ASSERT(AccessKnown, apb_psel_i |-> !$isunknown({apb_penable_i, apb_pwrite_i, apb_paddr_i}))
+  `IA_ASSERT(CaptureHeld, capture_valid_q && !capture_write |=> capture_valid_q)
+  `IA_ASSERT(CaptureFrozen, capture_valid_q && !capture_write |=> $stable(capture_q))
+
+  `IA_COVER(ErrorResponse, access && pslverr_q)
+  `IA_COVER(CaptureClearMeetsEvent, capture_clear && first_valid_q)
+  `IA_COVER(StatusClearMeetsEvent,
+            write_access && word_addr == ErrStatusOffset && kind_events_q != '0)
+
+  for (genvar kind = 1; kind < NumErrKinds; kind++) begin : gen_kind_cover
+    `IA_COVER(SeveralInOneCycle, kind_events_q[kind] > EventCountBits'(1))
+  end
+
+`ifndef SYNTHESIS
+  logic any_saturated;
+
+  always_comb begin
+    any_saturated = 1'b0;
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      if (err_count_q[kind] == '1) any_saturated = 1'b1;
+    end
+  end
+
+  `IA_COVER(CountSaturated, any_saturated)
+`endif
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_event_check
+    for (genvar source = 0; source < SliceErrSources; source++) begin : gen_source
+      `IA_ASSERT(EventKindLegal,
+                 err_i[slice][source].valid |->
+                 err_i[slice][source].kind != ErrNone &&
+                 int'(err_i[slice][source].kind) < NumErrKinds)
+    end
+  end
+
+endmodule

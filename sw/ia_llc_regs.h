@@ -1,0 +1,99 @@
+#ifndef IA_LLC_REGS_H
+#define IA_LLC_REGS_H
+
+/* Byte offsets from the base of the APB window. Every register is 32 bits. */
+
+/* IDENTIFICATION */
+#define IA_LLC_ID_OFFSET                    0x0000u
+#define IA_LLC_ID_VALUE                     0x49414C43u
+#define IA_LLC_VERSION_OFFSET               0x0004u
+#define IA_LLC_VERSION_MINOR_SHIFT          0u
+#define IA_LLC_VERSION_MINOR_MASK           0x000000FFu
+#define IA_LLC_VERSION_MAJOR_SHIFT          8u
+#define IA_LLC_VERSION_MAJOR_MASK           0x0000FF00u
+#define IA_LLC_VERSION_VALUE                0x00000100u
+
+/* STATUS */
+#define IA_LLC_STATUS_OFFSET                0x0008u
+#define IA_LLC_STATUS_INIT_DONE_SHIFT       0u
+#define IA_LLC_STATUS_INIT_DONE_MASK        0x0000000Fu
+#define IA_LLC_STATUS_OCC_APPROX_SHIFT      8u
+#define IA_LLC_STATUS_OCC_APPROX_MASK       0x00000100u
+
+/* CONTROL */
+#define IA_LLC_CTRL_OFFSET                  0x0010u
+#define IA_LLC_CTRL_SCRUB_EN_SHIFT          0u
+#define IA_LLC_CTRL_SCRUB_EN_MASK           0x00000001u
+#define IA_LLC_CTRL_SCRUB_INTERVAL_SHIFT    16u
+#define IA_LLC_CTRL_SCRUB_INTERVAL_MASK     0xFFFF0000u
+#define IA_LLC_CTRL_RESET                   0x04000001u
+
+#define IA_LLC_ERRSET_CLEAR_OFFSET          0x0014u
+#define IA_LLC_ERRSET_CLEAR_SHIFT           0u
+#define IA_LLC_ERRSET_CLEAR_MASK            0x00000001u
+
+/* ERROR KINDS, bit positions in ERR_STATUS and ERR_IRQ_EN */
+#define IA_LLC_ERR_TAG_CORR                 1u
+#define IA_LLC_ERR_TAG_UNCORR               2u
+#define IA_LLC_ERR_DATA_CORR                3u
+#define IA_LLC_ERR_DATA_UNCORR              4u
+#define IA_LLC_ERR_MEM_READ                 5u
+#define IA_LLC_ERR_MEM_WRITE                6u
+#define IA_LLC_ERR_ORPHAN_WB                7u
+#define IA_LLC_ERR_HOST_PROTO               8u
+#define IA_LLC_ERR_ERRSET_FULL              9u
+#define IA_LLC_ERR_KINDS                    10u
+#define IA_LLC_ERR_KIND_MASK                0x000003FEu
+
+/* ERROR LOG */
+#define IA_LLC_ERR_STATUS_OFFSET            0x0100u
+#define IA_LLC_ERR_IRQ_EN_OFFSET            0x0104u
+#define IA_LLC_ERR_IRQ_EN_RESET             0x000001D4u
+
+#define IA_LLC_ERR_CAPTURE_OFFSET           0x0108u
+#define IA_LLC_ERR_CAPTURE_KIND_SHIFT       0u
+#define IA_LLC_ERR_CAPTURE_KIND_MASK        0x0000000Fu
+#define IA_LLC_ERR_CAPTURE_SLICE_SHIFT      4u
+#define IA_LLC_ERR_CAPTURE_SLICE_MASK       0x00000030u
+#define IA_LLC_ERR_CAPTURE_SOURCE_SHIFT     6u
+#define IA_LLC_ERR_CAPTURE_SOURCE_MASK      0x000000C0u
+#define IA_LLC_ERR_CAPTURE_SET_SHIFT        8u
+#define IA_LLC_ERR_CAPTURE_SET_MASK         0x0007FF00u
+#define IA_LLC_ERR_CAPTURE_WAY_SHIFT        20u
+#define IA_LLC_ERR_CAPTURE_WAY_MASK         0x00F00000u
+#define IA_LLC_ERR_CAPTURE_VALID_SHIFT      31u
+#define IA_LLC_ERR_CAPTURE_VALID_MASK       0x80000000u
+
+#define IA_LLC_ERR_ADDR_LO_OFFSET           0x010Cu
+#define IA_LLC_ERR_ADDR_HI_OFFSET           0x0110u
+#define IA_LLC_ERR_ADDR_HI_MASK             0x000000FFu
+
+#define IA_LLC_ERR_COUNT_BASE               0x0140u
+#define IA_LLC_ERR_COUNT_OFFSET(kind)       (IA_LLC_ERR_COUNT_BASE + 4u * (unsigned)(kind))
+#define IA_LLC_ERR_COUNT_MASK               0x0000FFFFu
+
+/* ERROR SOURCES within a slice, as reported in ERR_CAPTURE */
+#define IA_LLC_ERR_SOURCE_TAG               0u
+#define IA_LLC_ERR_SOURCE_DATA              1u
+#define IA_LLC_ERR_SOURCE_MEMORY            2u
+#define IA_LLC_ERR_SOURCE_HOST              3u
+
+/* HOST-AGENT PARTITION MAP */
+#define IA_LLC_AGENTS                       8u
+#define IA_LLC_AGENT_PART_BASE              0x0200u
+#define IA_LLC_AGENT_PART_OFFSET(agent)     (IA_LLC_AGENT_PART_BASE + 4u * (unsigned)(agent))
+#define IA_LLC_AGENT_PART_MASK              0x0000001Fu
+
+/* OCCUPANCY, lines of each partition summed over the slices */
+#define IA_LLC_PARTS                        32u
+#define IA_LLC_OCC_BASE                     0x0300u
+#define IA_LLC_OCC_OFFSET(part)             (IA_LLC_OCC_BASE + 4u * (unsigned)(part))
+#define IA_LLC_OCC_MASK                     0x0003FFFFu
+
+/* QUEUE-TO-PARTITION TABLE */
+#define IA_LLC_QUEUES                       256u
+#define IA_LLC_QUEUE_PART_BASE              0x1000u
+#define IA_LLC_QUEUE_PART_OFFSET(queue)     (IA_LLC_QUEUE_PART_BASE + 4u * (unsigned)(queue))
+#define IA_LLC_QUEUE_PART_MASK              0x0000001Fu
+
+#endif
