@@ -109,8 +109,8 @@ module ia_ram #(
                 (total < best_total || (total == best_total && count < best_count))) begin
               best_total = total;
               best_count = count;
-              for (int unsigned slot = 0; slot < MaxCover; slot++) begin
-                best[slot] = (pick[slot] < kinds) ? 4'(first + pick[slot]) : 4'(KindNone);
+              for (int unsigned column = 0; column < MaxCover; column++) begin
+                best[column] = (pick[column] < kinds) ? 4'(first + pick[column]) : 4'(KindNone);
               end
             end
           end
