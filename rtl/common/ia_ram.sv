@@ -127,8 +127,8 @@ module ia_ram #(
     widest = kind_width(family_first(family));
     chosen = remainder_cover(family, width % widest);
     count  = width / widest;
-    for (int unsigned slot = 0; slot < MaxCover; slot++) begin
-      if (chosen[slot] != 4'(KindNone)) count++;
+    for (int unsigned column = 0; column < MaxCover; column++) begin
+      if (chosen[column] != 4'(KindNone)) count++;
     end
     return count;
   endfunction
