@@ -3,8 +3,8 @@
 # simulator: SystemVerilog testbenches and C++ harnesses
 SIM_RUN      ?= poppy sim
 SIM_VERILATE ?= poppy verilate
-SIM_SEED_OPT ?= --seed
-SIM_RANDOM_START ?= --two-state=random:$(1) --two-state-module $(2)
+# options for a random two-state start of one module: printf format of seed and module
+SIM_RANDOM_START_FMT ?= --two-state=random:%s --two-state-module %s
 
 # structural check of the elaborated design
 ELAB_CHECK   ?= gatesyn lint --rules chip --no-latches
