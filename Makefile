@@ -57,7 +57,7 @@ elab-%: | $(BUILD)
 
 # TESTS
 test: | $(BUILD)
-	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" bash dv/run_suite.sh dv/suite.txt $(BUILD)/tests
+	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" bash dv/run_suite.sh dv/suite.txt $(BUILD)/tests
 
 # MODEL CHECK (outside CI)
 model:

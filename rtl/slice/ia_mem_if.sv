@@ -1,0 +1,696 @@
+// Line buffer pool, its bank scheduler and the memory AXI4 manager of one slice.
+module ia_mem_if (
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+
+  // client write-data lanes
+  input  logic [ia_llc_pkg::WdLanes-1:0]         wd_valid_i,
+  output logic [ia_llc_pkg::WdLanes-1:0]         wd_ready_o,
+  input  ia_llc_pkg::wd_beat_t [ia_llc_pkg::WdLanes-1:0] wd_i,
+  output ia_llc_pkg::pool_idx_t [ia_llc_pkg::WdLanes-1:0] wd_entry_o,
+
+  // pipeline candidates
+  output logic [1:0]                             pool_cand_valid_o,
+  output ia_llc_pkg::pool_idx_t [1:0]            pool_cand_o,
+  input  logic [1:0]                             pool_take_i,
+  output logic                                   pool_freed_o,
+  input  logic [2:0]                             pool_free_i,
+  input  ia_llc_pkg::pool_idx_t [2:0]            pool_free_idx_i,
+
+  // tracker entry fields
+  input  ia_llc_pkg::pool_idx_t [ia_llc_pkg::TrackerEntries-1:0] entry_fill_pool_i,
+  input  ia_llc_pkg::pool_idx_t [ia_llc_pkg::TrackerEntries-1:0] entry_victim_pool_i,
+  input  ia_llc_pkg::la_t [ia_llc_pkg::TrackerEntries-1:0]       entry_line_i,
+  input  ia_llc_pkg::la_t [ia_llc_pkg::TrackerEntries-1:0]       entry_mw_line_i,
+  input  ia_llc_pkg::port_t [ia_llc_pkg::TrackerEntries-1:0]     waiter_port_i,
+  input  ia_llc_pkg::tid_t [ia_llc_pkg::TrackerEntries-1:0]      waiter_tid_i,
+
+  // fill requests
+  input  logic                                   ar_valid_i,
+  output logic                                   ar_ready_o,
+  input  ia_llc_pkg::trk_idx_t                   ar_idx_i,
+  input  ia_llc_pkg::la_t                        ar_line_i,
+
+  // memory writes
+  input  logic                                   mw_valid_i,
+  output logic                                   mw_ready_o,
+  input  ia_llc_pkg::trk_idx_t                   mw_idx_i,
+  input  ia_llc_pkg::la_t                        mw_line_i,
+  input  ia_llc_pkg::pool_idx_t                  mw_pool_i,
+  input  logic                                   mw_strobed_i,
+
+  // pool reads toward the data array and the response port
+  input  logic                                   job_valid_i,
+  output logic                                   job_ready_o,
+  input  ia_llc_pkg::trk_idx_t                   job_idx_i,
+  input  logic                                   job_rsp_i,
+  input  logic                                   job_write_i,
+  input  logic                                   job_merge_i,
+  input  logic                                   job_synth_i,
+  input  logic                                   job_full_strb_i,
+  input  ia_llc_pkg::pool_idx_t                  job_src_pool_i,
+  input  ia_llc_pkg::pool_idx_t                  job_data_pool_i,
+  input  ia_llc_pkg::set_t                       job_set_i,
+  input  ia_llc_pkg::way_t                       job_way_i,
+  input  ia_llc_pkg::port_t                      job_port_i,
+  input  ia_llc_pkg::tid_t                       job_tid_i,
+  input  logic [ia_llc_pkg::TrackerEntries-1:0]  job_waiters_i,
+
+  // progress events
+  output logic                                   fill_done_o,
+  output ia_llc_pkg::trk_idx_t                   fill_done_idx_o,
+  output logic                                   victim_done_o,
+  output ia_llc_pkg::trk_idx_t                   victim_done_idx_o,
+  output logic                                   mw_done_o,
+  output ia_llc_pkg::trk_idx_t                   mw_done_idx_o,
+  output logic                                   answered_o,
+  output ia_llc_pkg::trk_idx_t                   answered_idx_o,
+  output logic                                   waiter_free_o,
+  output ia_llc_pkg::trk_idx_t                   waiter_free_idx_o,
+
+  // data array ports
+  input  logic                                   dat_b_rsp_valid_i,
+  output logic                                   dat_b_rsp_ready_o,
+  input  ia_slice_pkg::dat_rd_rsp_t              dat_b_rsp_i,
+  output logic                                   dat_w_valid_o,
+  input  logic                                   dat_w_ready_i,
+  output ia_slice_pkg::dat_wr_req_t              dat_w_req_o,
+
+  // read responses
+  output logic                                   rsp_valid_o,
+  input  logic                                   rsp_ready_i,
+  output ia_llc_pkg::slice_rsp_t                 rsp_o,
+
+  // memory AXI4
+  output logic                                   mem_aw_valid_o,
+  input  logic                                   mem_aw_ready_i,
+  output ia_llc_pkg::mem_ax_t                    mem_aw_o,
+  output logic                                   mem_w_valid_o,
+  input  logic                                   mem_w_ready_i,
+  output ia_llc_pkg::mem_w_t                     mem_w_o,
+  input  logic                                   mem_b_valid_i,
+  output logic                                   mem_b_ready_o,
+  input  ia_llc_pkg::mem_b_t                     mem_b_i,
+  output logic                                   mem_ar_valid_o,
+  input  logic                                   mem_ar_ready_i,
+  output ia_llc_pkg::mem_ax_t                    mem_ar_o,
+  input  logic                                   mem_r_valid_i,
+  output logic                                   mem_r_ready_o,
+  input  ia_llc_pkg::mem_r_t                     mem_r_i,
+
+  output ia_llc_pkg::err_event_t                 err_o
+);
+
+  import ia_llc_pkg::*;
+
+  `include "ia_assert.svh"
+
+  localparam int unsigned Banks = PoolBanks;
+  localparam int unsigned PoolBankBits = $clog2(PoolBanks);
+  localparam int unsigned Rows = 2 * PoolEntries / PoolBanks;  // 32 rows per bank
+  localparam int unsigned RowBits = $clog2(Rows);
+  localparam int unsigned BeatWords = BeatBits / 64;
+  localparam int unsigned Lanes = WdLanes;
+  localparam int unsigned ErrSources = 4;
+
+  typedef struct packed {
+    logic [BeatBytes-1:0] strb;
+    logic                 poison;
+    logic [BeatWords-1:0][DataCheckBits-1:0] check;
+    logic [BeatBits-1:0]  data;
+  } pool_row_t;  // 321 bits
+
+  localparam int unsigned PoolRowBits = $bits(pool_row_t);
+
+  typedef logic [PoolBankBits-1:0] bank_t;
+  typedef logic [RowBits-1:0] row_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_t bank_of_entry(pool_idx_t entry);
+    return entry[PoolBankBits-1:0];
+  endfunction
+
+  function automatic row_t row_of(pool_idx_t entry, logic half);
+    return {entry[PoolBits-1:PoolBankBits], half};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic resp_bad(axi_resp_e resp);
+    return resp inside {AxiRespSlvErr, AxiRespDecErr};
+  endfunction
+
+  // POOL ALLOCATION
+  logic [Lanes-1:0]      lane_fire;
+  logic [Lanes-1:0]      lane_last;
+  pool_idx_t [Lanes-1:0] lane_entry;
+  logic [Lanes-1:0]      lane_entry_ok;
+
+  ia_pool_alloc u_alloc (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lane_fire_i      (lane_fire),
+    .lane_last_i      (lane_last),
+    .lane_entry_o     (lane_entry),
+    .lane_entry_ok_o  (lane_entry_ok),
+    .pool_cand_valid_o(pool_cand_valid_o),
+    .pool_cand_o      (pool_cand_o),
+    .pool_take_i      (pool_take_i),
+    .pool_free_i      (pool_free_i),
+    .pool_free_idx_i  (pool_free_idx_i),
+    .pool_freed_o     (pool_freed_o)
+  );
+
+  // BANKS
+  logic [Banks-1:0]  bank_ce;
+  logic [Banks-1:0]  bank_we;
+  row_t [Banks-1:0]  bank_addr;
+  pool_row_t [Banks-1:0] bank_wdata;
+  pool_row_t [Banks-1:0] bank_rdata;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
+    ia_ram #(
+      .Depth(Rows),
+      .Width(PoolRowBits)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .ce_i   (bank_ce[bank]),
+      .we_i   (bank_we[bank]),
+      .addr_i (bank_addr[bank]),
+      .wdata_i(bank_wdata[bank]),
+      .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // VICTIM SECOND HALF
+  logic      vh1_valid_q;
+  pool_idx_t vh1_entry_q;
+  trk_idx_t  vh1_idx_q;
+  pool_row_t vh1_row_q;
+
+  // FILL STAGE
+  logic      rs_valid_q;
+  trk_idx_t  rs_idx_q;
+  logic      rs_last_q;
+  logic [BeatBits-1:0] rs_data_q;
+  logic      rs_poison_q;
+  pool_idx_t rs_entry;
+  logic      rs_go;
+  pool_row_t rs_row;
+
+  assign rs_entry = entry_fill_pool_i[rs_idx_q];
+  assign rs_go    = rs_valid_q &&
+                    !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(rs_entry)));
+
+  ia_data_beat_enc u_rs_enc (
+    .data_i  (rs_data_q),
+    .poison_i(rs_poison_q),
+    .check_o (rs_row.check)
+  );
+
+  assign rs_row.data   = rs_data_q;
+  assign rs_row.poison = rs_poison_q;
+  assign rs_row.strb   = '1;
+
+  assign mem_r_ready_o = !rs_valid_q || rs_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_valid_q  <= 1'b0;
+      rs_idx_q    <= '0;
+      rs_last_q   <= 1'b0;
+      rs_poison_q <= 1'b0;
+    end else if (mem_r_valid_i && mem_r_ready_o) begin
+      rs_valid_q  <= 1'b1;
+      rs_idx_q    <= trk_idx_t'(mem_r_i.id);
+      rs_last_q   <= mem_r_i.last;
+      rs_poison_q <= mem_r_i.poison || resp_bad(mem_r_i.resp);
+    end else if (rs_go) begin
+      rs_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_r_valid_i && mem_r_ready_o) rs_data_q <= mem_r_i.data;
+  end
+
+  assign fill_done_o     = rs_go && rs_last_q;
+  assign fill_done_idx_o = rs_idx_q;
+
+  // BANKS HELD BY THE TWO TOP SOURCES
+  logic [Banks-1:0] top_busy;
+
+  always_comb begin
+    top_busy = '0;
+    if (vh1_valid_q) top_busy[bank_of_entry(vh1_entry_q)] = 1'b1;
+    if (rs_go) top_busy[bank_of_entry(rs_entry)] = 1'b1;
+  end
+
+  // CLIENT LANES
+  // The two lanes always point at different banks, so they never meet each other.
+  pool_row_t [Lanes-1:0] lane_row;
+  logic [Banks-1:0]      lane_busy;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    ia_data_beat_enc u_enc (
+      .data_i  (wd_i[lane].data),
+      .poison_i(1'b0),
+      .check_o (lane_row[lane].check)
+    );
+    assign lane_row[lane].data   = wd_i[lane].data;
+    assign lane_row[lane].poison = 1'b0;
+    assign lane_row[lane].strb   = wd_i[lane].strb;
+    assign wd_ready_o[lane] = lane_entry_ok[lane] && !top_busy[bank_of_entry(lane_entry[lane])];
+    assign lane_fire[lane]  = wd_valid_i[lane] && wd_ready_o[lane];
+    assign lane_last[lane]  = wd_i[lane].last;
+    assign wd_entry_o[lane] = lane_entry[lane];
+  end
+
+  always_comb begin
+    lane_busy = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (lane_fire[lane]) lane_busy[bank_of_entry(lane_entry[lane])] = 1'b1;
+    end
+  end
+
+  // VICTIM DATA FROM PORT B
+  trk_idx_t  b_idx;
+  pool_idx_t b_entry;
+  logic      b_fire;
+  pool_row_t [BeatsPerLine-1:0] b_row;
+
+  assign b_idx   = trk_idx_t'(dat_b_rsp_i.tag);
+  assign b_entry = entry_victim_pool_i[b_idx];
+
+  for (genvar half = 0; half < BeatsPerLine; half++) begin : gen_victim_half
+    ia_data_beat_enc u_enc (
+      .data_i  (dat_b_rsp_i.data[half*BeatBits+:BeatBits]),
+      .poison_i(dat_b_rsp_i.poison[half]),
+      .check_o (b_row[half].check)
+    );
+    assign b_row[half].data   = dat_b_rsp_i.data[half*BeatBits+:BeatBits];
+    assign b_row[half].poison = dat_b_rsp_i.poison[half];
+    assign b_row[half].strb   = '1;
+  end
+
+  logic [Banks-1:0] b_blocked;
+
+  assign b_blocked         = top_busy | lane_busy;
+  assign dat_b_rsp_ready_o = !b_blocked[bank_of_entry(b_entry)];
+  assign b_fire            = dat_b_rsp_valid_i && dat_b_rsp_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vh1_valid_q <= 1'b0;
+      vh1_entry_q <= '0;
+      vh1_idx_q   <= '0;
+    end else begin
+      vh1_valid_q <= b_fire;
+      if (b_fire) begin
+        vh1_entry_q <= b_entry;
+        vh1_idx_q   <= b_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_fire) vh1_row_q <= b_row[1];
+  end
+
+  assign victim_done_o     = vh1_valid_q;
+  assign victim_done_idx_o = vh1_idx_q;
+
+  // READERS
+  // Reader 0 and 1 are the two engines toward the data array and the
+  // response port, reader 2 feeds memory writes. They share the banks left
+  // over by the writers, in an order that rotates every cycle.
+  localparam int unsigned Readers = 3;
+  localparam int unsigned OutEngines = 2;
+  localparam int unsigned MemReader = 2;
+
+  logic [Readers-1:0]      rd_req;
+  pool_idx_t [Readers-1:0] rd_entry;
+  logic [Readers-1:0]      rd_half;
+  logic [Readers-1:0]      rd_gnt;
+  trk_idx_t [OutEngines-1:0] out_land_idx;
+  logic [1:0]              reader_turn_q;
+  logic [Banks-1:0]        reader_free;
+  logic [Banks-1:0]        bank_taken;
+  logic                    mwr_req;
+  logic                    mwr_half;
+
+  assign reader_free = ~(top_busy | lane_busy | (b_fire ? (Banks'(1) << bank_of_entry(b_entry)) : '0));
+
+  always_comb begin
+    logic [1:0] reader;
+    bank_taken = '0;
+    rd_gnt     = '0;
+    for (int unsigned step = 0; step < Readers; step++) begin
+      reader = reader_turn_q + 2'(step);
+      if (reader >= 2'(Readers)) reader -= 2'(Readers);
+      if (rd_req[reader] && reader_free[bank_of_entry(rd_entry[reader])] &&
+          !bank_taken[bank_of_entry(rd_entry[reader])]) begin
+        rd_gnt[reader] = 1'b1;
+        bank_taken[bank_of_entry(rd_entry[reader])] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reader_turn_q <= '0;
+    end else begin
+      reader_turn_q <= (reader_turn_q == 2'(Readers - 1)) ? '0 : reader_turn_q + 1'b1;
+    end
+  end
+
+  // BANK PORTS
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_ce[bank]    = 1'b0;
+      bank_we[bank]    = 1'b0;
+      bank_addr[bank]  = '0;
+      bank_wdata[bank] = rs_row;
+      if (vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_t'(bank))) begin
+        bank_ce[bank]    = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_addr[bank]  = row_of(vh1_entry_q, 1'b1);
+        bank_wdata[bank] = vh1_row_q;
+      end else if (rs_go && (bank_of_entry(rs_entry) == bank_t'(bank))) begin
+        bank_ce[bank]    = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_addr[bank]  = row_of(rs_entry, rs_last_q);
+        bank_wdata[bank] = rs_row;
+      end else if (lane_fire[0] && (bank_of_entry(lane_entry[0]) == bank_t'(bank))) begin
+        bank_ce[bank]    = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_addr[bank]  = row_of(lane_entry[0], wd_i[0].half);
+        bank_wdata[bank] = lane_row[0];
+      end else if (lane_fire[1] && (bank_of_entry(lane_entry[1]) == bank_t'(bank))) begin
+        bank_ce[bank]    = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_addr[bank]  = row_of(lane_entry[1], wd_i[1].half);
+        bank_wdata[bank] = lane_row[1];
+      end else if (b_fire && (bank_of_entry(b_entry) == bank_t'(bank))) begin
+        bank_ce[bank]    = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_addr[bank]  = row_of(b_entry, 1'b0);
+        bank_wdata[bank] = b_row[0];
+      end else begin
+        for (int unsigned reader = 0; reader < Readers; reader++) begin
+          if (rd_gnt[reader] && (bank_of_entry(rd_entry[reader]) == bank_t'(bank))) begin
+            bank_ce[bank]   = 1'b1;
+            bank_addr[bank] = row_of(rd_entry[reader], rd_half[reader]);
+          end
+        end
+      end
+    end
+  end
+
+  // ROW DECODE
+  bank_t [Readers-1:0]               rd_bank_q;
+  logic [Readers-1:0]                rd_land_q;
+  pool_row_t [Readers-1:0]           rd_raw;
+  logic [Readers-1:0][BeatBits-1:0]  rd_fixed;
+  logic [Readers-1:0]                rd_poison;
+  logic [Readers-1:0]                rd_corr;
+  logic [Readers-1:0]                rd_uncorr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= '0;
+      rd_land_q <= '0;
+    end else begin
+      for (int unsigned reader = 0; reader < Readers; reader++) begin
+        rd_bank_q[reader] <= bank_of_entry(rd_entry[reader]);
+      end
+      rd_land_q <= rd_gnt;
+    end
+  end
+
+  for (genvar reader = 0; reader < Readers; reader++) begin : gen_reader_dec
+    assign rd_raw[reader] = bank_rdata[rd_bank_q[reader]];
+
+    ia_data_beat_dec u_dec (
+      .data_i  (rd_raw[reader].data),
+      .check_i (rd_raw[reader].check),
+      .poison_i(rd_raw[reader].poison),
+      .data_o  (rd_fixed[reader]),
+      .poison_o(rd_poison[reader]),
+      .corr_o  (rd_corr[reader]),
+      .uncorr_o(rd_uncorr[reader])
+    );
+  end
+
+  logic [OutEngines-1:0][BeatBytes-1:0] out_land_strb;
+
+  for (genvar engine = 0; engine < OutEngines; engine++) begin : gen_out_strb
+    assign out_land_strb[engine] = rd_raw[engine].strb;
+  end
+
+  // OUTWARD LINES
+  ia_pool_out u_out (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .job_valid_i      (job_valid_i),
+    .job_ready_o      (job_ready_o),
+    .job_idx_i        (job_idx_i),
+    .job_rsp_i        (job_rsp_i),
+    .job_write_i      (job_write_i),
+    .job_merge_i      (job_merge_i),
+    .job_synth_i      (job_synth_i),
+    .job_full_strb_i  (job_full_strb_i),
+    .job_src_pool_i   (job_src_pool_i),
+    .job_data_pool_i  (job_data_pool_i),
+    .job_set_i        (job_set_i),
+    .job_way_i        (job_way_i),
+    .job_port_i       (job_port_i),
+    .job_tid_i        (job_tid_i),
+    .job_waiters_i    (job_waiters_i),
+    .rd_req_o         (rd_req[OutEngines-1:0]),
+    .rd_entry_o       (rd_entry[OutEngines-1:0]),
+    .rd_half_o        (rd_half[OutEngines-1:0]),
+    .rd_gnt_i         (rd_gnt[OutEngines-1:0]),
+    .land_idx_o       (out_land_idx),
+    .land_data_i      (rd_fixed[OutEngines-1:0]),
+    .land_strb_i      (out_land_strb),
+    .land_poison_i    (rd_poison[OutEngines-1:0]),
+    .waiter_port_i    (waiter_port_i),
+    .waiter_tid_i     (waiter_tid_i),
+    .answered_o       (answered_o),
+    .answered_idx_o   (answered_idx_o),
+    .waiter_free_o    (waiter_free_o),
+    .waiter_free_idx_o(waiter_free_idx_o),
+    .rsp_valid_o      (rsp_valid_o),
+    .rsp_ready_i      (rsp_ready_i),
+    .rsp_o            (rsp_o),
+    .dat_w_valid_o    (dat_w_valid_o),
+    .dat_w_ready_i    (dat_w_ready_i),
+    .dat_w_req_o      (dat_w_req_o)
+  );
+
+  // MEMORY WRITES
+  logic       aw_valid_q;
+  mem_ax_t    aw_q;
+  logic [1:0] mwj_steps_q;   // halves still to read
+  pool_idx_t  mwj_entry_q;
+  logic       mwj_strobed_q;
+  la_t        mwj_line_q;
+  logic [1:0] mwj_steps_left;
+  logic       mwr_land_last_q;
+  logic       mwr_land_strobed_q;
+  logic       wfifo_in_ready;
+  logic [1:0] wfifo_count;
+  mem_w_t     wfifo_in;
+  logic       mw_take;
+
+  assign mwr_half               = !mwj_steps_q[0];
+  assign mwr_req                = (mwj_steps_q != '0) &&
+                                  ((wfifo_count + 2'(rd_land_q[MemReader])) < 2'd2);
+  assign rd_req[MemReader]      = mwr_req;
+  assign rd_entry[MemReader]    = mwj_entry_q;
+  assign rd_half[MemReader]     = mwr_half;
+  assign mwj_steps_left = mwj_steps_q &
+                          ~(rd_gnt[MemReader] ? (mwj_steps_q[0] ? 2'b01 : 2'b10) : 2'b00);
+  assign mw_ready_o     = (mwj_steps_left == '0) && (!aw_valid_q || mem_aw_ready_i);
+  assign mw_take        = mw_valid_i && mw_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q         <= 1'b0;
+      aw_q               <= '0;
+      mwj_steps_q        <= '0;
+      mwj_entry_q        <= '0;
+      mwj_strobed_q      <= 1'b0;
+      mwj_line_q         <= '0;
+      mwr_land_last_q    <= 1'b0;
+      mwr_land_strobed_q <= 1'b0;
+    end else begin
+      mwr_land_last_q    <= mwr_half;
+      mwr_land_strobed_q <= mwj_strobed_q;
+      if (mw_take) begin
+        aw_valid_q    <= 1'b1;
+        aw_q.id       <= MemIdWidth'(mw_idx_i);
+        aw_q.addr     <= {mw_line_i, LineOffsetBits'(0)};
+        aw_q.len      <= 8'd1;
+        aw_q.size     <= 3'd5;
+        aw_q.burst    <= AxiBurstIncr;
+        aw_q.cache    <= 4'b0011;
+        aw_q.prot     <= 3'b000;
+        mwj_steps_q   <= 2'b11;
+        mwj_entry_q   <= mw_pool_i;
+        mwj_strobed_q <= mw_strobed_i;
+        mwj_line_q    <= mw_line_i;
+      end else begin
+        mwj_steps_q <= mwj_steps_left;
+        if (mem_aw_ready_i) aw_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign wfifo_in.data   = rd_fixed[MemReader];
+  assign wfifo_in.strb   = mwr_land_strobed_q ? rd_raw[MemReader].strb : '1;
+  assign wfifo_in.last   = mwr_land_last_q;
+  assign wfifo_in.poison = rd_poison[MemReader];
+
+  ia_fifo #(
+    .Depth(2),
+    .T    (mem_w_t)
+  ) u_wfifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (rd_land_q[MemReader]),
+    .in_ready_o (wfifo_in_ready),
+    .in_data_i  (wfifo_in),
+    .out_valid_o(mem_w_valid_o),
+    .out_ready_i(mem_w_ready_i),
+    .out_data_o (mem_w_o),
+    .count_o    (wfifo_count)
+  );
+
+  assign mem_aw_valid_o = aw_valid_q;
+  assign mem_aw_o       = aw_q;
+
+  // WRITE RESPONSES
+  assign mem_b_ready_o = 1'b1;
+  assign mw_done_o     = mem_b_valid_i;
+  assign mw_done_idx_o = trk_idx_t'(mem_b_i.id);
+
+  // FILL REQUESTS
+  assign mem_ar_valid_o = ar_valid_i;
+  assign ar_ready_o     = mem_ar_ready_i;
+  always_comb begin
+    mem_ar_o       = '0;
+    mem_ar_o.id    = MemIdWidth'(ar_idx_i);
+    mem_ar_o.addr  = {ar_line_i, LineOffsetBits'(0)};
+    mem_ar_o.len   = 8'd1;
+    mem_ar_o.size  = 3'd5;
+    mem_ar_o.burst = AxiBurstIncr;
+    mem_ar_o.cache = 4'b0011;
+  end
+
+  // ERROR EVENTS
+  // Each source holds one pending event. A new event that finds its source
+  // still pending is dropped, because the log keeps only the first error.
+  err_event_t [ErrSources-1:0] err_new;
+  err_event_t [ErrSources-1:0] err_pend_q;
+  err_event_t                  err_q;
+  logic [ErrSources-1:0]       err_pick;
+
+  always_comb begin
+    err_new = '0;
+    err_new[0].valid = mem_r_valid_i && mem_r_ready_o &&
+                       (mem_r_i.poison || resp_bad(mem_r_i.resp));
+    err_new[0].kind  = ErrMemRead;
+    err_new[0].line  = entry_line_i[trk_idx_t'(mem_r_i.id)];
+    err_new[1].valid = mem_b_valid_i && resp_bad(mem_b_i.resp);
+    err_new[1].kind  = ErrMemWrite;
+    err_new[1].line  = entry_mw_line_i[trk_idx_t'(mem_b_i.id)];
+    for (int unsigned engine = 0; engine < OutEngines; engine++) begin
+      if (rd_land_q[engine] && (rd_corr[engine] || rd_uncorr[engine]) && !err_new[2].valid) begin
+        err_new[2].valid = 1'b1;
+        err_new[2].kind  = rd_uncorr[engine] ? ErrDataUncorr : ErrDataCorr;
+        err_new[2].line  = entry_line_i[out_land_idx[engine]];
+      end
+    end
+    err_new[3].valid = rd_land_q[MemReader] && (rd_corr[MemReader] || rd_uncorr[MemReader]);
+    err_new[3].kind  = rd_uncorr[MemReader] ? ErrDataUncorr : ErrDataCorr;
+    err_new[3].line  = mwj_line_q;
+
+    err_pick = '0;
+    for (int unsigned source = 0; source < ErrSources; source++) begin
+      if (err_pend_q[source].valid && (err_pick == '0)) err_pick[source] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pend_q <= '0;
+      err_q      <= '0;
+    end else begin
+      err_q <= '0;
+      for (int unsigned source = 0; source < ErrSources; source++) begin
+        if (err_pick[source]) begin
+          err_q                    <= err_pend_q[source];
+          err_pend_q[source].valid <= 1'b0;
+        end
+        if (err_new[source].valid && (!err_pend_q[source].valid || err_pick[source])) begin
+          err_pend_q[source] <= err_new[source];
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ORDERING CHECKS
+`ifndef SYNTHESIS
+  logic [TrackerEntries-1:0] wr_out_q;
+  la_t                       wr_line_q [TrackerEntries];
+  logic                      ar_meets_write;
+  logic                      aw_meets_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_out_q <= '0;
+    end else begin
+      if (mem_b_valid_i) wr_out_q[trk_idx_t'(mem_b_i.id)] <= 1'b0;
+      if (mw_take) begin
+        wr_out_q[mw_idx_i]  <= 1'b1;
+        wr_line_q[mw_idx_i] <= mw_line_i;
+      end
+    end
+  end
+
+  always_comb begin
+    ar_meets_write = 1'b0;
+    aw_meets_write = 1'b0;
+    for (int unsigned entry = 0; entry < TrackerEntries; entry++) begin
+      if (wr_out_q[entry] && (wr_line_q[entry] == ar_line_i)) ar_meets_write = 1'b1;
+      if (wr_out_q[entry] && (wr_line_q[entry] == mw_line_i)) aw_meets_write = 1'b1;
+    end
+  end
+
+  `IA_ASSERT(NoReadPastWrite, mem_ar_valid_o && mem_ar_ready_i |-> !ar_meets_write)
+  `IA_ASSERT(WritesOfLineInOrder, mw_take |-> !aw_meets_write)
+  `IA_ASSERT(BExpected, mem_b_valid_i |-> wr_out_q[trk_idx_t'(mem_b_i.id)])
+`endif
+
+  `IA_ASSERT(WriteFifoNeverFull, rd_land_q[MemReader] |-> wfifo_in_ready)
+  `IA_ASSERT(LanesInDifferentBanks, &lane_fire |->
+             bank_of_entry(lane_entry[0]) != bank_of_entry(lane_entry[1]))
+  `IA_ASSERT(ReadIdInRange, mem_r_valid_i |-> (mem_r_i.id >> TrackerBits) == '0)
+  `IA_ASSERT(WriteIdInRange, mem_b_valid_i |-> (mem_b_i.id >> TrackerBits) == '0)
+  `IA_ASSERT(VictimTagInRange, dat_b_rsp_valid_i |-> (dat_b_rsp_i.tag >> TrackerBits) == '0)
+  `IA_ASSERT(ReaderGrantsOnFreeBanks, (bank_taken & ~reader_free) == '0)
+  `IA_ASSERT(ReaderGrantsOnePerBank, $countones(rd_gnt) == $countones(bank_taken))
+  `IA_ASSERT_HANDSHAKE(MemArHandshake, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o)
+  `IA_ASSERT_HANDSHAKE(MemAwHandshake, mem_aw_valid_o, mem_aw_ready_i, mem_aw_o)
+  `IA_ASSERT_HANDSHAKE(MemWHandshake, mem_w_valid_o, mem_w_ready_i, mem_w_o)
+  `IA_ASSERT_HANDSHAKE(BankRspHandshake, dat_b_rsp_valid_i, dat_b_rsp_ready_o, dat_b_rsp_i)
+  `IA_ASSERT_KNOWN(MemArValidKnown, mem_ar_valid_o)
+  `IA_ASSERT_KNOWN(MemAwValidKnown, mem_aw_valid_o)
+  `IA_ASSERT_KNOWN(MemWValidKnown, mem_w_valid_o)
+  `IA_ASSERT_KNOWN(WdReadyKnown, wd_ready_o)
+
+endmodule
