@@ -27,6 +27,7 @@ rtl/slice/ia_miss_path.sv
 rtl/slice/ia_part_repl.sv
 rtl/slice/ia_retry_queue.sv
 rtl/slice/ia_slice_pipe_rsp.sv
+rtl/slice/ia_slice_pipe_err.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv
 rtl/top/ia_host_port.sv

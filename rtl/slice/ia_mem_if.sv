@@ -295,7 +295,9 @@ module ia_mem_if (
   logic [Banks-1:0] b_blocked;
 
   assign b_blocked         = top_busy | lane_busy;
-  assign dat_b_rsp_ready_o = !b_blocked[bank_of_entry(b_entry)];
+  // The entry lookup is only meaningful under valid, so ready is held high
+  // otherwise and never carries an unknown tag into the data array.
+  assign dat_b_rsp_ready_o = !(dat_b_rsp_valid_i && b_blocked[bank_of_entry(b_entry)]);
   assign b_fire            = dat_b_rsp_valid_i && dat_b_rsp_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

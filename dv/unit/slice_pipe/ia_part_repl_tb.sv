@@ -1,0 +1,232 @@
+// Unit testbench of victim choice and occupancy counters against a reference written from the replacement rules.
+module ia_part_repl_tb;
+  import ia_llc_pkg::*;
+
+  localparam int unsigned Rows     = 20000;
+  localparam int unsigned Updates  = 20000;
+  localparam int unsigned Watchdog = 100000;
+
+  logic                        clk;
+  logic                        rst_n;
+  tag_row_t                    row;
+  part_t                       part;
+  logic         [NumWays-1:0]  excl;
+  quota_flags_t                quota;
+  logic                        victim_valid;
+  way_t                        victim_way;
+  logic         [NumWays-1:0]  age_mask;
+  logic         [RrpvBits-1:0] age_amount;
+  logic                        inc_valid;
+  part_t                       inc_part;
+  logic                        dec_valid;
+  part_t                       dec_part;
+  occ_count_t   [NumParts-1:0] occ;
+
+  ia_part_repl dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .row_i         (row),
+    .part_i        (part),
+    .excl_i        (excl),
+    .quota_i       (quota),
+    .victim_valid_o(victim_valid),
+    .victim_way_o  (victim_way),
+    .age_mask_o    (age_mask),
+    .age_amount_o  (age_amount),
+    .inc_valid_i   (inc_valid),
+    .inc_part_i    (inc_part),
+    .dec_valid_i   (dec_valid),
+    .dec_part_i    (dec_part),
+    .occ_o         (occ)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors;
+  int chosen_by_class[3];
+  int none_eligible;
+
+  // REFERENCE
+  // A way is a candidate when it is usable and the quota rules allow it.
+  // Candidates are ranked by (class, not held by a host, RRPV) and the
+  // lowest way wins a tie.
+  function automatic bit ref_eligible(int w);
+    tag_entry_t e = row[w];
+    if (excl[w] || e.disabled || e.state == StP) return 1'b0;
+    if (e.state == StI) return !quota.at_max[part];
+    if (e.part == part) return 1'b1;
+    return !quota.at_max[part] && !quota.at_min[e.part];
+  endfunction
+
+  function automatic int ref_rank(int w);
+    tag_entry_t e = row[w];
+    int cls;
+    if (e.state == StI) cls = 2;
+    else if (quota.at_max[e.part]) cls = 1;
+    else cls = 0;
+    return cls * 8 + ((e.sharers == '0) ? 4 : 0) + int'(e.rrpv);
+  endfunction
+
+  function automatic int ref_victim();
+    int best = -1;
+    int best_rank = -1;
+    for (int w = 0; w < NumWays; w++) begin
+      if (!ref_eligible(w)) continue;
+      if (ref_rank(w) > best_rank) begin
+        best      = w;
+        best_rank = ref_rank(w);
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic check_choice(int n);
+    int              exp_way;
+    int              exp_amount;
+    logic [NumWays-1:0] exp_mask;
+    exp_way = ref_victim();
+    if (victim_valid !== (exp_way >= 0)) begin
+      errors++;
+      $error("row %0d: victim_valid %0b expected %0b", n, victim_valid, exp_way >= 0);
+      return;
+    end
+    if (exp_way < 0) begin
+      none_eligible++;
+      return;
+    end
+    chosen_by_class[ref_rank(exp_way) / 8]++;
+    if (victim_way !== way_t'(exp_way)) begin
+      errors++;
+      $error("row %0d: victim way %0d expected %0d", n, victim_way, exp_way);
+    end
+    exp_amount = (row[exp_way].state == StI) ? 0 : RrpvMax - int'(row[exp_way].rrpv);
+    exp_mask   = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      exp_mask[w] = ref_eligible(w) && (row[w].state != StI) && (w != exp_way);
+    end
+    if (age_amount !== RrpvBits'(exp_amount)) begin
+      errors++;
+      $error("row %0d: age amount %0d expected %0d", n, age_amount, exp_amount);
+    end
+    if (age_mask !== exp_mask) begin
+      errors++;
+      $error("row %0d: age mask %h expected %h", n, age_mask, exp_mask);
+    end
+  endtask
+
+  // STIMULUS
+  task automatic random_row(int unsigned p_invalid, int unsigned p_pend, int unsigned p_held,
+                            int unsigned p_excl, int unsigned p_quota, int unsigned parts);
+    for (int w = 0; w < NumWays; w++) begin
+      tag_entry_t e;
+      e          = '0;
+      e.tag      = tag_t'($urandom);
+      e.part     = part_t'($urandom_range(parts - 1));
+      e.rrpv     = RrpvBits'($urandom_range(RrpvMax));
+      e.disabled = ($urandom_range(99) < 3);
+      e.sharers  = ($urandom_range(99) < p_held) ? 8'($urandom_range(255, 1)) : '0;
+      if ($urandom_range(99) < p_invalid) e.state = StI;
+      else if ($urandom_range(99) < p_pend) e.state = StP;
+      else e.state = $urandom_range(1) ? StC : StD;
+      row[w]  = e;
+      excl[w] = ($urandom_range(99) < p_excl);
+    end
+    part = part_t'($urandom_range(parts - 1));
+    for (int p = 0; p < NumParts; p++) begin
+      quota.at_max[p] = ($urandom_range(99) < p_quota);
+      quota.at_min[p] = ($urandom_range(99) < p_quota);
+    end
+  endtask
+
+  // COUNTERS
+  int model_occ[NumParts];
+
+  task automatic check_counters(int n);
+    for (int p = 0; p < NumParts; p++) begin
+      if (occ[p] !== occ_count_t'(model_occ[p])) begin
+        errors++;
+        $error("update %0d: partition %0d counter %0d expected %0d", n, p, occ[p], model_occ[p]);
+      end
+    end
+  endtask
+
+  initial begin
+    int seed;
+    errors        = 0;
+    none_eligible = 0;
+    for (int c = 0; c < 3; c++) chosen_by_class[c] = 0;
+    // +seed=N reseeds; otherwise the simulator's own seed stands
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    rst_n     = 1'b0;
+    inc_valid = 1'b0;
+    dec_valid = 1'b0;
+    inc_part  = '0;
+    dec_part  = '0;
+    row       = '0;
+    part      = '0;
+    excl      = '0;
+    quota     = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // victim choice, several mixes of states, holders and quota flags
+    for (int n = 0; n < Rows; n++) begin
+      case (n % 5)
+        0: random_row(20, 10, 20, 10, 0, 4);
+        1: random_row(0, 20, 50, 20, 30, 4);
+        2: random_row(5, 40, 80, 40, 50, 3);
+        3: random_row(0, 0, 0, 0, 0, 32);
+        default: random_row($urandom_range(50), $urandom_range(50), $urandom_range(100),
+                            $urandom_range(60), $urandom_range(100), $urandom_range(32, 1));
+      endcase
+      #1;
+      check_choice(n);
+    end
+    $display("victims by class: rest %0d, over maximum %0d, invalid %0d; no candidate %0d",
+             chosen_by_class[0], chosen_by_class[1], chosen_by_class[2], none_eligible);
+    if (chosen_by_class[0] == 0 || chosen_by_class[1] == 0 || chosen_by_class[2] == 0 || none_eligible == 0) begin
+      errors++;
+      $error("a victim class was never exercised");
+    end
+
+    // counters: random increments and decrements, never below zero
+    for (int p = 0; p < NumParts; p++) model_occ[p] = 0;
+    @(negedge clk);
+    check_counters(0);
+    for (int n = 0; n < Updates; n++) begin
+      inc_valid = ($urandom_range(99) < 60);
+      inc_part  = part_t'($urandom_range(7));
+      dec_part  = part_t'($urandom_range(7));
+      dec_valid = ($urandom_range(99) < 50) && (model_occ[dec_part] > 0);
+      if (n % 97 == 0) begin
+        // increment and decrement of one partition in one cycle
+        inc_valid = 1'b1;
+        dec_valid = (model_occ[inc_part] > 0);
+        dec_part  = inc_part;
+      end
+      @(posedge clk);
+      if (inc_valid) model_occ[inc_part]++;
+      if (dec_valid) model_occ[dec_part]--;
+      @(negedge clk);
+      check_counters(n + 1);
+    end
+    inc_valid = 1'b0;
+    dec_valid = 1'b0;
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "partition and replacement test failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", Watchdog);
+  end
+
+endmodule

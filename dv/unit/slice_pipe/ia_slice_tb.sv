@@ -1,0 +1,1041 @@
+// Slice smoke test: directed reads and writes through one slice against a golden line memory.
+module ia_slice_tb;
+  import ia_llc_pkg::*;
+  import ia_slice_pkg::*;
+
+  localparam int unsigned SliceId      = 0;
+  localparam int unsigned SetsPerSlice = ReducedSetsPerSlice;
+  localparam int unsigned PaWidth      = ReducedPaWidth;
+  localparam int unsigned SetBits      = $clog2(SetsPerSlice);
+  localparam int unsigned MemLatency   = 24;
+  localparam int unsigned OpTimeout    = 3000;
+  localparam int unsigned Watchdog     = 400000;
+
+  typedef logic [LineBits-1:0]  line_data_t;
+  typedef logic [LineBytes-1:0] line_strb_t;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT PORTS
+  logic                                init_done;
+  logic                                req_valid;
+  logic                                req_ready;
+  slice_req_t                          req;
+  logic         [WdLanes-1:0]          wd_valid;
+  logic         [WdLanes-1:0]          wd_ready;
+  wd_beat_t     [WdLanes-1:0]          wd;
+  pool_idx_t    [WdLanes-1:0]          wd_entry;
+  logic                                rsp_valid;
+  logic                                rsp_ready;
+  slice_rsp_t                          rsp;
+  logic                                ack_valid;
+  logic                                ack_ready;
+  slice_ack_t                          ack;
+  logic                                mem_aw_valid;
+  logic                                mem_aw_ready;
+  mem_ax_t                             mem_aw;
+  logic                                mem_w_valid;
+  logic                                mem_w_ready;
+  mem_w_t                              mem_w;
+  logic                                mem_b_valid;
+  logic                                mem_b_ready;
+  mem_b_t                              mem_b;
+  logic                                mem_ar_valid;
+  logic                                mem_ar_ready;
+  mem_ax_t                             mem_ar;
+  logic                                mem_r_valid;
+  logic                                mem_r_ready;
+  mem_r_t                              mem_r;
+  slice_cfg_t                          cfg;
+  quota_flags_t                        quota;
+  occ_count_t   [NumParts-1:0]         occ;
+  logic                                occ_approx;
+  err_event_t   [SliceErrSources-1:0]  err;
+
+  ia_slice #(
+    .SliceId     (SliceId),
+    .SetsPerSlice(SetsPerSlice),
+    .PaWidth     (PaWidth)
+  ) dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .init_done_o   (init_done),
+    .req_valid_i   (req_valid),
+    .req_ready_o   (req_ready),
+    .req_i         (req),
+    .wd_valid_i    (wd_valid),
+    .wd_ready_o    (wd_ready),
+    .wd_i          (wd),
+    .wd_entry_o    (wd_entry),
+    .rsp_valid_o   (rsp_valid),
+    .rsp_ready_i   (rsp_ready),
+    .rsp_o         (rsp),
+    .ack_valid_o   (ack_valid),
+    .ack_ready_i   (ack_ready),
+    .ack_o         (ack),
+    .mem_aw_valid_o(mem_aw_valid),
+    .mem_aw_ready_i(mem_aw_ready),
+    .mem_aw_o      (mem_aw),
+    .mem_w_valid_o (mem_w_valid),
+    .mem_w_ready_i (mem_w_ready),
+    .mem_w_o       (mem_w),
+    .mem_b_valid_i (mem_b_valid),
+    .mem_b_ready_o (mem_b_ready),
+    .mem_b_i       (mem_b),
+    .mem_ar_valid_o(mem_ar_valid),
+    .mem_ar_ready_i(mem_ar_ready),
+    .mem_ar_o      (mem_ar),
+    .mem_r_valid_i (mem_r_valid),
+    .mem_r_ready_o (mem_r_ready),
+    .mem_r_i       (mem_r),
+    .cfg_i         (cfg),
+    .quota_i       (quota),
+    .occ_o         (occ),
+    .occ_approx_o  (occ_approx),
+    .err_o         (err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle;
+  int     errors;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // ===========================================================================
+  // MEMORY MODEL
+  // ===========================================================================
+  line_data_t mem[la_t];
+  int         mem_writes[la_t];
+
+  function automatic line_data_t initial_data(la_t line);
+    line_data_t d;
+    for (int k = 0; k < LineBits / 32; k++) begin
+      d[k*32+:32] = 32'(line) * 32'd2654435761 + 32'(k) * 32'h01010101;
+    end
+    return d;
+  endfunction
+
+  function automatic line_data_t mem_read(la_t line);
+    return mem.exists(line) ? mem[line] : initial_data(line);
+  endfunction
+
+  // reads: in order, each burst due a fixed latency after its address
+  int unsigned mem_latency = MemLatency;
+  mem_ax_t     ar_queue[$];
+  longint      ar_due[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_queue.delete();
+      ar_due.delete();
+      mem_ar_ready <= 1'b0;
+    end else begin
+      if (mem_ar_valid && mem_ar_ready) begin
+        if (mem_ar.len != 8'd1 || mem_ar.burst != AxiBurstIncr || mem_ar.addr[LineOffsetBits-1:0] != '0)
+          fail("memory read is not one aligned line");
+        ar_queue.push_back(mem_ar);
+        ar_due.push_back(cycle + longint'(mem_latency));
+      end
+      // registered, so it never changes at the edge that updates the queue
+      mem_ar_ready <= (ar_queue.size() < 30);
+    end
+  end
+
+  initial begin
+    mem_r_valid = 1'b0;
+    mem_r       = '0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && ar_queue.size() != 0 && ar_due[0] <= cycle) begin
+        mem_ax_t    ar;
+        line_data_t d;
+        la_t        line;
+        ar   = ar_queue.pop_front();
+        void'(ar_due.pop_front());
+        line = la_t'(ar.addr >> LineOffsetBits);
+        d    = mem_read(line);
+        for (int beat = 0; beat < BeatsPerLine; beat++) begin
+          mem_r_valid  <= 1'b1;
+          mem_r.id     <= ar.id;
+          mem_r.data   <= d[beat*BeatBits+:BeatBits];
+          mem_r.resp   <= AxiRespOkay;
+          mem_r.last   <= (beat == BeatsPerLine - 1);
+          mem_r.poison <= 1'b0;
+          @(posedge clk);
+          while (!mem_r_ready) @(posedge clk);
+        end
+        mem_r_valid <= 1'b0;
+      end
+    end
+  end
+
+  // writes: address and data in order, one response per burst
+  mem_ax_t aw_queue[$];
+  mem_b_t  b_queue[$];
+  int      w_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_queue.delete();
+      b_queue.delete();
+      w_beat = 0;
+      mem_aw_ready <= 1'b0;
+      mem_w_ready  <= 1'b0;
+      mem_b_valid  <= 1'b0;
+      mem_b        <= '0;
+    end else begin
+      if (mem_w_valid && mem_w_ready) begin
+        mem_ax_t    aw;
+        la_t        line;
+        line_data_t d;
+        aw   = aw_queue[0];
+        line = la_t'(aw.addr >> LineOffsetBits);
+        d    = mem_read(line);
+        for (int b = 0; b < BeatBytes; b++) begin
+          if (mem_w.strb[b]) d[(w_beat*BeatBytes+b)*8+:8] = mem_w.data[b*8+:8];
+        end
+        if (mem_w.poison) fail($sformatf("memory write of line %h carries poison", line));
+        mem[line] = d;
+        if (mem_w.last != (w_beat == BeatsPerLine - 1)) fail("memory write last flag");
+        if (mem_w.last) begin
+          mem_b_t b;
+          b.id   = aw.id;
+          b.resp = AxiRespOkay;
+          b_queue.push_back(b);
+          void'(aw_queue.pop_front());
+          w_beat = 0;
+          mem_writes[line] = mem_writes.exists(line) ? mem_writes[line] + 1 : 1;
+        end else begin
+          w_beat++;
+        end
+      end
+      if (mem_aw_valid && mem_aw_ready) begin
+        if (mem_aw.len != 8'd1 || mem_aw.addr[LineOffsetBits-1:0] != '0) fail("memory write is not one aligned line");
+        aw_queue.push_back(mem_aw);
+      end
+      if (mem_b_valid && mem_b_ready) void'(b_queue.pop_front());
+      mem_aw_ready <= (aw_queue.size() < 7);
+      mem_w_ready  <= (aw_queue.size() != 0);
+      mem_b_valid  <= (b_queue.size() != 0);
+      mem_b        <= (b_queue.size() != 0) ? b_queue[0] : '0;
+    end
+  end
+
+  // ===========================================================================
+  // CLIENT SIDE
+  // ===========================================================================
+  line_data_t golden[la_t];
+  line_data_t rsp_data[int];
+  logic [1:0] rsp_poison[int];
+  int         rsp_count[int];
+  int         ack_count[int];
+  longint     rsp_cycle[int];
+
+  function automatic line_data_t golden_read(la_t line);
+    return golden.exists(line) ? golden[line] : initial_data(line);
+  endfunction
+
+  function automatic int key(port_t port, tid_t tid);
+    return int'(port) * 64 + int'(tid);
+  endfunction
+
+  // output backpressure, on during the random phase
+  int unsigned stall_pct;
+
+  initial begin
+    stall_pct = 0;
+    rsp_ready = 1'b1;
+    ack_ready = 1'b1;
+    forever begin
+      @(posedge clk);
+      rsp_ready <= ($urandom_range(99) >= stall_pct);
+      ack_ready <= ($urandom_range(99) >= stall_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      int k;
+      k = key(rsp.port, rsp.tid);
+      rsp_data[k]   = rsp.data;
+      rsp_poison[k] = rsp.poison;
+      rsp_count[k]  = rsp_count.exists(k) ? rsp_count[k] + 1 : 1;
+      rsp_cycle[k]  = cycle;
+    end
+    if (rst_n && ack_valid && ack_ready) begin
+      int k;
+      k = key(ack.port, ack.tid);
+      ack_count[k] = ack_count.exists(k) ? ack_count[k] + 1 : 1;
+    end
+  end
+
+  // Addresses of this slice: the two low line bits are set from the fold of
+  // the others, as the front end's hash would route them.
+  function automatic la_t make_line(int unsigned tag, int unsigned set);
+    la_t upper;
+    upper = (la_t'(tag) << (2 + SetBits)) | (la_t'(set) << 2);
+    upper &= la_t'((64'(1) << (PaWidth - LineOffsetBits)) - 1);
+    return upper | la_t'(slice_t'(SliceId) ^ fold_slice(upper));
+  endfunction
+
+  // One driver per channel takes items from a queue, so several client
+  // processes can share the request channel and the write-data lanes.
+  typedef struct {
+    slice_req_t r;
+    int         id;
+    bit         at_accept;  // golden updated and read value captured at acceptance
+    line_data_t data;
+    line_strb_t strb;
+  } req_item_t;
+
+  typedef struct {
+    line_data_t data;
+    line_strb_t strb;
+    int         id;
+  } line_item_t;
+
+  req_item_t  req_items[$];
+  line_item_t lane_items[WdLanes][$];
+  bit         req_taken[int];
+  line_data_t req_expected[int];
+  pool_idx_t  lane_entry[int];
+  int         next_item;
+
+  // The slice orders requests to one line in acceptance order (reads may
+  // pass reads), so the golden line at acceptance is what a read returns.
+  function automatic void accepted(req_item_t item);
+    req_taken[item.id] = 1'b1;
+    if (item.at_accept) begin
+      if (item.r.op == OpRead) begin
+        req_expected[item.id] = golden_read(item.r.line);
+      end else begin
+        golden[item.r.line] = merge(golden_read(item.r.line), item.data, item.strb);
+      end
+    end
+  endfunction
+
+  initial begin
+    req_valid = 1'b0;
+    req       = '0;
+    forever begin
+      @(posedge clk);
+      if (req_items.size() != 0 && rst_n) begin
+        req       <= req_items[0].r;
+        req_valid <= 1'b1;
+        @(posedge clk);
+        while (!req_ready) @(posedge clk);
+        accepted(req_items[0]);
+        void'(req_items.pop_front());
+        while (req_items.size() != 0) begin
+          req <= req_items[0].r;
+          @(posedge clk);
+          while (!req_ready) @(posedge clk);
+          accepted(req_items[0]);
+          void'(req_items.pop_front());
+        end
+        req_valid <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < WdLanes; lane++) begin : g_lane_driver
+    initial begin
+      wd_valid[lane] = 1'b0;
+      wd[lane]       = '0;
+      forever begin
+        @(posedge clk);
+        while (lane_items[lane].size() != 0 && rst_n) begin
+          line_item_t item;
+          item = lane_items[lane][0];
+          for (int half = 0; half < BeatsPerLine; half++) begin
+            wd[lane].data  <= item.data[half*BeatBits+:BeatBits];
+            wd[lane].strb  <= item.strb[half*BeatBytes+:BeatBytes];
+            wd[lane].half  <= 1'(half);
+            wd[lane].last  <= (half == BeatsPerLine - 1);
+            wd_valid[lane] <= 1'b1;
+            @(posedge clk);
+            while (!wd_ready[lane]) @(posedge clk);
+            lane_entry[item.id] = wd_entry[lane];
+          end
+          void'(lane_items[lane].pop_front());
+          if (lane_items[lane].size() == 0) wd_valid[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic int queue_req(client_op_e op, la_t line, port_t port, tid_t tid, pool_idx_t pool,
+                                   logic full, part_t part, bit at_accept = 1'b0,
+                                   line_data_t data = '0, line_strb_t strb = '0);
+    req_item_t item;
+    item.at_accept = at_accept;
+    item.data      = data;
+    item.strb      = strb;
+    item.r      = '0;
+    item.r.op   = op;
+    item.r.full = full;
+    item.r.line = line;
+    item.r.part = part;
+    item.r.port = port;
+    item.r.tid  = tid;
+    item.r.pool = pool;
+    item.id     = next_item++;
+    req_items.push_back(item);
+    return item.id;
+  endfunction
+
+  task automatic send_req(client_op_e op, la_t line, port_t port, tid_t tid, pool_idx_t pool, logic full,
+                          part_t part = '0);
+    int id;
+    id = queue_req(op, line, port, tid, pool, full, part);
+    while (!req_taken.exists(id)) @(posedge clk);
+  endtask
+
+  // Both beats of a write line on one lane; returns the pool entry.
+  task automatic send_data(int lane, line_data_t data, line_strb_t strb, output pool_idx_t entry);
+    line_item_t item;
+    item.data = data;
+    item.strb = strb;
+    item.id   = next_item++;
+    lane_items[lane].push_back(item);
+    while (!lane_entry.exists(item.id)) @(posedge clk);
+    // the entry is known once the second beat is taken
+    while (lane_items[lane].size() != 0 && lane_items[lane][0].id == item.id) @(posedge clk);
+    entry = lane_entry[item.id];
+  endtask
+
+  function automatic line_data_t merge(line_data_t old, line_data_t data, line_strb_t strb);
+    line_data_t d = old;
+    for (int b = 0; b < LineBytes; b++) if (strb[b]) d[b*8+:8] = data[b*8+:8];
+    return d;
+  endfunction
+
+  int next_tid;
+
+  function automatic tid_t new_tid();
+    next_tid = (next_tid + 1) % 32;
+    return tid_t'(next_tid);
+  endfunction
+
+  task automatic wait_rsp(port_t port, tid_t tid, int expected, string what);
+    int waited = 0;
+    int k = key(port, tid);
+    while ((!rsp_count.exists(k) || rsp_count[k] < expected) && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= OpTimeout) fail($sformatf("%s: no response", what));
+  endtask
+
+  task automatic wait_ack(port_t port, tid_t tid, int expected, string what);
+    int waited = 0;
+    int k = key(port, tid);
+    while ((!ack_count.exists(k) || ack_count[k] < expected) && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= OpTimeout) fail($sformatf("%s: no ack", what));
+  endtask
+
+  // One read, checked against the golden line; returns its latency in cycles
+  // from the request handshake to the response.
+  task automatic do_read(la_t line, string what, output int latency, input port_t port = 3'd4);
+    tid_t   tid;
+    int     k;
+    int     prior;
+    longint start;
+    tid    = new_tid();
+    k      = key(port, tid);
+    prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+    send_req(OpRead, line, port, tid, '0, 1'b0);
+    start = cycle;
+    wait_rsp(port, tid, prior + 1, what);
+    latency = int'(rsp_cycle[k] - start);
+    if (rsp_data[k] !== golden_read(line)) begin
+      fail($sformatf("%s: line %h data mismatch", what, line));
+    end
+    if (rsp_poison[k] !== 2'b00) fail($sformatf("%s: unexpected poison", what));
+  endtask
+
+  task automatic do_write(la_t line, line_data_t data, line_strb_t strb, string what, client_op_e op = OpWrite,
+                          input port_t port = 3'd1);
+    tid_t      tid;
+    pool_idx_t entry;
+    int        k;
+    int        prior;
+    tid    = new_tid();
+    k      = key(port, tid);
+    prior = ack_count.exists(k) ? ack_count[k] : 0;
+    send_data(0, data, strb, entry);
+    send_req(op, line, port, tid, entry, strb == '1);
+    golden[line] = merge(golden_read(line), data, strb);
+    wait_ack(port, tid, prior + 1, what);
+  endtask
+
+  function automatic line_data_t random_line();
+    line_data_t d;
+    for (int k = 0; k < LineBits / 32; k++) d[k*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic line_strb_t random_strb();
+    return {$urandom, $urandom};
+  endfunction
+
+  // ===========================================================================
+  // CASES
+  // ===========================================================================
+  task automatic settle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  int lat;
+
+  task automatic case_miss_fill_hit();
+    la_t a;
+    $display("case: read miss, fill, read hit");
+    a = make_line(5, 10);
+    do_read(a, "read miss", lat);
+    $display("  miss latency %0d cycles", lat);
+    settle(20);
+    do_read(a, "read hit", lat);
+    $display("MEASURED slice read-hit latency, request accepted to response: %0d cycles", lat);
+    if (lat > 6) fail($sformatf("read hit took %0d cycles", lat));
+  endtask
+
+  task automatic case_write_hit();
+    la_t a;
+    $display("case: partial write hit, then read");
+    a = make_line(5, 10);
+    do_write(a, random_line(), random_strb(), "write hit");
+    settle(10);
+    do_read(a, "read after write hit", lat);
+  endtask
+
+  task automatic case_write_miss();
+    la_t b;
+    la_t c;
+    $display("case: partial write miss, full write miss, stash");
+    b = make_line(6, 11);
+    do_write(b, random_line(), random_strb(), "partial write miss");
+    settle(40);
+    do_read(b, "read after partial write miss", lat);
+    c = make_line(7, 12);
+    do_write(c, random_line(), '1, "full write miss");
+    settle(20);
+    do_read(c, "read after full write miss", lat);
+    c = make_line(8, 12);
+    do_write(c, random_line(), '1, "stash miss", OpStash, 3'd0);
+    settle(20);
+    do_read(c, "read after stash", lat);
+  endtask
+
+  // Fill one set past its ways so that the dirty line is evicted and
+  // written back; then read it again from memory.
+  task automatic case_dirty_eviction();
+    la_t d;
+    la_t other;
+    $display("case: eviction of a dirty line");
+    d = make_line(100, 20);
+    do_write(d, random_line(), '1, "dirty line");
+    settle(20);
+    for (int t = 0; t < 24; t++) begin
+      other = make_line(200 + t, 20);
+      do_read(other, "set filler", lat);
+    end
+    settle(100);
+    if (!mem_writes.exists(d)) fail("dirty line was never written back");
+    else if (mem[d] !== golden[d]) fail("written-back data differs");
+    do_read(d, "read of evicted dirty line", lat);
+  endtask
+
+  // DR3: two partial writes of one resident line in consecutive cycles.
+  task automatic case_two_partial_writes();
+    la_t        e;
+    line_data_t d0;
+    line_data_t d1;
+    line_strb_t s0;
+    line_strb_t s1;
+    pool_idx_t  entry0;
+    pool_idx_t  entry1;
+    tid_t       t0;
+    tid_t       t1;
+    $display("case: two partial writes of one line in consecutive cycles");
+    e = make_line(300, 30);
+    do_read(e, "make resident", lat);
+    settle(20);
+    d0 = random_line();
+    d1 = random_line();
+    s0 = random_strb();
+    s1 = random_strb();
+    send_data(0, d0, s0, entry0);
+    send_data(0, d1, s1, entry1);
+    t0 = new_tid();
+    t1 = new_tid();
+    void'(queue_req(OpWrite, e, 3'd2, t0, entry0, 1'b0, '0));
+    void'(queue_req(OpWrite, e, 3'd2, t1, entry1, 1'b0, '0));
+    golden[e] = merge(merge(golden_read(e), d0, s0), d1, s1);
+    wait_ack(3'd2, t0, 1, "first partial write");
+    wait_ack(3'd2, t1, 1, "second partial write");
+    do_read(e, "read after two partial writes", lat);
+  endtask
+
+  // A read of a line in the cycle after the miss that evicts it: the read
+  // must wait for the write-back and then see the written data.
+  task automatic case_read_after_writeback();
+    la_t  f;
+    la_t  other;
+    tid_t tid_filler;
+    tid_t tid_read;
+    int   k;
+    $display("case: read right after the write-back of the same line");
+    f = make_line(400, 40);
+    do_write(f, random_line(), '1, "dirty line");
+    settle(20);
+    // every other way is read twice, so the dirty line has the highest RRPV
+    for (int t = 0; t < NumWays - 1; t++) begin
+      other = make_line(500 + t, 40);
+      do_read(other, "set filler", lat);
+      settle(10);
+      do_read(other, "set filler hit", lat);
+    end
+    other      = make_line(600, 40);
+    tid_filler = new_tid();
+    tid_read   = new_tid();
+    send_req(OpRead, other, 3'd5, tid_filler, '0, 1'b0);
+    send_req(OpRead, f, 3'd6, tid_read, '0, 1'b0);
+    wait_rsp(3'd5, tid_filler, 1, "evicting read");
+    wait_rsp(3'd6, tid_read, 1, "read of the evicted line");
+    k = key(3'd6, tid_read);
+    if (!mem_writes.exists(f)) fail("dirty line was not written back");
+    if (rsp_data.exists(k) && rsp_data[k] !== golden[f]) begin
+      fail($sformatf("read of line %h right after its eviction returned stale data", f));
+    end
+    settle(50);
+    do_read(f, "read after write-back", lat);
+  endtask
+
+  // Random traffic from all eight ports over a few sets. A line has either
+  // one write or any number of reads in flight, so the golden line at issue
+  // time is the expected value.
+  int  line_readers[la_t];
+  bit  line_writer[la_t];
+  la_t random_lines[$];
+  int  random_reads;
+  int  random_writes;
+
+  function automatic bit line_free(la_t line, bit write);
+    if (line_writer.exists(line) && line_writer[line]) return 1'b0;
+    if (write && line_readers.exists(line) && line_readers[line] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic random_agent(int port, int agent, int ops);
+    for (int n = 0; n < ops; n++) begin
+      la_t         line;
+      int unsigned pick;
+      int          k;
+      int          prior;
+      tid_t        tid;
+      pool_idx_t   entry;
+      line_data_t  data;
+      line_strb_t  strb;
+      client_op_e  op;
+      bit          write;
+      pick  = $urandom_range(99);
+      write = (pick >= 50);
+      line  = random_lines[$urandom_range(random_lines.size() - 1)];
+      while (!line_free(line, write)) begin
+        @(posedge clk);
+        line = random_lines[$urandom_range(random_lines.size() - 1)];
+      end
+      tid = tid_t'(agent * 8 + n % 8);
+      k   = key(port_t'(port), tid);
+      if (!write) begin
+        line_data_t expected;
+        line_readers[line] = line_readers.exists(line) ? line_readers[line] + 1 : 1;
+        expected = golden_read(line);
+        prior    = rsp_count.exists(k) ? rsp_count[k] : 0;
+        send_req(OpRead, line, port_t'(port), tid, '0, 1'b0, part_t'($urandom_range(3)));
+        wait_rsp(port_t'(port), tid, prior + 1, "random read");
+        if (rsp_data[k] !== expected) fail($sformatf("random read of line %h by port %0d: data mismatch", line, port));
+        if (rsp_poison[k] !== 2'b00) fail("random read: unexpected poison");
+        line_readers[line]--;
+        random_reads++;
+      end else begin
+        line_writer[line] = 1'b1;
+        data = random_line();
+        strb = (pick < 75) ? random_strb() : '1;
+        op   = (pick >= 90 && port < 2) ? OpStash : OpWrite;
+        if (op == OpStash) strb = '1;
+        prior = ack_count.exists(k) ? ack_count[k] : 0;
+        send_data(port % 2, data, strb, entry);
+        golden[line] = merge(golden_read(line), data, strb);
+        send_req(op, line, port_t'(port), tid, entry, strb == '1, part_t'($urandom_range(3)));
+        wait_ack(port_t'(port), tid, prior + 1, "random write");
+        line_writer[line] = 1'b0;
+        random_writes++;
+      end
+      repeat ($urandom_range(2)) @(posedge clk);
+    end
+  endtask
+
+  // pipeline statistics, read through the hierarchy
+  int stat_retry;
+  int stat_coal;
+  int stat_bypass;
+  int stat_through;
+  int stat_victim;
+  int stat_rq_peak;
+  int stat_rq_full;
+  int stat_withhold;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_pipe.rq_done_valid && dut.u_pipe.rq_done_retry) stat_retry++;
+      if (dut.coal_valid && dut.coal_accept) stat_coal++;
+      if (dut.alloc_valid && dut.alloc.kind == TrkReadBypass) stat_bypass++;
+      if (dut.alloc_valid && dut.alloc.kind == TrkWriteThrough) stat_through++;
+      if (dut.alloc_valid && dut.alloc.victim_valid) stat_victim++;
+      if (int'(dut.u_pipe.rq_count) > stat_rq_peak) stat_rq_peak = int'(dut.u_pipe.rq_count);
+      if (!dut.u_pipe.rq_free_valid) stat_rq_full++;
+      if (dut.u_pipe.wh_trk_q || dut.u_pipe.wh_pool_q) stat_withhold++;
+    end
+  end
+
+  // Operations on one line overlap freely here: every request is checked
+  // against the golden line as it stood when the slice accepted it.
+  task automatic shared_agent(int port, int agent, int ops);
+    for (int n = 0; n < ops; n++) begin
+      la_t         line;
+      int unsigned pick;
+      int          k;
+      int          prior;
+      int          id;
+      tid_t        tid;
+      pool_idx_t   entry;
+      line_data_t  data;
+      line_strb_t  strb;
+      client_op_e  op;
+      pick = $urandom_range(99);
+      line = random_lines[$urandom_range(random_lines.size() - 1)];
+      tid  = tid_t'(agent * 8 + n % 8);
+      k    = key(port_t'(port), tid);
+      if (pick < 50) begin
+        prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+        id    = queue_req(OpRead, line, port_t'(port), tid, '0, 1'b0, part_t'($urandom_range(3)), 1'b1);
+        while (!req_taken.exists(id)) @(posedge clk);
+        wait_rsp(port_t'(port), tid, prior + 1, "shared read");
+        if (rsp_data[k] !== req_expected[id]) fail($sformatf("shared read of line %h by port %0d: data mismatch", line, port));
+        if (rsp_poison[k] !== 2'b00) fail("shared read: unexpected poison");
+        random_reads++;
+      end else begin
+        data = random_line();
+        strb = (pick < 80) ? random_strb() : '1;
+        op   = (pick >= 90 && port < 2) ? OpStash : OpWrite;
+        if (op == OpStash) strb = '1;
+        prior = ack_count.exists(k) ? ack_count[k] : 0;
+        send_data(port % 2, data, strb, entry);
+        id = queue_req(op, line, port_t'(port), tid, entry, strb == '1, part_t'($urandom_range(3)), 1'b1, data, strb);
+        while (!req_taken.exists(id)) @(posedge clk);
+        wait_ack(port_t'(port), tid, prior + 1, "shared write");
+        random_writes++;
+      end
+      repeat ($urandom_range(2)) @(posedge clk);
+    end
+  endtask
+
+  task automatic case_shared(int ops_per_port, int lines, int unsigned latency, int agents);
+    $display("case: overlapping traffic, 8 ports x %0d streams, %0d operations per port, %0d lines in 2 sets, memory latency %0d",
+             agents, ops_per_port, lines, latency);
+    random_lines.delete();
+    for (int t = 0; t < lines; t++) random_lines.push_back(make_line(2000 + t, 90 + (t % 2) * 8));
+    random_reads  = 0;
+    random_writes = 0;
+    stall_pct     = 20;
+    mem_latency   = latency;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int agent = 0; agent < agents; agent++) begin
+        fork
+          automatic int p = port;
+          automatic int a = agent;
+          shared_agent(p, a, ops_per_port / agents);
+        join_none
+      end
+    end
+    wait fork;
+    stall_pct = 0;
+    settle(300);
+    foreach (random_lines[i]) do_read(random_lines[i], "final read-back", lat);
+    $display("  reads %0d, writes %0d", random_reads, random_writes);
+  endtask
+
+  task automatic case_random(int ops_per_port, int sets, int lines_per_set, int unsigned latency, int agents);
+    $display("case: random traffic, 8 ports x %0d streams, %0d operations per port, %0d sets of %0d lines, memory latency %0d",
+             agents, ops_per_port, sets, lines_per_set, latency);
+    random_lines.delete();
+    for (int set = 0; set < sets; set++) begin
+      for (int t = 0; t < lines_per_set; t++) random_lines.push_back(make_line(1000 + t, 60 + set * 8 + (set % 2)));
+    end
+    random_reads  = 0;
+    random_writes = 0;
+    stat_retry    = 0;
+    stat_coal     = 0;
+    stat_bypass   = 0;
+    stat_through  = 0;
+    stat_victim   = 0;
+    stat_rq_peak  = 0;
+    stat_rq_full  = 0;
+    stat_withhold = 0;
+    stall_pct     = 20;
+    mem_latency   = latency;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int agent = 0; agent < agents; agent++) begin
+        fork
+          automatic int p = port;
+          automatic int a = agent;
+          random_agent(p, a, ops_per_port / agents);
+        join_none
+      end
+    end
+    wait fork;
+    stall_pct = 0;
+    settle(300);
+    // every line read back once more
+    foreach (random_lines[i]) do_read(random_lines[i], "final read-back", lat);
+    $display("  random reads %0d, writes %0d", random_reads, random_writes);
+    $display("  passes retried %0d, coalesced %0d, bypass reads %0d, write-throughs %0d, dirty victims %0d",
+             stat_retry, stat_coal, stat_bypass, stat_through, stat_victim);
+    $display("  retry queue peak %0d, cycles with the queue full %0d, withhold cycles %0d",
+             stat_rq_peak, stat_rq_full, stat_withhold);
+  endtask
+
+  // Back-to-back hit reads to resident lines in consecutive sets, so every
+  // tag and data bank is used in turn.
+  task automatic case_hit_rate();
+    la_t    lines[64];
+    int     ids[256];
+    longint first;
+    longint last;
+    $display("case: back-to-back read hits");
+    for (int i = 0; i < 64; i++) begin
+      lines[i] = make_line(800, 128 + i);
+      do_read(lines[i], "make resident", lat);
+    end
+    settle(50);
+    for (int i = 0; i < 256; i++) begin
+      ids[i] = queue_req(OpRead, lines[i % 64], port_t'(i / 32), tid_t'(i % 32), '0, 1'b0, '0, 1'b1);
+    end
+    while (!req_taken.exists(ids[0])) @(posedge clk);
+    first = cycle;
+    while (!req_taken.exists(ids[255])) @(posedge clk);
+    last = cycle;
+    settle(50);
+    for (int i = 0; i < 256; i++) begin
+      int k = key(port_t'(i / 32), tid_t'(i % 32));
+      if (!rsp_data.exists(k) || rsp_data[k] !== req_expected[ids[i]]) fail("back-to-back hit data mismatch");
+    end
+    $display("MEASURED slice hit-read acceptance: 256 requests in %0d cycles (%0.2f per cycle)",
+             last - first + 1, 256.0 / real'(last - first + 1));
+  endtask
+
+  // Tag errors injected through the tag RAM backdoor. The sets used here are
+  // in bank 0, where the row is set / 8, and the line sits in way 0.
+  localparam int unsigned TagEntryTagBit = TagEntryBits - TagBits;  // lowest tag bit in a word
+
+  task automatic flip_tag_bit(int unsigned set, int unsigned way, int unsigned bit_index);
+    dut.u_tag_array.gen_bank[0].u_ram.backdoor_flip(set / 8, way * TagWordBits + bit_index);
+  endtask
+
+  function automatic bit saw_event(err_kind_e kind, int unsigned set);
+    foreach (tag_events[i]) begin
+      if (tag_events[i].kind == kind && int'(tag_events[i].set) == int'(set)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic case_tag_errors();
+    la_t  l;
+    la_t  m;
+    la_t  n;
+    tid_t tid;
+    int   k;
+    int   prior;
+    $display("case: correctable tag error, uncorrectable tag error on a dirty line, patrol scrub");
+    errors_expected = 1'b1;
+    tag_events.delete();
+
+    // correctable: the hit is cancelled, the row corrected and the read replayed
+    l = make_line(700, 16);
+    do_read(l, "line for a correctable error", lat);
+    settle(20);
+    flip_tag_bit(16, 0, TagEntryTagBit + 3);
+    do_read(l, "read over a correctable tag error", lat);
+    settle(5);
+    if (!saw_event(ErrTagCorr, 16)) fail("no corrected tag error reported");
+    do_read(l, "read after the correction", lat);
+
+    // uncorrectable on a dirty line: the way is disabled and a later miss to
+    // the set returns poison
+    m = make_line(701, 24);
+    do_write(m, random_line(), '1, "dirty line for an uncorrectable error");
+    settle(20);
+    flip_tag_bit(24, 0, TagEntryTagBit + 1);
+    flip_tag_bit(24, 0, TagEntryTagBit + 5);
+    tid   = new_tid();
+    k     = key(3'd4, tid);
+    prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+    send_req(OpRead, m, 3'd4, tid, '0, 1'b0);
+    wait_rsp(3'd4, tid, prior + 1, "read over an uncorrectable tag error");
+    if (!saw_event(ErrTagUncorr, 24)) fail("no uncorrectable tag error reported");
+    if (rsp_poison.exists(k) && rsp_poison[k] !== 2'b11) fail("miss to a listed set was not poisoned");
+    if (!occ_approx) fail("occupancy not marked approximate");
+    golden.delete(m);
+
+    // patrol scrub finds a flipped bit in a set nobody reads
+    n = make_line(702, 32);
+    do_read(n, "line for the scrubber", lat);
+    settle(20);
+    flip_tag_bit(32, 0, TagEntryTagBit + 7);
+    cfg.scrub_interval = 16'd4;
+    cfg.scrub_enable   = 1'b1;
+    begin
+      int waited = 0;
+      while (!saw_event(ErrTagCorr, 32) && waited < 4 * SetsPerSlice * 4) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!saw_event(ErrTagCorr, 32)) fail("patrol scrub did not find the flipped bit");
+      else $display("  scrub reached the set after %0d cycles", waited);
+    end
+    cfg.scrub_enable = 1'b0;
+    do_read(n, "read after the scrub", lat);
+
+    // clearing the table ends the poison on the set
+    cfg.errset_clear = 1'b1;
+    @(posedge clk);
+    cfg.errset_clear = 1'b0;
+    settle(5);
+    errors_expected = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // MAIN
+  // ===========================================================================
+  initial begin
+    int seed;
+    errors   = 0;
+    cycle    = 0;
+    next_tid = 0;
+    // +seed=N reseeds; otherwise the simulator's own seed stands
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    rst_n     = 1'b0;
+    cfg       = '0;
+    quota     = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (req_ready || wd_ready != '0) fail("ready before initialization");
+    begin
+      int waited = 0;
+      while (!init_done && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!init_done) fail("tag array never initialized");
+      $display("tag array initialized after %0d cycles", waited);
+    end
+
+    case_miss_fill_hit();
+    case_write_hit();
+    case_write_miss();
+    case_dirty_eviction();
+    case_two_partial_writes();
+    case_read_after_writeback();
+    case_tag_errors();
+    case_hit_rate();
+    case_random(300, 4, 24, 12, 3);
+    case_random(300, 1, 40, 40, 3);
+    case_random(480, 8, 40, 60, 4);
+    case_random(240, 2, 40, 200, 4);
+    case_shared(240, 4, 30, 3);
+    case_shared(240, 24, 60, 3);
+    settle(200);
+
+    for (int s = 0; s < SliceErrSources; s++) begin
+      if (err[s].valid) fail($sformatf("error event on source %0d", s));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "slice smoke test failed");
+    end
+    $finish;
+  end
+
+  // error events are expected only inside the error cases
+  bit         errors_expected;
+  err_event_t tag_events[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < SliceErrSources; s++) begin
+        if (err[s].valid && !(errors_expected && s == 0)) begin
+          fail($sformatf("error event kind %0d on source %0d", err[s].kind, s));
+        end
+      end
+      if (err[0].valid && errors_expected) tag_events.push_back(err[0]);
+    end
+  end
+
+  // pass trace, with +trace
+  bit trace_on;
+
+  initial trace_on = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace_on && rst_n) begin
+      if (dut.u_pipe.tag_rd_valid_o)
+        $display("%0d S0 set %0d client %0b retry %0b inst %0b scrub %0b line %h", cycle,
+                 dut.u_pipe.tag_rd_set_o, dut.u_pipe.sel_client, dut.u_pipe.sel_retry,
+                 dut.u_pipe.sel_inst, dut.u_pipe.sel_scrub, dut.u_pipe.s0_req.line);
+      if (dut.u_pipe.p2_valid_q)
+        $display("%0d S2 src %0d hit %0b lock %0b order %0b pend %0b err %0b success %0b alloc %0b kind %0d coal %0b wake now/line/rel/pool %0b%0b%0b%0b",
+                 cycle, dut.u_pipe.p2_src_q, dut.u_pipe.p2_hit_q, dut.u_pipe.p2_lock_q, dut.u_pipe.p2_order_q,
+                 dut.u_pipe.p2_pend_q, dut.u_pipe.p2_err_q, dut.u_pipe.success, dut.u_pipe.do_alloc,
+                 dut.u_pipe.kind, dut.u_pipe.do_coal, dut.u_pipe.rq_wake_now, dut.u_pipe.rq_wake_line,
+                 dut.u_pipe.rq_wake_release, dut.u_pipe.rq_wake_pool);
+      if (mem_ar_valid) $display("%0d AR %h id %0d ready %0b", cycle, mem_ar.addr, mem_ar.id, mem_ar_ready);
+      if (dut.alloc_valid)
+        $display("%0d ALLOC idx %0d kind %0d set %0d way %0d line %h victim %0b %h", cycle, dut.alloc_idx,
+                 dut.alloc.kind, dut.alloc.set, dut.alloc.way, dut.alloc.line, dut.alloc.victim_valid,
+                 dut.alloc.victim_line);
+      if (mem_aw_valid && mem_aw_ready) $display("%0d AW %h", cycle, mem_aw.addr);
+      if (mem_r_valid) $display("%0d R valid ready %0b last %0b", cycle, mem_r_ready, mem_r.last);
+      if (dut.inst_valid && dut.inst_ready) $display("%0d INST idx %0d way %0d", cycle, dut.inst.idx, dut.inst.way);
+      if (dut.release_event) $display("%0d RELEASE %h", cycle, dut.release_line);
+      if (dut.pool_freed) $display("%0d POOL FREED", cycle);
+      for (int l = 0; l < WdLanes; l++) begin
+        if (wd_valid[l] && wd_ready[l]) $display("%0d WD lane %0d entry %0d half %0d last %0b", cycle, l, wd_entry[l], wd[l].half, wd[l].last);
+      end
+      if (req_valid && req_ready) $display("%0d REQ op %0d line %h port %0d tid %0d pool %0d full %0b", cycle, req.op, req.line, req.port, req.tid, req.pool, req.full);
+      if (rsp_valid && rsp_ready) $display("%0d RSP port %0d tid %0d", cycle, rsp.port, rsp.tid);
+      if (ack_valid && ack_ready) $display("%0d ACK port %0d tid %0d", cycle, ack.port, ack.tid);
+    end
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", Watchdog);
+  end
+
+endmodule

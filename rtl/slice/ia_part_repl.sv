@@ -1,0 +1,172 @@
+// Victim choice for a miss and the occupancy counters of the slice partitions.
+module ia_part_repl
+  import ia_llc_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // victim choice, combinational
+  input  tag_row_t                     row_i,
+  input  part_t                        part_i,
+  input  logic         [NumWays-1:0]   excl_i,         // busy or used by an older pass
+  input  quota_flags_t                 quota_i,
+  output logic                         victim_valid_o,
+  output way_t                         victim_way_o,
+  output logic         [NumWays-1:0]   age_mask_o,     // ways whose RRPV is aged by the row write
+  output logic         [RrpvBits-1:0]  age_amount_o,
+
+  // counter updates from the row write
+  input  logic                         inc_valid_i,
+  input  part_t                        inc_part_i,
+  input  logic                         dec_valid_i,
+  input  part_t                        dec_part_i,
+  output occ_count_t   [NumParts-1:0]  occ_o
+);
+
+  `include "ia_assert.svh"
+
+  localparam logic [RrpvBits-1:0] RrpvTop = RrpvBits'(RrpvMax);
+
+  // PER-WAY CLASSES
+  logic [NumWays-1:0] base_ok;
+  logic [NumWays-1:0] invalid;
+  logic [NumWays-1:0] own;
+  logic [NumWays-1:0] over_max;
+  logic [NumWays-1:0] above_min;
+  logic [NumWays-1:0] not_held;
+  logic [NumWays-1:0] eligible;
+  logic               below_max;
+
+  assign below_max = !quota_i.at_max[part_i];
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      base_ok[w]   = !excl_i[w] && !row_i[w].disabled && (row_i[w].state != StP);
+      invalid[w]   = (row_i[w].state == StI);
+      own[w]       = (row_i[w].part == part_i);
+      over_max[w]  = quota_i.at_max[row_i[w].part];
+      above_min[w] = !quota_i.at_min[row_i[w].part];
+      not_held[w]  = (row_i[w].sharers == '0);
+      if (invalid[w]) begin
+        eligible[w] = base_ok[w] && below_max;
+      end else begin
+        eligible[w] = base_ok[w] && (own[w] || (below_max && above_min[w]));
+      end
+    end
+  end
+
+  // NARROWING
+  // Each step keeps the preferred subset when it is not empty, so the
+  // chain is a few levels of 16-bit reductions and no search loop.
+  logic [NumWays-1:0] class_inv;
+  logic [NumWays-1:0] class_over;
+  logic [NumWays-1:0] by_class;
+  logic [NumWays-1:0] by_holder;
+  logic [NumWays-1:0] rrpv_is[RrpvMax+1];
+  logic [NumWays-1:0] rrpv_3;
+  logic [NumWays-1:0] rrpv_2;
+  logic [NumWays-1:0] rrpv_1;
+  logic [NumWays-1:0] by_rrpv;
+  logic [NumWays-1:0] pick;
+
+  assign class_inv  = eligible & invalid;
+  assign class_over = eligible & ~invalid & over_max;
+
+  always_comb begin
+    if (class_inv != '0) begin
+      by_class = class_inv;
+    end else if (class_over != '0) begin
+      by_class = class_over;
+    end else begin
+      by_class = eligible;
+    end
+  end
+
+  assign by_holder = ((by_class & not_held) != '0) ? (by_class & not_held) : by_class;
+
+  always_comb begin
+    for (int unsigned r = 0; r <= RrpvMax; r++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        rrpv_is[r][w] = (row_i[w].rrpv == RrpvBits'(r));
+      end
+    end
+  end
+
+  assign rrpv_3 = by_holder & rrpv_is[3];
+  assign rrpv_2 = by_holder & rrpv_is[2];
+  assign rrpv_1 = by_holder & rrpv_is[1];
+
+  always_comb begin
+    if (rrpv_3 != '0) begin
+      by_rrpv = rrpv_3;
+    end else if (rrpv_2 != '0) begin
+      by_rrpv = rrpv_2;
+    end else if (rrpv_1 != '0) begin
+      by_rrpv = rrpv_1;
+    end else begin
+      by_rrpv = by_holder;
+    end
+  end
+
+  // lowest way wins a tie
+  assign pick = by_rrpv & ~(by_rrpv - 1'b1);
+
+  always_comb begin
+    victim_way_o = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      if (pick[w]) victim_way_o = way_t'(w);
+    end
+  end
+
+  assign victim_valid_o = (eligible != '0);
+
+  // RRIP AGEING
+  // Every valid candidate moves up by the distance of the victim to the top
+  // value, saturating, which is what repeated ageing until a way reaches the
+  // top would do. An invalid victim ages nothing.
+  logic [RrpvBits-1:0] victim_rrpv;
+  logic                victim_invalid;
+
+  assign victim_rrpv    = row_i[victim_way_o].rrpv;
+  assign victim_invalid = row_i[victim_way_o].state == StI;
+  assign age_amount_o   = (victim_valid_o && !victim_invalid) ? RrpvTop - victim_rrpv : '0;
+  assign age_mask_o     = eligible & ~invalid & ~pick;
+
+  // OCCUPANCY COUNTERS
+  occ_count_t [NumParts-1:0] occ_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumParts; p++) begin
+        if (inc_valid_i && (inc_part_i == part_t'(p)) && !(dec_valid_i && (dec_part_i == part_t'(p)))) begin
+          occ_q[p] <= occ_q[p] + 1'b1;
+        end else if (dec_valid_i && (dec_part_i == part_t'(p)) && !(inc_valid_i && (inc_part_i == part_t'(p)))) begin
+          occ_q[p] <= occ_q[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign occ_o = occ_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The pipe presents a row only with a pass in S2; checks skip idle cycles.
+  logic choice_known;
+
+  assign choice_known = !$isunknown({row_i, part_i, excl_i, quota_i});
+
+  `IA_ASSERT(PickOneHot, choice_known |-> $onehot0(pick))
+  `IA_ASSERT(PickWhenEligible, choice_known |-> (eligible != '0) == (pick != '0))
+  `IA_ASSERT(PickIsEligible, choice_known |-> (pick & ~eligible) == '0)
+`endif
+  `IA_ASSERT(NoCounterUnderflow,
+             dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i) |-> occ_q[dec_part_i] != '0)
+  `IA_ASSERT(NoCounterOverflow,
+             inc_valid_i && !(dec_valid_i && inc_part_i == dec_part_i) |-> occ_q[inc_part_i] != '1)
+  `IA_ASSERT_KNOWN(IncKnown, inc_valid_i)
+  `IA_ASSERT_KNOWN(DecKnown, dec_valid_i)
+
+endmodule

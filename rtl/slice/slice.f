@@ -1,0 +1,15 @@
+rtl/slice/ia_tag_array.sv
+rtl/slice/ia_data_beat_enc.sv
+rtl/slice/ia_data_beat_dec.sv
+rtl/slice/ia_data_array.sv
+rtl/slice/ia_pool_alloc.sv
+rtl/slice/ia_pool_out.sv
+rtl/slice/ia_mem_if.sv
+rtl/slice/ia_tracker.sv
+rtl/slice/ia_miss_path.sv
+rtl/slice/ia_part_repl.sv
+rtl/slice/ia_retry_queue.sv
+rtl/slice/ia_slice_pipe_rsp.sv
+rtl/slice/ia_slice_pipe_err.sv
+rtl/slice/ia_slice_pipe.sv
+rtl/slice/ia_slice.sv
