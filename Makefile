@@ -3,6 +3,7 @@ BUILD ?= build
 JOBS  ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_F    := rtl/ia_llc.f
 MACROS_F := rtl/macros/macros.f
@@ -14,11 +15,11 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab model clean
+.PHONY: all ci lint test elab mutants model clean
 
-all: lint test elab
+all: lint elab test mutants
 
-ci: lint test elab
+ci: lint elab test mutants
 
 # LINT
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
@@ -58,6 +59,12 @@ elab-%: | $(BUILD)
 # TESTS
 test: | $(BUILD)
 	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" bash dv/run_suite.sh dv/suite.txt $(BUILD)/tests
+
+# MUTANTS
+# Each mutant of the table runs against its catching test on a copy of the tree.
+mutants: | $(BUILD)
+	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
+	  bash dv/mutants/run_all.sh $(BUILD)/mutants
 
 # MODEL CHECK (outside CI)
 model:
