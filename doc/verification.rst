@@ -1,0 +1,340 @@
+Intarsia-LLC top-level verification
+===================================
+
+The top-level testbench drives ``ia_llc_top`` from a C++ harness and scores
+every response against a transaction-level model written from the interface
+specification. The same harness builds under the simulator's C++ flow and
+under Verilator, which also measures line and branch coverage. Tests are
+directed or random on fixed seeds, and each one prints a single summary line
+and exits non-zero on any mismatch, RTL assertion failure or watchdog.
+
+Testbench
+---------
+
+A thin wrapper, ``tb_top``, splits the struct ports of the top into plain
+field vectors, so the harness never depends on the bit layout of a packed
+struct. Host messages pass through whole, and the harness packs them in the
+field order of the host package.
+
+The harness advances the design one clock at a time. With the clock low it
+reads every output, lets each model see the handshakes of the cycle, raises
+the clock, and then lets each model drive its inputs for the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Component
+     - Job
+   * - Client driver (x8)
+     - AXI4 manager. INCR, WRAP and FIXED bursts, sizes of 1 to 32 bytes,
+       unaligned starts, lengths up to 256, random IDs, sparse and empty
+       strobes, W before AW, exclusive accesses, AxUSER partition, queue and
+       stash fields, random R and B backpressure
+   * - Response checker (x8)
+     - Same-ID order of R and B, no interleaving of read bursts, RLAST on the
+       last beat only, payload held while stalled, B only after the last W
+       beat, response codes, read data against the golden memory
+   * - Golden memory
+     - Sparse byte store with the version history of each byte, poison per
+       half line
+   * - Memory model (x4)
+     - LPDDR5X controller. Latency 45 cycles by default with optional jitter,
+       reordering across IDs, optional R interleaving, AR, AW, W and R
+       backpressure, RRESP, RUSER and BRESP error injection, a store shared by
+       the four ports
+   * - Host link model
+     - Link-ready level, credits per channel and one cache per agent (I, S, E,
+       M) that follows the host agent rules
+   * - APB driver
+     - APB4 transfers with byte strobes, using the register header
+
+Reference model
+---------------
+
+The golden memory follows the rules of the interface specification, section
+Ordering and outcomes. A write opens when its burst is first presented and
+closes at its B handshake. Each byte keeps the versions that a later read may
+still return. A read may return a version unless another write to that byte
+closed at or before the read's AR handshake and is known to be later, either
+because it was presented after the first write had closed, or because both
+come from one port with the same AWID and it was issued second. A write
+presented after the read's data arrived is never accepted. Where windows
+overlap, both orders are accepted.
+
+Poison is kept per 32-byte half line in three states: clean, poisoned and
+open. A poisoned half must answer SLVERR, a clean one OKAY, and an open one
+either. SLVERR is accepted while a half has been unclean at any time since
+the read's AR handshake. The rules we apply are these:
+
+- A memory read error or RUSER poison on either beat poisons both halves of
+  the line. In the directed error test the error is kept in the memory store,
+  so the line stays poisoned until it is rewritten.
+- Randomly injected memory errors are one-shot, so the cache may drop the
+  clean poisoned line and refetch good data. Both halves become open.
+- One line access that writes all 32 bytes of a half makes it clean at the
+  write's B. Until then the half is open. A partial write leaves the poison.
+- Bytes whose data was lost to poison are not compared on an OKAY beat of an
+  open half.
+- The memory model accepts WUSER poison only for a half that is unclean or
+  was unclean within the last 5,000 cycles, because a dirty line may reach
+  memory some time after a newer write has been ordered.
+
+After a reset the cache is empty and dirty data is lost, so the memory store
+becomes the new golden image.
+
+Continuous checks
+-----------------
+
+- Every R beat and B response is scored, and every AXI rule listed above is
+  checked on each port.
+- Every memory access is one 64-byte aligned INCR burst with AxLEN 1 and
+  AxSIZE 5 on the port of the line's slice, with the address bits above the
+  build's width at zero. WLAST is on the second beat.
+- At each memory port no read of a line is issued while a write of it is
+  outstanding, no write while a read of it is outstanding, two writes of one
+  line outstanding together share an AWID, and no two reads share an ARID.
+- While reset is asserted the client readies, the client B and R valids,
+  the memory request valids, ``irq_o`` and the host port outputs are low,
+  from the first clock edge in reset. The reset_mid and apb tests also check
+  the memory RREADY and BREADY and ``apb_pready_o``, and check from the
+  moment reset is asserted. After reset the first client ready
+  comes no earlier than SetsPerSlice/8 cycles and no later than
+  SetsPerSlice/8 + 16 cycles, and the memory ports stay idle until then.
+- The host port stays silent: ``host_link_ready_o`` low, no credit and no
+  message.
+- A cycle watchdog ends every test, and a stall watchdog fails a test when no
+  R or B handshake happens for 20,000 cycles with transactions outstanding.
+- RTL assertions are compiled in, and any failure ends the test.
+
+Every test starts from a random initial state. Verilator builds with
+``--x-initial unique`` and runs with ``+verilator+rand+reset+2``, and the
+simulator's C++ flow honours the same options.
+
+Tests
+-----
+
+``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
+(build, test and seed on each line). Tests listed in
+``dv/top/known_issues.list`` are reported but do not fail the run. The script
+takes its settings from the environment:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Variable
+     - Meaning
+   * - ``SIM_VERILATE``
+     - Compile command that takes Verilator options (default ``$VERILATOR``)
+   * - ``VERILATOR``
+     - Verilator (default ``verilator``)
+   * - ``BUILD_DIR``
+     - Output folder (default ``build/top``)
+   * - ``RTL_ROOT``, ``RTL_LIST``
+     - Folder the file lists name their files from, and the design file list
+   * - ``JOBS``
+     - Parallel compile jobs and tests (default all cores)
+   * - ``COVERAGE``
+     - 1 adds line and user coverage (Verilator only)
+   * - ``TESTS``, ``STAGE``
+     - Another test list, and build, run or all
+   * - ``TEST_TIMEOUT``
+     - Wall-clock limit of one test in seconds (default 900)
+
+A test also takes ``+keep_going`` to report every mismatch instead of
+stopping at the first, and ``+trace_addr=HEX`` to print every write and read
+of one byte. Neither is used by the test list.
+
+Verilator compiles the design slowly: the two builds took 13 minutes on two
+cores, while the simulator's C++ flow builds them in seconds and runs the
+list in about two minutes. The per-landing run therefore uses the simulator,
+and Verilator serves the coverage run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Test
+     - Build
+     - Seed
+     - What it checks
+   * - smoke
+     - reduced
+     - 1
+     - Full-line write and read back on every port, a read from another
+       port, a read of untouched memory, a narrow unaligned burst
+   * - bursts
+     - reduced
+     - 2
+     - Every burst type and size with lengths 1 to 256, written and read back
+       the same way and as whole lines
+   * - rand_rw
+     - reduced
+     - 3, 4
+     - Random mixed traffic on all ports over 2,048 lines with aliased
+       address bits, 10% backpressure
+   * - rand_hot
+     - reduced
+     - 5
+     - Eight hot lines shared by all ports, short bursts, two IDs, so
+       concurrent writes and reads of one line meet constantly
+   * - rand_bp
+     - reduced
+     - 6
+     - Heavy backpressure on client and memory channels and memory latency
+       of 120 to 200 cycles
+   * - set_thrash
+     - reduced
+     - 7
+     - 40 and 24 lines mapped onto single sets, so every access evicts and
+       dirty lines are written back and refetched
+   * - exclusive
+     - reduced
+     - 8
+     - Exclusive reads and writes answered OKAY and performed
+   * - stash
+     - reduced
+     - 9
+     - Stash writes on ports 0 and 1, the stash bit ignored on ports 2 and 3,
+       cores reading the lines back
+   * - mem_err_read
+     - reduced
+     - 10
+     - RRESP error and RUSER poison on either beat give SLVERR on every beat
+       of the line, a whole-line write clears it and a partial write keeps it,
+       a dirty poisoned line is written back with WUSER on both beats and
+       comes back poisoned, ErrMemRead is logged and captured without
+       interrupt
+   * - mem_err_write
+     - reduced
+     - 19
+     - BRESP errors on write-backs, the ErrMemWrite count equals the errors
+       returned, the capture names slice 3, the interrupt rises and falls
+       when the status is cleared
+   * - rand_err
+     - reduced
+     - 11
+     - Random memory errors of every kind under random traffic over more
+       lines than the cache holds
+   * - mem_interleave
+     - reduced
+     - 12
+     - Memory R beats of different IDs interleaved, with latency jitter
+   * - reset_mid
+     - reduced
+     - 13
+     - Three resets in mid-traffic, every output low from the moment reset is
+       asserted, a transfer presented on every port from the first cycle
+       after reset, traffic afterwards against the memory image
+   * - hit_latency
+     - reduced
+     - 14
+     - First read-data beat of a hit on every port and slice, fails above 14
+       cycles
+   * - throughput
+     - reduced
+     - 15
+     - Single-line reads to 2,048 resident lines on all eight ports, fails
+       below 3.0 lines per cycle or on any miss
+   * - occupancy
+     - reduced
+     - 16
+     - Occupancy registers after write, read, partial write and stash
+       allocations with direct and queue-mapped partitions, and after hits
+       with other partitions
+   * - occupancy_backdoor
+     - reduced
+     - 16
+     - Recount of the tag arrays against the counters (not yet run)
+   * - apb
+     - reduced
+     - 17
+     - Every output low in reset, ID and VERSION from the first cycle out of
+       reset, reset values, read and write of tables, byte strobes, PSLVERR
+       on unmapped and read-only addresses, no wait states
+   * - full_smoke
+     - full
+     - 18
+     - The smoke test and a short random run on the full build
+
+Measured targets
+----------------
+
+Both targets are measured by ``make test`` in the reduced build and fail the
+test when missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Measure
+     - Target
+     - Measured
+     - Test
+   * - First read-data beat of a hit
+     - 14 cycles
+     - 9 cycles on every port and slice
+     - hit_latency
+   * - All-hit read throughput, 8 ports
+     - 3.0 lines per cycle
+     - 3.04 lines per cycle (seed 15)
+     - throughput
+
+The throughput figure is the sustained rate, from 64 cycles after the first
+beat until the first port has no read left. The whole run, ramp and tail
+included, gives 3.00. The margin is small, and other seeds give 3.00 to 3.04.
+
+Cover points
+------------
+
+The harness counts the events below and ``run.sh`` sums them over the run.
+They are reported and do not gate yet. The names are in
+``dv/top/cover_points.list``.
+
+- Burst type, size and length class of reads and writes, unaligned starts,
+  bursts over several lines and across a 4 KB boundary, aliased address bits.
+- Exclusive accesses, direct partitions, stashes on ports 0 and 1 and the
+  stash bit on other ports, write beats with no strobe, W before AW.
+- R and B stalled by the client, reads and writes completed out of issue
+  order across IDs, SLVERR beats.
+- Memory reads completed out of order, memory W before AW, each kind of
+  injected memory error, WUSER poison written.
+- Reset, interrupt raised, host link ready.
+
+Known failures
+--------------
+
+These tests fail against the current design and are listed in
+``dv/top/known_issues.list``.
+
+- mem_err_read: RUSER poison on one beat of a memory read poisons only that
+  half. The interface specification (section Memory ports) poisons both.
+- reset_mid and apb: the memory RREADY and BREADY and ``apb_pready_o`` are
+  high while reset is asserted, and the client valids, memory valids and
+  ``irq_o`` clear only at the first clock edge in reset, not when reset is
+  asserted.
+- rand_err: a write burst that sets every byte of a poisoned half with
+  narrow beats (a WRAP burst of eight 8-byte beats over the whole line) does
+  not clear the poison, so a later read gets SLVERR. The interface
+  specification (sections Transfers and Data errors and poison) treats the
+  bytes a burst writes in one line as one line access, which clears it.
+- occupancy_backdoor is not run yet.
+
+Not yet tested
+--------------
+
+- Host coherence. The host link model and the agent caches are written, but
+  the directory engine is not built, so the tests only check that the host
+  port stays silent. Single writer, inclusion and the host corner cases wait
+  for it.
+- The occupancy recount through the tag arrays waits for the hierarchy path of
+  the tag array instances.
+- Quotas, maintenance operations, the stash rate and the victim partition
+  target wait for their units.
+- Tag and data ECC errors need error injection through the RAM backdoor, which
+  is not wired into the harness yet.
+- The checker compares bytes one by one, so it would not notice a read that
+  returns part of one write and part of an older one where both are allowed
+  byte by byte. Same-ID reads of one line are not checked for their order
+  either.

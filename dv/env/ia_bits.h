@@ -1,0 +1,69 @@
+#pragma once
+
+#include <cstdint>
+#include <type_traits>
+
+#include "verilated.h"
+
+namespace ia {
+
+inline uint64_t mask64(int width) { return width >= 64 ? ~0ULL : ((1ULL << width) - 1); }
+
+inline uint64_t get_words(const uint32_t* words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((words[bit >> 5] >> (bit & 31)) & 1U) value |= 1ULL << i;
+  }
+  return value;
+}
+
+inline void set_words(uint32_t* words, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t m = 1U << (bit & 31);
+    if ((value >> i) & 1ULL) {
+      words[bit >> 5] |= m;
+    } else {
+      words[bit >> 5] &= ~m;
+    }
+  }
+}
+
+// SCALAR SIGNALS
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+uint64_t get(const T& sig, int lsb, int width) {
+  return (static_cast<uint64_t>(sig) >> lsb) & mask64(width);
+}
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+void set(T& sig, int lsb, int width, uint64_t value) {
+  uint64_t full = static_cast<uint64_t>(sig);
+  uint64_t m = mask64(width) << lsb;
+  full = (full & ~m) | ((value << lsb) & m);
+  sig = static_cast<T>(full);
+}
+
+// WIDE SIGNALS
+template <std::size_t N>
+uint64_t get(const VlWide<N>& sig, int lsb, int width) {
+  return get_words(sig.data(), lsb, width);
+}
+
+template <std::size_t N>
+void set(VlWide<N>& sig, int lsb, int width, uint64_t value) {
+  set_words(sig.data(), lsb, width, value);
+}
+
+// Byte lanes of a wide field, byte 0 at bit lsb.
+template <std::size_t N>
+void get_bytes(const VlWide<N>& sig, int lsb, int count, uint8_t* out) {
+  for (int i = 0; i < count; i++) out[i] = static_cast<uint8_t>(get_words(sig.data(), lsb + 8 * i, 8));
+}
+
+template <std::size_t N>
+void set_bytes(VlWide<N>& sig, int lsb, int count, const uint8_t* in) {
+  for (int i = 0; i < count; i++) set_words(sig.data(), lsb + 8 * i, 8, in[i]);
+}
+
+}  // namespace ia

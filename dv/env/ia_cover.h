@@ -1,0 +1,27 @@
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <string>
+
+namespace ia {
+
+class Cover {
+ public:
+  void hit(const std::string& name, uint64_t count = 1) { counts_[name] += count; }
+  void dump(FILE* out, const std::string& test) const {
+    for (const auto& kv : counts_)
+      std::fprintf(out, "cover %s %s %llu\n", test.c_str(), kv.first.c_str(),
+                   static_cast<unsigned long long>(kv.second));
+  }
+  uint64_t count(const std::string& name) const {
+    auto it = counts_.find(name);
+    return it == counts_.end() ? 0 : it->second;
+  }
+
+ private:
+  std::map<std::string, uint64_t> counts_;
+};
+
+}  // namespace ia

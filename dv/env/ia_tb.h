@@ -1,0 +1,90 @@
+#pragma once
+
+#include <array>
+#include <memory>
+#include <string>
+
+#include "Vtb_top.h"
+#include "verilated.h"
+
+#include "ia_apb.h"
+#include "ia_axi_client.h"
+#include "ia_common.h"
+#include "ia_cover.h"
+#include "ia_golden.h"
+#include "ia_host_model.h"
+#include "ia_mem_model.h"
+#include "ia_traffic.h"
+
+namespace ia {
+
+class Tb {
+ public:
+  Tb(VerilatedContext* ctx, const BuildCfg& build, uint64_t seed);
+  ~Tb();
+
+  // CLOCK AND RESET
+  void step();
+  void steps(uint64_t n) {
+    for (uint64_t i = 0; i < n && !stop; i++) step();
+  }
+  // Holds reset for the given cycles; the models drop their transactions.
+  void assert_reset(int cycles);
+  // Waits until the first port accepts a transfer; checks the initialization time.
+  bool wait_ready(uint64_t limit);
+  bool idle() const;
+  bool irq_level() const { return irq_; }
+  // Runs until every client is idle or the watchdog fires.
+  bool drain(uint64_t limit);
+  void finish();
+
+  // APB
+  bool apb(bool write, uint16_t addr, uint32_t wdata, uint32_t* rdata, bool* slverr, uint8_t strb = 0xF);
+  uint32_t apb_read(uint16_t addr);
+  void apb_write(uint16_t addr, uint32_t value);
+
+  const BuildCfg build;
+  Rng rng;
+  Cover cover;
+  Golden golden;
+  MemStore store;
+  Traffic traffic;
+  std::array<std::unique_ptr<AxiClient>, kNumPorts> client;
+  std::array<std::unique_ptr<MemModel>, kNumSlices> mem;
+  HostModel host;
+  ApbDriver apb_driver;
+
+  uint64_t cycle = 0;
+  bool in_reset = true;
+  bool stop = false;
+  bool keep_going = false;  // debug: run on after the first mismatch
+  // every ready output low in reset, not only those of the client request channels
+  bool strict_reset = false;
+  uint64_t edges_in_reset = 0;
+  bool irq_seen = false;
+  uint64_t stall_limit = 20000;
+  uint64_t max_cycles = 400000;
+  uint64_t reset_release = 0;
+  uint64_t first_ready = 0;
+  bool ready_seen = false;
+
+ private:
+  void read_pins();
+  void write_pins();
+  void check_quiet();
+  uint64_t last_progress() const;
+
+  VerilatedContext* ctx_;
+  std::unique_ptr<Vtb_top> dut_;
+  std::array<ClientPinsIn, kNumPorts> cin_{};
+  std::array<ClientPinsOut, kNumPorts> cout_{};
+  std::array<MemPinsIn, kNumSlices> min_{};
+  std::array<MemPinsOut, kNumSlices> mout_{};
+  HostPinsIn hin_{};
+  HostPinsOut hout_{};
+  ApbPinsIn ain_{};
+  ApbPinsOut aout_{};
+  bool irq_ = false;
+};
+
+}  // namespace ia

@@ -1,0 +1,131 @@
+#!/usr/bin/env bash
+set -u
+
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+VERILATOR=${VERILATOR:-verilator}
+SIM_VERILATE=${SIM_VERILATE:-$VERILATOR}
+BUILD_DIR=${BUILD_DIR:-$ROOT/build/top}
+RTL_ROOT=${RTL_ROOT:-$ROOT}
+RTL_LIST=${RTL_LIST:-$RTL_ROOT/rtl/ia_llc.f}
+JOBS=${JOBS:-$(nproc)}
+COVERAGE=${COVERAGE:-0}
+TESTS=${TESTS:-$ROOT/dv/top/tests.list}
+KNOWN=$ROOT/dv/top/known_issues.list
+STAGE=${STAGE:-all}
+TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+
+mkdir -p "$BUILD_DIR"
+
+build() {
+  local name=$1 sets=$2 pa=$3
+  local out=$BUILD_DIR/$name
+  local extra=()
+  if [ "$COVERAGE" = 1 ]; then
+    extra+=(--coverage-line --coverage-user)
+  fi
+  local lists=(-f "$RTL_LIST")
+  if [ -f "$RTL_ROOT/rtl/macros/macros.f" ]; then
+    lists+=(-f "$RTL_ROOT/rtl/macros/macros.f")
+  fi
+  mkdir -p "$out"
+  # file lists name their files from the repository root
+  local env=$ROOT/dv/env
+  (cd "$RTL_ROOT" && $SIM_VERILATE --cc --exe --build -j "$JOBS" --Mdir "$out" -o tb_top \
+    --top-module tb_top -GSetsPerSlice="$sets" -GPaWidth="$pa" \
+    --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+    -CFLAGS "-O1 -std=c++17 -DIA_SETS_PER_SLICE=$sets -DIA_PA_WIDTH=$pa -I$ROOT/dv/env -I$ROOT/sw" \
+    -Irtl/common "${extra[@]}" "${lists[@]}" "$ROOT/dv/top/tb_top.sv" \
+    "$env/ia_main.cpp" "$env/ia_tb.cpp" "$env/ia_golden.cpp" "$env/ia_axi_client.cpp" \
+    "$env/ia_mem_model.cpp" "$env/ia_host_model.cpp" "$env/ia_traffic.cpp") \
+    > "$out/build.log" 2>&1
+  local rc=$?
+  if [ $rc -ne 0 ]; then
+    echo "build $name failed, see $out/build.log"
+    tail -20 "$out/build.log"
+  fi
+  return $rc
+}
+
+run_one() {
+  local build=$1 test=$2 seed=$3
+  local log=$BUILD_DIR/logs/$build.$test.$seed.log
+  local bin=$BUILD_DIR/$build/tb_top
+  if [ ! -x "$bin" ]; then
+    echo "TEST $test seed $seed build $build: FAIL no binary" > "$log"
+    return
+  fi
+  (cd "$BUILD_DIR/logs" && timeout "$TEST_TIMEOUT" "$bin" +test="$test" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$BUILD_DIR/logs/$build.$test.$seed.dat") > "$log" 2>&1
+  local rc=$?
+  if [ $rc -ne 0 ] && ! grep -q '^TEST .*: FAIL' "$log"; then
+    echo "TEST $test seed $seed build $build: FAIL exit code $rc" >> "$log"
+  fi
+  if [ $rc -eq 0 ] && ! grep -q '^TEST .*: PASS' "$log"; then
+    echo "TEST $test seed $seed build $build: FAIL no summary line" >> "$log"
+  fi
+}
+export -f run_one
+export BUILD_DIR TEST_TIMEOUT
+
+status=0
+if [ "$STAGE" = build ] || [ "$STAGE" = all ]; then
+  need_full=0
+  grep -qE '^full ' "$TESTS" && need_full=1
+  build reduced 256 37 || status=1
+  if [ $need_full = 1 ]; then
+    build full 2048 40 || status=1
+  fi
+fi
+
+if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
+  mkdir -p "$BUILD_DIR/logs"
+  rm -f "$BUILD_DIR"/logs/*.log
+  grep -vE '^\s*(#|$)' "$TESTS" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2"'
+
+  passed=0
+  failed=0
+  known=0
+  while read -r build test seed; do
+    log=$BUILD_DIR/logs/$build.$test.$seed.log
+    line=$(grep -E '^TEST ' "$log" 2>/dev/null | tail -1)
+    grep -E '^(hit_latency|throughput|reset_mid|mem_err):' "$log" 2>/dev/null
+    if echo "$line" | grep -q ': PASS'; then
+      passed=$((passed + 1))
+      echo "$line"
+      if grep -qE "^$build $test " "$KNOWN"; then
+        echo "  note: $build $test is listed as a known issue but passes"
+      fi
+    else
+      [ -z "$line" ] && line="TEST $test seed $seed build $build: FAIL no result"
+      if grep -qE "^$build $test " "$KNOWN"; then
+        known=$((known + 1))
+        echo "$line (known issue)"
+      else
+        failed=$((failed + 1))
+        echo "$line"
+      fi
+    fi
+  done < <(grep -vE '^\s*(#|$)' "$TESTS")
+  # cover points are collected, not gating
+  points=$ROOT/dv/top/cover_points.list
+  cat "$BUILD_DIR"/logs/*.log 2>/dev/null | awk '$1 == "cover" { n[$3] += $4 } END { for (k in n) print k, n[k] }' \
+    | sort > "$BUILD_DIR/cover.txt"
+  total=0
+  hit=0
+  missed=""
+  while read -r point; do
+    total=$((total + 1))
+    if grep -qE "^$point [1-9]" "$BUILD_DIR/cover.txt"; then
+      hit=$((hit + 1))
+    else
+      missed="$missed $point"
+    fi
+  done < <(grep -vE '^\s*(#|$)' "$points")
+  echo "cover points hit: $hit of $total"
+  [ -n "$missed" ] && echo "cover points not hit:$missed"
+  echo "known issues failing: $known"
+  echo "$passed passed, $failed failed"
+  [ $failed -eq 0 ] || status=1
+fi
+exit $status

@@ -1,0 +1,303 @@
+// Top-level wrapper that splits the struct ports of the cache into plain field vectors for the C++ harness.
+module tb_top
+  import ia_llc_pkg::*;
+  import ia_host_pkg::*;
+#(
+  parameter int unsigned SetsPerSlice = FullSetsPerSlice,
+  parameter int unsigned PaWidth = FullPaWidth
+) (
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+
+  // CLIENT AW
+  input  logic [NumPorts-1:0]                         cl_aw_valid_i,
+  output logic [NumPorts-1:0]                         cl_aw_ready_o,
+  input  logic [NumPorts-1:0][AxiIdWidth-1:0]         cl_aw_id_i,
+  input  logic [NumPorts-1:0][AxiAddrWidth-1:0]       cl_aw_addr_i,
+  input  logic [NumPorts-1:0][7:0]                    cl_aw_len_i,
+  input  logic [NumPorts-1:0][2:0]                    cl_aw_size_i,
+  input  logic [NumPorts-1:0][1:0]                    cl_aw_burst_i,
+  input  logic [NumPorts-1:0]                         cl_aw_lock_i,
+  input  logic [NumPorts-1:0][AxiUserWidth-1:0]       cl_aw_user_i,
+
+  // CLIENT W
+  input  logic [NumPorts-1:0]                         cl_w_valid_i,
+  output logic [NumPorts-1:0]                         cl_w_ready_o,
+  input  logic [NumPorts-1:0][AxiDataWidth-1:0]       cl_w_data_i,
+  input  logic [NumPorts-1:0][AxiStrbWidth-1:0]       cl_w_strb_i,
+  input  logic [NumPorts-1:0]                         cl_w_last_i,
+
+  // CLIENT B
+  output logic [NumPorts-1:0]                         cl_b_valid_o,
+  input  logic [NumPorts-1:0]                         cl_b_ready_i,
+  output logic [NumPorts-1:0][AxiIdWidth-1:0]         cl_b_id_o,
+  output logic [NumPorts-1:0][1:0]                    cl_b_resp_o,
+
+  // CLIENT AR
+  input  logic [NumPorts-1:0]                         cl_ar_valid_i,
+  output logic [NumPorts-1:0]                         cl_ar_ready_o,
+  input  logic [NumPorts-1:0][AxiIdWidth-1:0]         cl_ar_id_i,
+  input  logic [NumPorts-1:0][AxiAddrWidth-1:0]       cl_ar_addr_i,
+  input  logic [NumPorts-1:0][7:0]                    cl_ar_len_i,
+  input  logic [NumPorts-1:0][2:0]                    cl_ar_size_i,
+  input  logic [NumPorts-1:0][1:0]                    cl_ar_burst_i,
+  input  logic [NumPorts-1:0]                         cl_ar_lock_i,
+  input  logic [NumPorts-1:0][AxiUserWidth-1:0]       cl_ar_user_i,
+
+  // CLIENT R
+  output logic [NumPorts-1:0]                         cl_r_valid_o,
+  input  logic [NumPorts-1:0]                         cl_r_ready_i,
+  output logic [NumPorts-1:0][AxiIdWidth-1:0]         cl_r_id_o,
+  output logic [NumPorts-1:0][AxiDataWidth-1:0]       cl_r_data_o,
+  output logic [NumPorts-1:0][1:0]                    cl_r_resp_o,
+  output logic [NumPorts-1:0]                         cl_r_last_o,
+
+  // HOST LINK
+  input  logic                                        host_link_ready_i,
+  output logic                                        host_link_ready_o,
+  input  logic                                        hreq_valid_i,
+  input  logic [$bits(hreq_msg_t)-1:0]                hreq_i,
+  output logic                                        hreq_credit_o,
+  input  logic                                        hwb_valid_i,
+  input  logic [$bits(hwb_msg_t)-1:0]                 hwb_i,
+  output logic                                        hwb_credit_o,
+  input  logic                                        hrsp_valid_i,
+  input  logic [$bits(hrsp_msg_t)-1:0]                hrsp_i,
+  output logic                                        hrsp_credit_o,
+  input  logic                                        hdat_valid_i,
+  input  logic [$bits(hdat_msg_t)-1:0]                hdat_i,
+  output logic                                        hdat_credit_o,
+  output logic                                        dbi_valid_o,
+  output logic [$bits(dbi_msg_t)-1:0]                 dbi_o,
+  input  logic                                        dbi_credit_i,
+  output logic                                        drsp_valid_o,
+  output logic [$bits(drsp_msg_t)-1:0]                drsp_o,
+  input  logic                                        drsp_credit_i,
+  output logic                                        ddat_valid_o,
+  output logic [$bits(ddat_msg_t)-1:0]                ddat_o,
+  input  logic                                        ddat_credit_i,
+
+  // MEMORY AW
+  output logic [NumSlices-1:0]                        mem_aw_valid_o,
+  input  logic [NumSlices-1:0]                        mem_aw_ready_i,
+  output logic [NumSlices-1:0][MemIdWidth-1:0]        mem_aw_id_o,
+  output logic [NumSlices-1:0][AxiAddrWidth-1:0]      mem_aw_addr_o,
+  output logic [NumSlices-1:0][7:0]                   mem_aw_len_o,
+  output logic [NumSlices-1:0][2:0]                   mem_aw_size_o,
+  output logic [NumSlices-1:0][1:0]                   mem_aw_burst_o,
+
+  // MEMORY W
+  output logic [NumSlices-1:0]                        mem_w_valid_o,
+  input  logic [NumSlices-1:0]                        mem_w_ready_i,
+  output logic [NumSlices-1:0][AxiDataWidth-1:0]      mem_w_data_o,
+  output logic [NumSlices-1:0][AxiStrbWidth-1:0]      mem_w_strb_o,
+  output logic [NumSlices-1:0]                        mem_w_last_o,
+  output logic [NumSlices-1:0]                        mem_w_poison_o,
+
+  // MEMORY B
+  input  logic [NumSlices-1:0]                        mem_b_valid_i,
+  output logic [NumSlices-1:0]                        mem_b_ready_o,
+  input  logic [NumSlices-1:0][MemIdWidth-1:0]        mem_b_id_i,
+  input  logic [NumSlices-1:0][1:0]                   mem_b_resp_i,
+
+  // MEMORY AR
+  output logic [NumSlices-1:0]                        mem_ar_valid_o,
+  input  logic [NumSlices-1:0]                        mem_ar_ready_i,
+  output logic [NumSlices-1:0][MemIdWidth-1:0]        mem_ar_id_o,
+  output logic [NumSlices-1:0][AxiAddrWidth-1:0]      mem_ar_addr_o,
+  output logic [NumSlices-1:0][7:0]                   mem_ar_len_o,
+  output logic [NumSlices-1:0][2:0]                   mem_ar_size_o,
+  output logic [NumSlices-1:0][1:0]                   mem_ar_burst_o,
+
+  // MEMORY R
+  input  logic [NumSlices-1:0]                        mem_r_valid_i,
+  output logic [NumSlices-1:0]                        mem_r_ready_o,
+  input  logic [NumSlices-1:0][MemIdWidth-1:0]        mem_r_id_i,
+  input  logic [NumSlices-1:0][AxiDataWidth-1:0]      mem_r_data_i,
+  input  logic [NumSlices-1:0][1:0]                   mem_r_resp_i,
+  input  logic [NumSlices-1:0]                        mem_r_last_i,
+  input  logic [NumSlices-1:0]                        mem_r_poison_i,
+
+  // APB
+  input  logic                                        apb_psel_i,
+  input  logic                                        apb_penable_i,
+  input  logic                                        apb_pwrite_i,
+  input  logic [15:0]                                 apb_paddr_i,
+  input  logic [31:0]                                 apb_pwdata_i,
+  input  logic [3:0]                                  apb_pstrb_i,
+  input  logic [2:0]                                  apb_pprot_i,
+  output logic                                        apb_pready_o,
+  output logic [31:0]                                 apb_prdata_o,
+  output logic                                        apb_pslverr_o,
+
+  output logic                                        irq_o
+);
+
+  // STRUCT PORTS
+  axi_ax_t [NumPorts-1:0] cl_aw;
+  axi_w_t  [NumPorts-1:0] cl_w;
+  axi_b_t  [NumPorts-1:0] cl_b;
+  axi_ax_t [NumPorts-1:0] cl_ar;
+  axi_r_t  [NumPorts-1:0] cl_r;
+
+  mem_ax_t [NumSlices-1:0] mem_aw;
+  mem_w_t  [NumSlices-1:0] mem_w;
+  mem_b_t  [NumSlices-1:0] mem_b;
+  mem_ax_t [NumSlices-1:0] mem_ar;
+  mem_r_t  [NumSlices-1:0] mem_r;
+
+  hreq_msg_t hreq;
+  hwb_msg_t  hwb;
+  hrsp_msg_t hrsp;
+  hdat_msg_t hdat;
+  dbi_msg_t  dbi;
+  drsp_msg_t drsp;
+  ddat_msg_t ddat;
+
+  // CLIENT FIELDS
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_client
+    always_comb begin
+      cl_aw[p]       = '0;
+      cl_aw[p].id    = cl_aw_id_i[p];
+      cl_aw[p].addr  = cl_aw_addr_i[p];
+      cl_aw[p].len   = cl_aw_len_i[p];
+      cl_aw[p].size  = cl_aw_size_i[p];
+      cl_aw[p].burst = axi_burst_e'(cl_aw_burst_i[p]);
+      cl_aw[p].lock  = cl_aw_lock_i[p];
+      cl_aw[p].cache = 4'b0011;
+      cl_aw[p].user  = cl_aw_user_i[p];
+
+      cl_ar[p]       = '0;
+      cl_ar[p].id    = cl_ar_id_i[p];
+      cl_ar[p].addr  = cl_ar_addr_i[p];
+      cl_ar[p].len   = cl_ar_len_i[p];
+      cl_ar[p].size  = cl_ar_size_i[p];
+      cl_ar[p].burst = axi_burst_e'(cl_ar_burst_i[p]);
+      cl_ar[p].lock  = cl_ar_lock_i[p];
+      cl_ar[p].cache = 4'b0011;
+      cl_ar[p].user  = cl_ar_user_i[p];
+
+      cl_w[p].data   = cl_w_data_i[p];
+      cl_w[p].strb   = cl_w_strb_i[p];
+      cl_w[p].last   = cl_w_last_i[p];
+    end
+
+    assign cl_b_id_o[p]   = cl_b[p].id;
+    assign cl_b_resp_o[p] = cl_b[p].resp;
+    assign cl_r_id_o[p]   = cl_r[p].id;
+    assign cl_r_data_o[p] = cl_r[p].data;
+    assign cl_r_resp_o[p] = cl_r[p].resp;
+    assign cl_r_last_o[p] = cl_r[p].last;
+  end
+
+  // MEMORY FIELDS
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_memory
+    assign mem_aw_id_o[s]    = mem_aw[s].id;
+    assign mem_aw_addr_o[s]  = mem_aw[s].addr;
+    assign mem_aw_len_o[s]   = mem_aw[s].len;
+    assign mem_aw_size_o[s]  = mem_aw[s].size;
+    assign mem_aw_burst_o[s] = mem_aw[s].burst;
+    assign mem_w_data_o[s]   = mem_w[s].data;
+    assign mem_w_strb_o[s]   = mem_w[s].strb;
+    assign mem_w_last_o[s]   = mem_w[s].last;
+    assign mem_w_poison_o[s] = mem_w[s].poison;
+    assign mem_ar_id_o[s]    = mem_ar[s].id;
+    assign mem_ar_addr_o[s]  = mem_ar[s].addr;
+    assign mem_ar_len_o[s]   = mem_ar[s].len;
+    assign mem_ar_size_o[s]  = mem_ar[s].size;
+    assign mem_ar_burst_o[s] = mem_ar[s].burst;
+
+    always_comb begin
+      mem_b[s].id     = mem_b_id_i[s];
+      mem_b[s].resp   = axi_resp_e'(mem_b_resp_i[s]);
+      mem_r[s].id     = mem_r_id_i[s];
+      mem_r[s].data   = mem_r_data_i[s];
+      mem_r[s].resp   = axi_resp_e'(mem_r_resp_i[s]);
+      mem_r[s].last   = mem_r_last_i[s];
+      mem_r[s].poison = mem_r_poison_i[s];
+    end
+  end
+
+  // HOST FIELDS
+  assign hreq   = hreq_msg_t'(hreq_i);
+  assign hwb    = hwb_msg_t'(hwb_i);
+  assign hrsp   = hrsp_msg_t'(hrsp_i);
+  assign hdat   = hdat_msg_t'(hdat_i);
+  assign dbi_o  = dbi;
+  assign drsp_o = drsp;
+  assign ddat_o = ddat;
+
+  // DUT
+  ia_llc_top #(
+    .SetsPerSlice(SetsPerSlice),
+    .PaWidth     (PaWidth)
+  ) u_dut (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cl_aw_valid_i    (cl_aw_valid_i),
+    .cl_aw_ready_o    (cl_aw_ready_o),
+    .cl_aw_i          (cl_aw),
+    .cl_w_valid_i     (cl_w_valid_i),
+    .cl_w_ready_o     (cl_w_ready_o),
+    .cl_w_i           (cl_w),
+    .cl_b_valid_o     (cl_b_valid_o),
+    .cl_b_ready_i     (cl_b_ready_i),
+    .cl_b_o           (cl_b),
+    .cl_ar_valid_i    (cl_ar_valid_i),
+    .cl_ar_ready_o    (cl_ar_ready_o),
+    .cl_ar_i          (cl_ar),
+    .cl_r_valid_o     (cl_r_valid_o),
+    .cl_r_ready_i     (cl_r_ready_i),
+    .cl_r_o           (cl_r),
+    .host_link_ready_i(host_link_ready_i),
+    .host_link_ready_o(host_link_ready_o),
+    .hreq_valid_i     (hreq_valid_i),
+    .hreq_i           (hreq),
+    .hreq_credit_o    (hreq_credit_o),
+    .hwb_valid_i      (hwb_valid_i),
+    .hwb_i            (hwb),
+    .hwb_credit_o     (hwb_credit_o),
+    .hrsp_valid_i     (hrsp_valid_i),
+    .hrsp_i           (hrsp),
+    .hrsp_credit_o    (hrsp_credit_o),
+    .hdat_valid_i     (hdat_valid_i),
+    .hdat_i           (hdat),
+    .hdat_credit_o    (hdat_credit_o),
+    .dbi_valid_o      (dbi_valid_o),
+    .dbi_o            (dbi),
+    .dbi_credit_i     (dbi_credit_i),
+    .drsp_valid_o     (drsp_valid_o),
+    .drsp_o           (drsp),
+    .drsp_credit_i    (drsp_credit_i),
+    .ddat_valid_o     (ddat_valid_o),
+    .ddat_o           (ddat),
+    .ddat_credit_i    (ddat_credit_i),
+    .mem_aw_valid_o   (mem_aw_valid_o),
+    .mem_aw_ready_i   (mem_aw_ready_i),
+    .mem_aw_o         (mem_aw),
+    .mem_w_valid_o    (mem_w_valid_o),
+    .mem_w_ready_i    (mem_w_ready_i),
+    .mem_w_o          (mem_w),
+    .mem_b_valid_i    (mem_b_valid_i),
+    .mem_b_ready_o    (mem_b_ready_o),
+    .mem_b_i          (mem_b),
+    .mem_ar_valid_o   (mem_ar_valid_o),
+    .mem_ar_ready_i   (mem_ar_ready_i),
+    .mem_ar_o         (mem_ar),
+    .mem_r_valid_i    (mem_r_valid_i),
+    .mem_r_ready_o    (mem_r_ready_o),
+    .mem_r_i          (mem_r),
+    .apb_psel_i       (apb_psel_i),
+    .apb_penable_i    (apb_penable_i),
+    .apb_pwrite_i     (apb_pwrite_i),
+    .apb_paddr_i      (apb_paddr_i),
+    .apb_pwdata_i     (apb_pwdata_i),
+    .apb_pstrb_i      (apb_pstrb_i),
+    .apb_pprot_i      (apb_pprot_i),
+    .apb_pready_o     (apb_pready_o),
+    .apb_prdata_o     (apb_prdata_o),
+    .apb_pslverr_o    (apb_pslverr_o),
+    .irq_o            (irq_o)
+  );
+
+endmodule
