@@ -58,7 +58,8 @@ elab-%: | $(BUILD)
 
 # TESTS
 test: | $(BUILD)
-	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" bash dv/run_suite.sh dv/suite.txt $(BUILD)/tests
+	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
+	  bash dv/run_tests.sh $(BUILD)/test
 
 # MUTANTS
 # Each mutant of the table runs against its catching test on a copy of the tree.

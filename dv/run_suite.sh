@@ -43,6 +43,5 @@ while read -r name status command; do
   fi
 done <"$suite"
 
-echo "known failures (not counted below): $known_failed"
-echo "$passed passed, $failed failed"
+echo "unit tests: known failures $known_failed, passed $passed, failed $failed"
 [[ $failed -eq 0 ]]
