@@ -69,7 +69,7 @@ mutants: | $(BUILD)
 
 # MODEL CHECK (outside CI)
 model:
-	@bash dv/model/run.sh $(BUILD)/model
+	@bash dv/model/run.sh -o $(BUILD)/model
 
 clean:
 	rm -rf $(BUILD)
