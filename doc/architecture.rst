@@ -92,21 +92,98 @@ Slice pipeline
 
 Every operation on a line passes the slice pipeline, which is the single
 point of order for that line. S0 arbitrates among install passes, retries,
-client requests and the patrol scrubber, with guaranteed shares. S1 sees the
-tag row, the tracker CAM result and the passes still in flight, and S2
-decides.
+client requests and the patrol scrubber, with guaranteed shares, addresses
+the tag row and makes every tracker lookup of the pass. S1 sees the tag row,
+the lookup results and the pass decided in the cycle before, and S2 decides,
+allocates and writes the row.
 
-- The tracker CAM sees an entry only from the cycle after its allocation, so
-  S1 also compares the pass against the line and victim addresses of older
-  passes that were between S0 and allocation at the CAM lookup.
-- Victim choice excludes ways in P, disabled ways, ways held by any tracker
-  entry (the set CAM returns them as a mask) and ways of the same set chosen
-  or locked by older passes still in flight.
-- A write hit takes a tracker entry whose lock keeps readers away until the
-  merged line is in the data array. This replaces a separate merge table.
-- A pass that cannot get what it needs goes to the retry queue with a wake
-  condition. When the oldest waiting entry fails for lack of a tracker or pool
-  entry, freed entries of that kind are held for it.
+Tracker lookups
+~~~~~~~~~~~~~~~
+
+All tracker lookups are made in S0 and registered for S1:
+
+- The line CAM matches the line of every entry and the victim line of
+  every entry that holds a dirty victim. A match retries the pass, or lets
+  a read join a fill in flight.
+- The set CAM returns the ways of the set that entries hold, as a mask. It
+  contains the way in P of a miss waiting for its fill and the way of a
+  write hit whose merge is in flight, and an entry keeps its way in the mask
+  until it is released.
+
+The tracker shows an entry from the cycle after S2 allocated it, so a lookup
+made in the cycle of that allocation misses it.
+
+Older passes
+~~~~~~~~~~~~
+
+A pass must retry when its line equals the line or the victim of an older
+pass that allocates after the pass's lookup. It must also keep away from the
+way that such a pass hit, allocated or installed. The victim of a pass is
+only known in S2, so the rule is stated as a check in S0 against the passes
+in S1 and S2, and again in S1 against the pass in S2. The RTL meets it with
+two cheaper mechanisms:
+
+- S0 never admits a pass to the set of the pass in S1. A line and its
+  victim always share a set, so no check against S1 is needed, and the tag
+  array forwards the row that S2 writes to the read in S0 of the same cycle,
+  so no row bypass is needed either.
+- S2 records the line, dirty victim line, set and way of each pass that
+  allocates a tracker entry. In the next cycle S1 compares against that
+  record the pass that was in S0 during the allocation and so missed it in
+  the tracker. A line match retries the pass (or lets a read join the
+  fill), and a set match adds the recorded way to the excluded ways. A
+  client read hit allocates nothing and holds nothing once decided, so it
+  leaves no record.
+
+A pass that finds an older pass of its line in flight retries even when that
+pass is younger by age (a replay behind a new request). The younger request
+then queues behind the older slot, so nothing starves.
+
+Victim choice
+~~~~~~~~~~~~~
+
+Victim choice excludes disabled ways, ways in P, every way in the set CAM's
+mask and the recorded way of the older pass. A fill install counts as a pass
+that uses its way, and the RTL covers it through the tracker, whose entry
+stays in the mask until the install pass has written the row.
+
+A partial write that hits is ordered in S2, where its acknowledgement can be
+sent, while the merge finishes later in the data path. The RTL keeps both
+readers and victim choice off that line through the tracker. A write hit
+takes a tracker entry, whose line is matched by the line CAM and whose way is
+in the set CAM's mask until the merged line is written, so no separate merge
+table is built. When no way is left, a client read is served without
+allocation and a client write or stash is written through.
+
+Retry queue
+~~~~~~~~~~~
+
+A new request takes its retry-queue slot when it enters S0 and keeps it
+until its pass succeeds, so the full condition counts passes in flight and
+the age of the slots is arrival order. The queue replays its oldest woken
+entry. The order check compares a pass in S1 with every older slot of its
+line, and a pass that involves a write waits behind all of them (reads of
+one line may pass each other). A slot counts for the check while its own
+pass is in flight, including the cycle in which the arbiter picks it for
+replay, because it stays valid until the pass succeeds. Marking it as
+replaying first would let a younger request to its line complete ahead of
+it, which the pipeline model showed.
+
+When the oldest waiting entry fails for lack of a tracker or pool entry,
+freed entries of that kind are held for it.
+
+Host rules
+~~~~~~~~~~
+
+The models also settle two rules for the host side. They belong to the
+directory engine, which is not built:
+
+- A host writeback whose line matches the line or victim of an older pass
+  is held in lookup until that pass has allocated, and is then absorbed by
+  its entry (sharer bit cleared, data taken, WbCmp sent). It never enters
+  the retry queue.
+- Each side of the host link drives a link-ready level, and neither side
+  grants credits or sends a message before both levels are high.
 
 Miss path
 ---------
@@ -147,3 +224,48 @@ Host port
 The host directory engine is not built yet. ``ia_host_port`` keeps
 ``host_link_ready_o`` low, returns no credits and sends nothing; any message
 or credit that arrives anyway is logged as a host protocol error.
+
+Model checking
+--------------
+
+The host protocol and the slice pipeline are checked with two Murphi models
+under the rumur model checker, in ``dv/model``. Both are kept at the
+smallest size at which requests collide: two host agents, one NIC client and
+two lines in one set of one slice with a single way, so that every miss
+evicts the other line.
+
+- ``host.m`` models the seven host channels as queues with credits, the tag
+  entry of the way with its directory, one tracker entry per line, the
+  victim record of a host-held eviction and memory. The agents follow the
+  agent rules of the interface specification, and the block and the link
+  leave reset in either order.
+- ``pipe.m`` steps S0, S1 and S2 one clock at a time with the tracker, the
+  merge table, the retry queue in age order and the tag row, while agents,
+  fills and merges act between clocks in any order. It runs one host agent
+  unless ``NA=2`` is given.
+
+Both check single writer or many readers across agents and NIC clients,
+that every read returns the last write, inclusion with the owner recorded,
+and freedom from deadlock, and ``pipe.m`` checks per-line completion order.
+Each fix that the models found is a switch, on by default, and switching it
+off reproduces the counterexample. The findings are listed in the design
+review.
+
+``make model`` runs both models through ``dv/model/run.sh`` and is not part
+of CI. Measured with that script on a shared eight-core machine, ``host.m``
+explores 10,068,547 states without error in 3 to 5 minutes, and ``pipe.m``
+10,103,123 states in 1.5 to 3 minutes, depending on the load and the number
+of threads. ``pipe.m`` with two agents did not finish in 10 minutes and was
+stopped with 37.9 million states explored and no error.
+
+At most two operations are outstanding at once, ``host.m`` gives each
+inbound channel one credit, and ``pipe.m`` has two retry-queue entries, no
+credits, and sends a GO and its data as one message. The models leave out
+partitions, quotas, RRIP, ECC errors, poison,
+maintenance walks, reset in mid-traffic, buffer-pool limits and more than
+one way. With a single way they check that the victim exclusion is present,
+not that it is limited to the right ways, so RTL tests must cover a 16-way
+set in which the younger miss still finds another way. The row bypass is
+taken as exact. The proof that a quiescent state stays reachable from every
+state did not finish, so deadlock freedom rests on the checker's deadlock
+detection alone.

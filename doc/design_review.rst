@@ -16,6 +16,20 @@ cycle, tracker use to 26 of 31 unreserved entries at 0.5 misses per cycle,
 and the slice to about 15,000 to 18,000 flops. These are estimates from the
 plan, not measurements.
 
+The Murphi models of the host protocol and the slice pipeline (``host.m``
+and ``pipe.m``, see Model checking in the microarchitecture note) then found
+four counterexamples in the plan, F1 to F4. Three of them are second-review
+cases, which the models confirm, and their rows below name the model run.
+F2 is new. Each fix is a switch in its model, on by default. ``make model``
+runs both models with every fix on, and each explores about 10.1 million
+states without error. The run named in a row switches its fix off through
+``run.sh``, the script behind ``make model``, and stops at the first error.
+The number of states explored until then varies from run to run, because
+the checker explores in several threads, so the table gives the range over
+our runs. Each counterexample is also written as a case file for the
+top-level testbench. Every one of them needs host traffic, so none of them
+runs before the directory engine is built.
+
 Where a test is marked not yet written, the unit it needs is not built, and
 the case stays open until that test exists and passes.
 
@@ -160,25 +174,55 @@ the case stays open until that test exists and passes.
      - The reduced build narrows the physical address to 37 bits, which keeps
        the tag at 21 bits and the entry at 48.
      - Elaboration of the reduced build (``make lint``, ``make elab``).
-   * - R2-1
+   * - R2-1, F1
      - high
      - A host RdOwn hits line A, and in the next cycle a client read of B in
        the same set misses and picks A as its only eligible victim while GO_E
        for A is on its way. The host ends up owning A with no directory
-       entry for it.
+       entry for it. The pipeline model finds the same gap with a RdShared
+       hit, where GO_S installs a line that is neither resident nor held.
      - Victim choice leaves out every way of the set that an older pass, a
        tracker entry or a data merge uses (set and way compare). If only such
-       ways remain, the request retries.
-     - Model ``pipe.m``. Top-level test not yet written (host half).
-   * - R2-2
+       ways remain, a host request retries and a client request is served
+       without allocation.
+     - Model ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
+       FIX_VICTIM=false`` fails with "victim line has a tracker entry" after
+       773 to 12,333 states. Case file ``model_victim_older_pass``, not yet
+       run (needs the directory engine).
+   * - F2
+     - high
+     - A client partial write hits line A, which no host holds, and is
+       ordered in S2 while its merge goes on in the data path. A host
+       RdShared of B in the same set misses and evicts A, because only ways
+       locked in the tracker are excluded. A is written to memory with its
+       data from before the merge, the merge then writes into the way that
+       now holds B, and the write to A is lost.
+     - Victim choice also excludes every way with a merge in flight, as the
+       fix of R2-1 already lists. The RTL does it through the tracker. A
+       write hit takes a tracker entry whose way is in the set CAM's busy
+       ways until the merged line is written.
+     - Model ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
+       FIX_MERGE=false`` fails with "memory holds a stale line" after 3,019
+       to 23,985 states. Case file ``model_victim_merge``, not yet run (needs
+       the directory engine).
+   * - R2-2, F3
      - high
      - A host DirtyEvict arrives one cycle behind a client miss that picked
        its line as the victim. It is handled as a writeback of a lost line,
        and the eviction later overwrites the host's newer data in memory.
+       The pipeline model finds it with a replayed host RdShared as the miss
+       and a CleanEvict as the writeback. The plan both retries a pass that
+       matches an older one and never retries a host writeback, so the
+       writeback falls through to the lost-line path.
      - A host writeback that matches an older pass in flight is held in
        lookup until that pass has allocated. The tracker check is then
-       repeated and the entry absorbs the writeback.
-     - Not built yet (directory engine). Models ``host.m`` and ``pipe.m``.
+       repeated and the entry absorbs the writeback. It never enters the
+       retry queue.
+     - Not built yet (directory engine). Model ``pipe.m`` passes in
+       ``make model``. ``run.sh pipe NA=2 FIX_WB=false`` fails with
+       "writeback finds its line neither resident nor held" after 22,684 to
+       205,866 states. Model ``host.m`` passes. Case file
+       ``model_writeback_behind_victim``, not yet run.
    * - R2-3
      - high
      - With one write-data beat per slice per cycle, two stash ports that
@@ -190,15 +234,19 @@ the case stays open until that test exists and passes.
        are steered to different banks.
      - Top-level test ``stash_rate`` not yet written (needs the stash target
        set-up). Unit test ``miss_path`` (lane bank steering).
-   * - R2-4
+   * - R2-4, F4
      - high
      - Host credits granted just after reset are lost, because the block's
        credit counters are still held in reset, and the link can never send
-       on that channel.
+       on that channel. In the message model either order of leaving reset
+       loses the credits of one direction (outbound when the link is first,
+       inbound when the block is first), and the agents' requests hang.
      - A link-ready level in each direction. Neither side sends credits or
        messages until both levels are high, and the block raises its level
        after tag initialization.
-     - Not built yet (host port). Model and check not yet written.
+     - Not built yet (host port). Model ``host.m`` passes in ``make
+       model``. ``run.sh host FIX_LINK=false`` deadlocks after 126 to 398
+       states. Case file ``model_link_credits_reset``, not yet run.
    * - R2-5
      - medium
      - The oldest retry needs two buffers while entries are freed one at a

@@ -434,11 +434,19 @@ allowed, and the checker must accept either.
        first and GO_E carries its data, or the grant comes first and the
        write back-invalidates the agent and is merged over the host's dirty
        data (directory engine, not yet built)
-   * - A back-invalidate crossing a host writeback of the same line
+   * - A back-invalidate or an eviction crossing a host writeback of the
+       same line
      - The writeback is absorbed by the transaction that sent the
-       back-invalidate and answered with WbCmp, and the agent then answers
-       RspI (directory engine, not yet built)
-   * - A full slice (tracker entries, buffers or retry queue in use)
+       back-invalidate, or by the eviction, and answered with WbCmp. The
+       agent then answers the held back-invalidate with RspI (directory
+       engine, not yet built)
+   * - A miss in the set of a line that an older access still uses (a
+       grant on its way to a host agent, a partial-write merge, a fill)
+     - The miss never evicts that line. It takes another way or, with none
+       eligible, is handled as described under Replacement. The older
+       access completes on its line, and no ordered write is lost
+   * - A full slice (tracker entries, buffers, back-invalidate credits or
+       retry queue in use)
      - Backpressure only. Ports with work for that slice may hold AWREADY,
        WREADY or ARREADY low. No request is dropped or answered with an
        error. A request waiting for a tracker or buffer entry is not overtaken
@@ -661,8 +669,9 @@ cycle of its HWB or HRSP message or later, the two beats of one message can
 come in either order, and beats of different messages can interleave. The
 block pairs each beat with its message by agent and line, which is enough
 because the agent rules below allow one data-carrying message per agent and
-line at a time. Outbound, the block sends the two DDAT beats of a GO in the
-cycle of the GO or later, half 0 first.
+line at a time. A message that carries data waits in its slice until both
+of its beats have arrived. Outbound, the block sends the two DDAT beats of a
+GO in the cycle of the GO or later, half 0 first.
 
 Link-ready levels and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -670,9 +679,11 @@ Link-ready levels and credits
 The link drives ``host_link_ready_i`` high when it has left reset and can
 receive. The block drives ``host_link_ready_o`` high when its tag arrays are
 initialized. No credit and no message moves in either direction until both
-levels are high. The block drops inbound messages and credit pulses that
-arrive while either level is low, and logs them as ErrHostProto once it is
-initialized. The link holds its level high until it is reset, and the
+levels are high. The two levels can rise in either order, and the later of
+them starts the credit grants of both directions, so no credit is granted
+to a side that is still in reset. The block drops inbound messages and
+credit pulses that arrive while either level is low, and logs them as
+ErrHostProto once it is initialized. The link holds its level high until it is reset, and the
 link model is reset together with the block.
 
 Once both levels are high, each receiver grants its initial credits by
@@ -694,37 +705,53 @@ model in the testbench obeys them:
   WbCmp arrives.
 - It sends GOAck after it has received a GO and both of its data beats.
 - It answers every back-invalidate. If it has a writeback of that line
-  outstanding, it answers RspI only after the WbCmp arrives. Otherwise it
-  answers at once and does not wait for its own outstanding requests.
+  outstanding (DirtyEvict or CleanEvict), it holds the back-invalidate and
+  answers RspI only after the WbCmp arrives. Otherwise it answers at once
+  and does not wait for its own outstanding requests.
 - It answers BISnpInv with RspI, or RspIFwdM when it holds the line
-  modified. It answers BISnpData with RspS or RspSFwdM when it keeps a shared
-  copy, and with RspI or RspIFwdM when it has none.
-- It accepts all DRSP and DDAT messages.
+  modified, and never with RspS or RspSFwdM. It answers BISnpData with RspS
+  or RspSFwdM when it keeps a shared copy, and with RspI or RspIFwdM when it
+  has none.
+- It accepts all DRSP and DDAT messages. A GO, a DDAT beat or a WbCmp for a
+  line on which the agent has nothing outstanding is a protocol error of the
+  block, and the host model in the testbench flags it.
 - It may drop a clean line (S or E) silently.
 
 Slice actions
 ~~~~~~~~~~~~~
 
 Each host message acts on its line in the slice order together with the
-client accesses of that line.
+client accesses of that line. A host request never snoops its own
+requester, whatever the directory records for it.
 
 - **RdShared** gets GO_S with the line's data. If another agent owns the line
   it is first downgraded with BISnpData. A requester that is itself recorded
-  as owner (it dropped the line silently) is answered without a snoop.
+  as owner (it dropped the line silently) loses the owner flag and gets GO_S
+  without a snoop.
 - **RdOwn** gets GO_E with the line's data after all other sharers have been
   invalidated with BISnpInv. The requester becomes the only sharer and the
   owner. GO always carries data, which also covers an upgrade from S that
   crossed an invalidation.
+- GO_E answers only RdOwn and GO_S only RdShared. A RdShared gets GO_S even
+  when no other agent holds the line.
 - A host request that misses allocates the line (filling it from memory)
   before the GO. Host requests do not share a fill in flight with client
   reads. They wait and allocate separately.
 - After a GO the line stays locked until the agent's GOAck arrives, so an
   agent never receives a back-invalidate for a line whose grant is still on
   its way.
+- A back-invalidate is sent to an agent only when none is outstanding for
+  that agent and line, so an agent never holds more than one
+  back-invalidate per line.
 - **DirtyEvict** writes its data into the line, marks it dirty, clears the
   agent's sharer bit and owner flag and is answered with WbCmp.
-  **CleanEvict** clears the sharer bit and is answered with WbCmp. Each
-  writeback gets one WbCmp.
+  **CleanEvict** clears the sharer bit and owner flag and is answered with
+  WbCmp in the same way. Each writeback gets one WbCmp.
+- A BISnpInv takes RspI or RspIFwdM as its answer. RspS or RspSFwdM to a
+  BISnpInv is a protocol error. It is logged as ErrHostProto and dropped,
+  and so are the data beats of a RspSFwdM. A BISnpData takes any of the
+  four answers. After RspS or RspSFwdM the agent stays a sharer without the
+  owner flag, and after RspI or RspIFwdM its sharer bit is cleared.
 - Dirty data returned with RspIFwdM or RspSFwdM is written into the line,
   which becomes dirty, or, for an eviction, into the victim's buffer.
 - A client read of an owned line, and a maintenance clean, downgrade the owner
@@ -737,8 +764,10 @@ client accesses of that line.
 - A writeback of a line that is locked by a transaction in progress (for
   example a back-invalidate or an eviction) is absorbed by that transaction,
   which takes its data and clears the agent's sharer bit. This includes a
-  writeback that arrives just behind the eviction of its line, which is
-  absorbed by that eviction and not handled as a lost line.
+  writeback that arrives just behind the eviction of its line, even one
+  cycle behind the miss that chose the victim. It waits until the eviction
+  is set up and is then absorbed by it, so the eviction writes the data of
+  a DirtyEvict to memory, and it is never logged as ErrOrphanWb.
 - A writeback of a line that is neither resident nor held can only follow a
   lost tag entry. Its data (for DirtyEvict) is written to memory, it is
   answered with WbCmp so that the agent does not hang, and ErrOrphanWb is
@@ -750,7 +779,9 @@ client accesses of that line.
 - GO data carries the poison bit of each half. Poisoned data from the host is
   stored as poisoned.
 - A host request that misses is allocated to the partition that the
-  host-agent partition map (see Registers) gives the agent.
+  host-agent partition map (see Registers) gives the agent. A host request
+  that finds no eligible way is held in the block and retried until it can
+  allocate (see Replacement).
 
 Caching, replacement and partitions
 -----------------------------------
@@ -787,8 +818,11 @@ the oldest reaches 3.
 
 When no way is eligible, a client read is answered from memory without
 allocating and a client write or stash is written through to memory. A host
-request is the exception, because inclusion needs the allocation. It waits
-until a way becomes eligible and does not bypass the cache.
+request is the exception, because inclusion needs the allocation. It is
+held in the block and retried until a way of its set becomes eligible, and
+it never bypasses the cache. A miss that needs a victim buffer or
+back-invalidate credits while none is free also waits, for every kind of
+requester.
 
 Partitions and quotas (not yet built)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -48,6 +48,11 @@ the clock, and then lets each model drive its inputs for the next cycle.
        M) that follows the host agent rules
    * - APB driver
      - APB4 transfers with byte strobes, using the register header
+   * - RAM backdoor
+     - Tasks exported from ``tb_top`` read, write and flip bits of the tag
+       and data RAMs of every slice and bank. The harness decodes tag words
+       with the field layout of ``tag_entry_t`` and never uses the design's
+       own decoder
 
 Reference model
 ---------------
@@ -96,9 +101,15 @@ Continuous checks
   line outstanding together share an AWID, and no two reads share an ARID.
 - While reset is asserted the client readies, the client B and R valids,
   the memory request valids, ``irq_o`` and the host port outputs are low,
-  from the first clock edge in reset. The reset_mid and apb tests also check
-  the memory RREADY and BREADY and ``apb_pready_o``, and check from the
-  moment reset is asserted. After reset the first client ready
+  from the moment reset is asserted. The harness evaluates the design after
+  it lowers ``rst_ni`` and before it samples any output, so an output that
+  waits for a clock edge is caught. The first reset of a test is checked
+  from its first clock edge only. An internal reset net can start low from
+  the random initial state, and the simulator then sees no falling edge and
+  keeps the flops behind it at random values until the clock edge, which
+  silicon would not do. The reset_mid and apb tests also check the memory
+  RREADY and BREADY and ``apb_pready_o``, and print how many valids were
+  high just before and just after ``rst_ni`` fell. After reset the first client ready
   comes no earlier than SetsPerSlice/8 cycles and no later than
   SetsPerSlice/8 + 16 cycles, and the memory ports stay idle until then.
 - The host port stays silent: ``host_link_ready_o`` low, no credit and no
@@ -246,7 +257,55 @@ and Verilator serves the coverage run.
    * - occupancy_backdoor
      - reduced
      - 16
-     - Recount of the tag arrays against the counters (not yet run)
+     - Six rounds of random traffic with stashes, direct partitions and a
+       queue table rewritten each round, from a few thousand lines to more
+       than the cache holds. On an idle block after each round, every OCC
+       register equals the recount of the tag arrays (ways in P, C or D that
+       are not disabled, per partition) and STATUS.OCC_APPROX is clear
+   * - tag_errors
+     - reduced
+     - 20
+     - Single-bit tag flips corrected on demand (scrub off) and by the
+       patrol scrub (interval 16). The entry is rewritten exactly as before
+       the flip, ErrTagCorr counts each flip once, a further scrub pass finds
+       nothing, the capture names slice, set and way, and no interrupt rises.
+       Double flips in the tag field of five sets of one slice: the way is
+       disabled and stays unused after 24 more fills, ErrTagUncorr and the
+       interrupt, OCC of the damaged entry's partition drops by one,
+       OCC_APPROX is set, misses in the four listed sets give SLVERR while
+       hits are served, the fifth set logs ErrErrsetFull and reads memory,
+       ERRSET_CLEAR lets misses read memory again while lines filled with
+       poison stay poisoned until rewritten
+   * - data_errors
+     - reduced
+     - 21
+     - Single-bit flips anywhere in a coded line: data corrected, ErrDataCorr
+       once per read, the stored line left as it is, no interrupt, and no
+       further logging after the line is rewritten. Two flips in one coded
+       word of one half: SLVERR on exactly that beat, OKAY on the other half,
+       ErrDataUncorr with capture and interrupt. Evicted by 64 fills of its
+       set, a dirty damaged line reaches memory with WUSER on that beat only
+       and its good half intact, and a clean one is dropped without a write
+       and read again from memory
+   * - dr3_partial_pair
+     - reduced
+     - 22
+     - Two partial writes to one resident line from two ports a cycle apart,
+       a read right behind them and one after, 300 times. Then a write and a
+       read of one line from two ports a cycle apart in both orders, 400
+       times, scored by the golden memory
+   * - dr2_write_aggressor
+     - reduced
+     - 23
+     - Port 0 streams 3,000 full-line write misses into 32 sets filled with
+       dirty lines while ports 4 to 7 read 6,000 resident lines. Fails on a
+       stall or a wrong read, and prints the lines per cycle of both
+   * - pool_bandwidth
+     - reduced
+     - 24
+     - Read misses to new lines offered at two lines per cycle (about 0.5
+       per slice) with 45-cycle memory. Fails when a slice's memory reads
+       fall below 95% of the misses offered to it
    * - apb
      - reduced
      - 17
@@ -311,15 +370,16 @@ These tests fail against the current design and are listed in
 - mem_err_read: RUSER poison on one beat of a memory read poisons only that
   half. The interface specification (section Memory ports) poisons both.
 - reset_mid and apb: the memory RREADY and BREADY and ``apb_pready_o`` are
-  high while reset is asserted, and the client valids, memory valids and
-  ``irq_o`` clear only at the first clock edge in reset, not when reset is
-  asserted.
+  high while reset is asserted. The valids and ``irq_o`` fall in the time
+  step in which ``rst_ni`` falls, as they must.
 - rand_err: a write burst that sets every byte of a poisoned half with
   narrow beats (a WRAP burst of eight 8-byte beats over the whole line) does
   not clear the poison, so a later read gets SLVERR. The interface
   specification (sections Transfers and Data errors and poison) treats the
   bytes a burst writes in one line as one line access, which clears it.
-- occupancy_backdoor is not run yet.
+- pool_bandwidth: each slice keeps about 12 read misses outstanding at
+  memory and reaches 0.25 lines per cycle, with no backpressure from the
+  memory model. The tracker is sized for 0.5 lines per cycle at 45 cycles.
 
 Not yet tested
 --------------
@@ -328,12 +388,14 @@ Not yet tested
   the directory engine is not built, so the tests only check that the host
   port stays silent. Single writer, inclusion and the host corner cases wait
   for it.
-- The occupancy recount through the tag arrays waits for the hierarchy path of
-  the tag array instances.
 - Quotas, maintenance operations, the stash rate and the victim partition
   target wait for their units.
-- Tag and data ECC errors need error injection through the RAM backdoor, which
-  is not wired into the harness yet.
+- ECC errors in the line buffer pools and reorder buffers, and errors that
+  meet traffic to the same set, are not injected. The rewritten tag check
+  bits are shown valid by a further scrub pass that logs nothing, not by an
+  independent decoder, because the code's matrix is not specified.
+- Whether a demand access with a tag error is delayed rather than failed is
+  seen only through the golden memory, not timed.
 - The checker compares bytes one by one, so it would not notice a read that
   returns part of one write and part of an older one where both are allowed
   byte by byte. Same-ID reads of one line are not checked for their order
