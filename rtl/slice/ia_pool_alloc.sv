@@ -81,59 +81,66 @@ module ia_pool_alloc (
   end
 
   // CANDIDATE REFILL
+  // Only slots that are empty in the registered state are refilled, so the
+  // choice and the free vector never wait for this cycle's lane handshakes or
+  // pipe takes. A slot taken in cycle n is empty in n+1 and offers its next
+  // entry in n+2, which still allows a lane line (two beats) every two cycles.
   logic [Slots-1:0]      slot_taken;
-  logic [Slots-1:0]      slot_open;
   logic [Slots-1:0]      cand_valid_d;
+  logic [Slots-1:0]      cand_fill;
   pool_idx_t [Slots-1:0] cand_d;
   logic [Entries-1:0]    picked;
   bank_vec_t             bank_has_free;
+  pool_idx_t [Banks-1:0] bank_first;
   bank_vec_t             bank_used;
   bank_vec_t             lane_banks [Lanes];
   bank_vec_t             allowed;
   bank_vec_t             preferred;
   logic                  bank_found;
   bank_t                 bank_pick;
-  pool_idx_t             entry_pick;
-  logic                  entry_found;
   bank_t                 search_start;
   bank_t                 pipe_start;
   bank_t                 pipe_next_d;
 
+  // lowest free entry of each bank
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bank_has_free[bank] = 1'b0;
-      for (int unsigned slot = 0; slot < PerBank; slot++) begin
-        if (free_q[slot*Banks+bank]) bank_has_free[bank] = 1'b1;
+      bank_first[bank]    = pool_idx_t'(bank);
+      for (int unsigned slot = PerBank; slot > 0; slot--) begin
+        if (free_q[(slot-1)*Banks+bank]) begin
+          bank_has_free[bank] = 1'b1;
+          bank_first[bank]    = {(PoolBits - PoolBankBits)'(slot - 1), bank_t'(bank)};
+        end
       end
     end
+  end
 
-    slot_taken[0] = lane_take[0];
-    slot_taken[1] = lane_take[1];
-    slot_taken[2] = pool_take_i[0];
-    slot_taken[3] = pool_take_i[1];
-    slot_open     = ~cand_valid_q | slot_taken;
-    cand_valid_d  = cand_valid_q & ~slot_taken;
-    cand_d        = cand_q;
-    picked        = '0;
-    bank_used     = '0;
-    pipe_start    = pipe_next_q;
+  // banks each lane may still write: its open line and its candidate
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_banks[lane] = '0;
+      if (mid_q[lane]) lane_banks[lane] |= bank_bit(cur_q[lane]);
+      if (cand_valid_q[lane]) lane_banks[lane] |= bank_bit(cand_q[lane]);
+    end
+  end
+
+  always_comb begin
+    cand_fill  = '0;
+    cand_d     = cand_q;
+    picked     = '0;
+    bank_used  = '0;
+    pipe_start = pipe_next_q;
 
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      // banks a lane holds after this cycle: the line it is in and its candidate
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        lane_banks[lane] = '0;
-        if (mid_d[lane]) lane_banks[lane] |= bank_bit(cur_d[lane]);
-        if (cand_valid_d[lane]) lane_banks[lane] |= bank_bit(cand_d[lane]);
-      end
-
       allowed = bank_has_free & ~bank_used;
       if (slot < Lanes) begin
         allowed &= ~lane_banks[Lanes-1-slot];
         preferred = allowed;
       end else begin
         preferred = allowed;
-        if (cand_valid_d[Slots+Lanes-1-slot]) begin
-          preferred &= ~bank_bit(cand_d[Slots+Lanes-1-slot]);
+        if (cand_valid_q[Slots+Lanes-1-slot]) begin
+          preferred &= ~bank_bit(cand_q[Slots+Lanes-1-slot]);
         end
         if (preferred == '0) preferred = allowed;
       end
@@ -150,25 +157,19 @@ module ia_pool_alloc (
         end
       end
 
-      entry_pick  = '0;
-      entry_found = 1'b0;
-      for (int unsigned slot_in_bank = 0; slot_in_bank < PerBank; slot_in_bank++) begin
-        if (free_q[{(PoolBits - PoolBankBits)'(slot_in_bank), bank_pick}] && !entry_found) begin
-          entry_found = 1'b1;
-          entry_pick  = {(PoolBits - PoolBankBits)'(slot_in_bank), bank_pick};
-        end
-      end
-
-      if (slot_open[slot] && bank_found) begin
-        cand_valid_d[slot] = 1'b1;
-        cand_d[slot]       = entry_pick;
-        picked[entry_pick] = 1'b1;
-        bank_used[bank_pick] = 1'b1;
+      if (!cand_valid_q[slot] && bank_found) begin
+        cand_fill[slot]               = 1'b1;
+        cand_d[slot]                  = bank_first[bank_pick];
+        picked[bank_first[bank_pick]] = 1'b1;
+        bank_used[bank_pick]          = 1'b1;
         if (slot >= Lanes) pipe_start = bank_pick + 1'b1;
       end
     end
     pipe_next_d = pipe_start;
   end
+
+  assign slot_taken   = {pool_take_i, lane_take};
+  assign cand_valid_d = (cand_valid_q & ~slot_taken) | cand_fill;
 
   // FREE LIST
   logic [Entries-1:0] freed;
