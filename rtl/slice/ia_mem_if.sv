@@ -193,11 +193,19 @@ module ia_mem_if (
   logic      rs_last_q;
   logic [BeatBits-1:0] rs_data_q;
   logic      rs_poison_q;
+  logic      rs_fix0_q;    // the last beat was bad after a clean first beat
+  logic      rs_fixing_q;  // this row rewrites the first beat as poisoned
+  logic [TrackerEntries-1:0] fill_bad_q;  // first beat of the entry's fill was bad
+  logic      rs_bad;
+  logic      live_q;       // out of reset, so the memory channels may be ready
+  pool_idx_t rs_entry_q;
   pool_idx_t rs_entry;
   logic      rs_go;
   pool_row_t rs_row;
 
-  assign rs_entry = entry_fill_pool_i[rs_idx_q];
+  // The fill entry is looked up when the beat is captured, to keep the
+  // tracker's entry mux off the bank select. It is fixed while the fill runs.
+  assign rs_entry = rs_entry_q;
   assign rs_go    = rs_valid_q &&
                     !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(rs_entry)));
 
@@ -211,21 +219,48 @@ module ia_mem_if (
   assign rs_row.poison = rs_poison_q;
   assign rs_row.strb   = '1;
 
-  assign mem_r_ready_o = !rs_valid_q || rs_go;
+  // A bad beat poisons the whole line. When only the last beat is bad, the
+  // first one is already in the pool, so one more row write marks it.
+  assign rs_bad        = mem_r_i.poison || resp_bad(mem_r_i.resp);
+  assign mem_r_ready_o = live_q && (!rs_valid_q || (rs_go && !(rs_last_q && rs_fix0_q)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rs_valid_q  <= 1'b0;
       rs_idx_q    <= '0;
+      rs_entry_q  <= '0;
       rs_last_q   <= 1'b0;
       rs_poison_q <= 1'b0;
+      rs_fix0_q   <= 1'b0;
+      rs_fixing_q <= 1'b0;
+      fill_bad_q  <= '0;
     end else if (mem_r_valid_i && mem_r_ready_o) begin
       rs_valid_q  <= 1'b1;
       rs_idx_q    <= trk_idx_t'(mem_r_i.id);
+      rs_entry_q  <= entry_fill_pool_i[trk_idx_t'(mem_r_i.id)];
       rs_last_q   <= mem_r_i.last;
-      rs_poison_q <= mem_r_i.poison || resp_bad(mem_r_i.resp);
+      rs_poison_q <= rs_bad || (mem_r_i.last && fill_bad_q[trk_idx_t'(mem_r_i.id)]);
+      rs_fix0_q   <= mem_r_i.last && rs_bad && !fill_bad_q[trk_idx_t'(mem_r_i.id)];
+      rs_fixing_q <= 1'b0;
+      fill_bad_q[trk_idx_t'(mem_r_i.id)] <= !mem_r_i.last && rs_bad;
     end else if (rs_go) begin
-      rs_valid_q <= 1'b0;
+      if (rs_last_q && rs_fix0_q) begin
+        rs_last_q   <= 1'b0;
+        rs_poison_q <= 1'b1;
+        rs_fix0_q   <= 1'b0;
+        rs_fixing_q <= 1'b1;
+      end else begin
+        rs_valid_q  <= 1'b0;
+        rs_fixing_q <= 1'b0;
+      end
     end
   end
 
@@ -233,7 +268,7 @@ module ia_mem_if (
     if (mem_r_valid_i && mem_r_ready_o) rs_data_q <= mem_r_i.data;
   end
 
-  assign fill_done_o     = rs_go && rs_last_q;
+  assign fill_done_o     = rs_go && ((rs_last_q && !rs_fix0_q) || rs_fixing_q);
   assign fill_done_idx_o = rs_idx_q;
 
   // BANKS HELD BY THE TWO TOP SOURCES
@@ -342,17 +377,30 @@ module ia_mem_if (
 
   assign reader_free = ~(top_busy | lane_busy | (b_fire ? (Banks'(1) << bank_of_entry(b_entry)) : '0));
 
+  // place of each reader in this cycle's order
+  logic [Readers-1:0][1:0] reader_rank;
+
   always_comb begin
-    logic [1:0] reader;
+    for (int unsigned reader = 0; reader < Readers; reader++) begin
+      if (2'(reader) >= reader_turn_q) begin
+        reader_rank[reader] = 2'(reader) - reader_turn_q;
+      end else begin
+        reader_rank[reader] = 2'(reader) + 2'(Readers) - reader_turn_q;
+      end
+    end
+  end
+
+  always_comb begin
     bank_taken = '0;
     rd_gnt     = '0;
     for (int unsigned step = 0; step < Readers; step++) begin
-      reader = reader_turn_q + 2'(step);
-      if (reader >= 2'(Readers)) reader -= 2'(Readers);
-      if (rd_req[reader] && reader_free[bank_of_entry(rd_entry[reader])] &&
-          !bank_taken[bank_of_entry(rd_entry[reader])]) begin
-        rd_gnt[reader] = 1'b1;
-        bank_taken[bank_of_entry(rd_entry[reader])] = 1'b1;
+      for (int unsigned reader = 0; reader < Readers; reader++) begin
+        if ((reader_rank[reader] == 2'(step)) && rd_req[reader] &&
+            reader_free[bank_of_entry(rd_entry[reader])] &&
+            !bank_taken[bank_of_entry(rd_entry[reader])]) begin
+          rd_gnt[reader] = 1'b1;
+          bank_taken[bank_of_entry(rd_entry[reader])] = 1'b1;
+        end
       end
     end
   end
@@ -574,7 +622,7 @@ module ia_mem_if (
   assign mem_aw_o       = aw_q;
 
   // WRITE RESPONSES
-  assign mem_b_ready_o = 1'b1;
+  assign mem_b_ready_o = live_q;
   assign mw_done_o     = mem_b_valid_i;
   assign mw_done_idx_o = trk_idx_t'(mem_b_i.id);
 

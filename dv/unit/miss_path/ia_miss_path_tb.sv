@@ -390,6 +390,9 @@ module ia_miss_path_tb;
   int unsigned write_errors_injected;
   int unsigned err_mem_read;
   int unsigned err_mem_write;
+  int unsigned read_error_beats;        // R beats with poison or an error response
+  int unsigned window_error_beats;      // the same since the last reset
+  int unsigned window_err_mem_read;     // ErrMemRead events since the last reset
   int unsigned err_data_corr;
   int unsigned err_data_uncorr;
   int unsigned flips;
@@ -972,10 +975,15 @@ module ia_miss_path_tb;
       trk_idx_t idx;
       idx = trk_idx_t'(r_hold.id);
       trace(rd_q[r_txn].line, $sformatf("R beat %0d", rd_q[r_txn].beat));
+      if (r_hold.poison || r_hold.resp inside {AxiRespSlvErr, AxiRespDecErr}) begin
+        read_error_beats++;
+        window_error_beats++;
+      end
       if (rd_q[r_txn].beat == 1) begin
         rec[idx].fill_seen   = 1'b1;
         rec[idx].t_fill      = cycle;
-        rec[idx].fill_poison = rd_q[r_txn].poison | rd_q[r_txn].bad;
+        // a bad or poisoned beat poisons the whole line
+        rec[idx].fill_poison = ((rd_q[r_txn].poison | rd_q[r_txn].bad) != '0) ? 2'b11 : 2'b00;
         if (rec[idx].fill_poison != '0) retired[rd_q[r_txn].line] = 1'b1;
         if (throughput_mode && cycle >= window_start && cycle < window_end) window_fills++;
         rd_q.delete(r_txn);
@@ -1149,6 +1157,7 @@ module ia_miss_path_tb;
     case (err.kind)
       ErrMemRead: begin
         err_mem_read++;
+        window_err_mem_read++;
         expect_true(tainted_read.exists(err.line), "ErrMemRead for a line with no injected error");
       end
       ErrMemWrite: begin
@@ -1193,6 +1202,10 @@ module ia_miss_path_tb;
   // Everything in flight is dropped. The tag array comes back empty, so the
   // reference of every line becomes what memory holds.
   task automatic reset_models();
+    // events still pending at the reset are lost with it
+    expect_true(window_err_mem_read <= window_error_beats, "more ErrMemRead events than bad R beats");
+    window_err_mem_read = 0;
+    window_error_beats  = 0;
     foreach (rec[idx]) rec[idx].live = 1'b0;
     foreach (expected[key]) free_keys.push_back(key);
     expected.delete();
@@ -1490,14 +1503,19 @@ module ia_miss_path_tb;
     $display("lane pairs %0d lane stalls %0d client share peak %0d flips %0d",
              lane_pairs, lane_stalls, client_held_max, flips);
     $display("resets in traffic %0d, double-bit pool errors %0d", resets, doubles_injected);
-    $display("errors injected: read %0d write %0d; logged: read %0d write %0d corr %0d uncorr %0d",
-             read_errors_injected, write_errors_injected, err_mem_read, err_mem_write,
+    $display("errors injected: read %0d write %0d; bad R beats %0d; logged: read %0d write %0d corr %0d uncorr %0d",
+             read_errors_injected, write_errors_injected, read_error_beats, err_mem_read, err_mem_write,
              err_data_corr, err_data_uncorr);
     if (!throughput_mode) begin
       expect_true((read_errors_injected == 0) == (err_mem_read == 0),
                   "memory read errors and their log events disagree");
       expect_true((write_errors_injected == 0) == (err_mem_write == 0),
                   "memory write errors and their log events disagree");
+      // Read errors have the first claim on the error port, so none may be
+      // lost while the unit is out of reset.
+      expect_true(window_err_mem_read == window_error_beats,
+                  $sformatf("%0d ErrMemRead events for %0d bad R beats since the reset",
+                            window_err_mem_read, window_error_beats));
       expect_true(err_data_uncorr == doubles_injected,
                   "uncorrectable pool errors logged differ from the double-bit errors injected");
       expect_true(doubles_injected == 1 && mem_poison.exists(directed_op.line) &&
