@@ -374,7 +374,11 @@ module ia_cfg_tb;
     event_value.line  = la_t'({$urandom(), $urandom()});
     event_value.set   = set_t'($urandom());
     event_value.way   = way_t'($urandom());
-    if (!event_value.valid) event_value.kind = ErrNone;
+    // an idle source may hold any payload, including kinds outside the enum
+    if (!event_value.valid) begin
+      event_value.kind = ($urandom_range(3) == 0) ? ErrNone :
+                         err_kind_e'($urandom_range((1 << $bits(err_kind_e)) - 1));
+    end
     return event_value;
   endfunction
 

@@ -149,12 +149,13 @@ module ia_slice_tb;
     end
   end
 
+  // Bursts that are due go back to back, so R can carry a line every two cycles.
   initial begin
     mem_r_valid = 1'b0;
     mem_r       = '0;
     forever begin
       @(posedge clk);
-      if (rst_n && ar_queue.size() != 0 && ar_due[0] <= cycle) begin
+      while (rst_n && ar_queue.size() != 0 && ar_due[0] <= cycle) begin
         mem_ax_t    ar;
         line_data_t d;
         la_t        line;
@@ -172,8 +173,8 @@ module ia_slice_tb;
           @(posedge clk);
           while (!mem_r_ready) @(posedge clk);
         end
-        mem_r_valid <= 1'b0;
       end
+      mem_r_valid <= 1'b0;
     end
   end
 
@@ -927,6 +928,153 @@ module ia_slice_tb;
     errors_expected = 1'b0;
   endtask
 
+  function automatic int count_events(err_kind_e kind);
+    int found = 0;
+    foreach (tag_events[i]) if (tag_events[i].kind == kind) found++;
+    return found;
+  endfunction
+
+  // Uncorrectable tag errors in more sets than a small error-set table holds.
+  // A set that did not fit is reported as a full table, and every set that
+  // did fit must poison its misses until the clear.
+  task automatic case_errset_full();
+    localparam int unsigned NumSets = 8;
+    int unsigned sets[NumSets] = '{48, 56, 64, 72, 80, 88, 104, 112};
+    bit          listed[NumSets];
+    int          listed_count;
+    la_t         l;
+    tid_t        tid;
+    int          k;
+    int          prior;
+    int          full_before;
+    $display("case: uncorrectable tag errors beyond the error-set table");
+    errors_expected = 1'b1;
+    tag_events.delete();
+    listed_count = 0;
+
+    foreach (sets[i]) begin
+      l = make_line(710 + i, sets[i]);
+      do_read(l, "line for an uncorrectable error", lat);
+      settle(20);
+      flip_tag_bit(sets[i], 0, TagEntryTagBit + 2);
+      flip_tag_bit(sets[i], 0, TagEntryTagBit + 6);
+      full_before = count_events(ErrErrsetFull);
+      tid   = new_tid();
+      k     = key(3'd4, tid);
+      prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+      send_req(OpRead, l, 3'd4, tid, '0, 1'b0);
+      wait_rsp(3'd4, tid, prior + 1, "read over an uncorrectable tag error");
+      settle(5);
+      if (!saw_event(ErrTagUncorr, sets[i])) fail($sformatf("set %0d: no uncorrectable error", sets[i]));
+      listed[i] = (count_events(ErrErrsetFull) == full_before);
+      if (listed[i]) listed_count++;
+    end
+    if (!listed[0]) fail("an empty error-set table did not take a set");
+    if (listed_count == NumSets) $display("  all %0d sets fit in the table", NumSets);
+    else $display("  %0d of %0d sets listed, the rest reported full", listed_count, NumSets);
+
+    // a miss to each set: poison where listed, memory data elsewhere
+    foreach (sets[i]) begin
+      l = make_line(720 + i, sets[i]);
+      if (listed[i]) begin
+        tid   = new_tid();
+        k     = key(3'd4, tid);
+        prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+        send_req(OpRead, l, 3'd4, tid, '0, 1'b0);
+        wait_rsp(3'd4, tid, prior + 1, "miss to a listed set");
+        if (rsp_poison[k] !== 2'b11) fail($sformatf("miss to listed set %0d was not poisoned", sets[i]));
+      end else begin
+        do_read(l, "miss to a set left out of the table", lat);
+      end
+    end
+
+    cfg.errset_clear = 1'b1;
+    @(posedge clk);
+    cfg.errset_clear = 1'b0;
+    settle(5);
+    do_read(make_line(730, sets[0]), "miss after the clear", lat);
+    errors_expected = 1'b0;
+  endtask
+
+  // Read misses to new lines offered at one every two cycles with 45-cycle
+  // memory. Every response is checked, and the slice must send the misses to
+  // memory at the offered rate.
+  localparam int unsigned TputLines  = 2000;
+  localparam int unsigned TputWarm   = 300;
+  localparam real         TputTarget = 0.5;
+
+  bit         tput_on;
+  la_t        tput_line[int][$];
+  int         tput_rsps;
+  longint     tput_ar;
+
+  always @(posedge clk) begin
+    if (rst_n && tput_on && rsp_valid && rsp_ready) begin
+      int k;
+      k = key(rsp.port, rsp.tid);
+      if (!tput_line.exists(k) || tput_line[k].size() == 0) begin
+        fail($sformatf("throughput: response to port %0d tid %0d with no read outstanding", rsp.port, rsp.tid));
+      end else begin
+        la_t line;
+        line = tput_line[k].pop_front();
+        if (rsp.data !== golden_read(line)) fail($sformatf("throughput: line %h data mismatch", line));
+        if (rsp.poison !== 2'b00) fail($sformatf("throughput: line %h unexpected poison", line));
+        tput_rsps++;
+      end
+    end
+    if (rst_n && mem_ar_valid && mem_ar_ready) tput_ar++;
+  end
+
+  task automatic case_miss_throughput();
+    longint start;
+    longint window_start;
+    longint window_end;
+    longint ar_start;
+    longint ar_end;
+    int     waited;
+    real    rate;
+    $display("case: read misses offered at %0.2f per cycle, memory latency 45", TputTarget);
+    mem_latency = 45;
+    stall_pct   = 0;
+    tput_rsps   = 0;
+    tput_line.delete();
+    tput_on = 1'b1;
+    start        = cycle;
+    window_start = start + TputWarm;
+    ar_start     = 0;
+    for (int i = 0; i < TputLines; i++) begin
+      la_t   line;
+      port_t port;
+      tid_t  tid;
+      int    k;
+      line = make_line(3000 + i / SetsPerSlice, i % SetsPerSlice);
+      port = port_t'(i % NumPorts);
+      tid  = tid_t'((i / NumPorts) % 32);
+      k    = key(port, tid);
+      if (tput_line.exists(k) && tput_line[k].size() != 0) fail("throughput: port and tid reused while outstanding");
+      tput_line[k].push_back(line);
+      void'(queue_req(OpRead, line, port, tid, '0, 1'b0, '0));
+      repeat (2) begin
+        @(posedge clk);
+        if (cycle == window_start) ar_start = tput_ar;
+      end
+    end
+    window_end = cycle;
+    ar_end     = tput_ar;
+    waited     = 0;
+    while (tput_rsps < int'(TputLines) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    tput_on = 1'b0;
+    if (tput_rsps != int'(TputLines)) fail($sformatf("throughput: %0d of %0d reads answered", tput_rsps, TputLines));
+    rate = real'(ar_end - ar_start) / real'(window_end - window_start);
+    $display("MEASURED slice miss throughput: %0.3f lines per cycle to memory of %0.2f offered, memory latency 45",
+             rate, TputTarget);
+    if (rate < 0.95 * TputTarget) fail($sformatf("slice sustains %0.3f read misses per cycle", rate));
+    mem_latency = MemLatency;
+  endtask
+
   // ===========================================================================
   // MAIN
   // ===========================================================================
@@ -961,6 +1109,7 @@ module ia_slice_tb;
     case_two_partial_writes();
     case_read_after_writeback();
     case_tag_errors();
+    case_errset_full();
     case_hit_rate();
     case_random(300, 4, 24, 12, 3);
     case_random(300, 1, 40, 40, 3);
@@ -968,6 +1117,8 @@ module ia_slice_tb;
     case_random(240, 2, 40, 200, 4);
     case_shared(240, 4, 30, 3);
     case_shared(240, 24, 60, 3);
+    settle(200);
+    case_miss_throughput();
     settle(200);
 
     for (int s = 0; s < SliceErrSources; s++) begin
