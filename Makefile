@@ -17,9 +17,9 @@ MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
 .PHONY: all ci lint test elab mutants model clean
 
-all: lint elab test mutants
+all: lint elab mutants test
 
-ci: lint elab test mutants
+ci: lint elab mutants test
 
 # LINT
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
