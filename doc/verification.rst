@@ -109,9 +109,10 @@ Continuous checks
   keeps the flops behind it at random values until the clock edge, which
   silicon would not do. The reset_mid and apb tests also check the memory
   RREADY and BREADY and ``apb_pready_o``, and print how many valids were
-  high just before and just after ``rst_ni`` fell. After reset the first client ready
-  comes no earlier than SetsPerSlice/8 cycles and no later than
-  SetsPerSlice/8 + 16 cycles, and the memory ports stay idle until then.
+  high just before and just after ``rst_ni`` fell.
+- After reset the first client ready comes no earlier than SetsPerSlice/8
+  cycles and no later than SetsPerSlice/8 + 16 cycles, and the memory ports
+  stay idle until then.
 - The host port stays silent: ``host_link_ready_o`` low, no credit and no
   message.
 - A cycle watchdog ends every test, and a stall watchdog fails a test when no
@@ -282,7 +283,8 @@ and Verilator serves the coverage run.
      - Single-bit flips anywhere in a coded line: data corrected, ErrDataCorr
        once per read, the stored line left as it is, no interrupt, and no
        further logging after the line is rewritten. Two flips in one coded
-       word of one half: SLVERR on exactly that beat, OKAY on the other half,
+       word of one half: SLVERR on exactly the beats from that half, full and
+       narrow, OKAY on the other half,
        ErrDataUncorr with capture and interrupt. Evicted by 64 fills of its
        set, a dirty damaged line reaches memory with WUSER on that beat only
        and its good half intact, and a clean one is dropped without a write
@@ -311,7 +313,8 @@ and Verilator serves the coverage run.
      - 17
      - Every output low in reset, ID and VERSION from the first cycle out of
        reset, reset values, read and write of tables, byte strobes, PSLVERR
-       on unmapped and read-only addresses, no wait states
+       on unmapped and read-only addresses, no wait states, and a second
+       reset that restores CTRL
    * - full_smoke
      - full
      - 18
@@ -344,6 +347,25 @@ The throughput figure is the sustained rate, from 64 cycles after the first
 beat until the first port has no read left. The whole run, ramp and tail
 included, gives 3.00. The margin is small, and other seeds give 3.00 to 3.04.
 
+Two more figures are printed by their tests. They are not targets of the
+interface specification, and only pool_bandwidth fails on its figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Measured
+     - Test
+   * - Read misses per slice, offered at 0.5 lines per cycle with 45-cycle
+       memory (the tracker is sized for this rate)
+     - 0.25 lines per cycle, about 12 reads outstanding at memory (seed 24)
+     - pool_bandwidth
+   * - Write misses into sets of dirty lines, one port, with four ports
+       reading
+     - 0.32 write lines and 0.64 read lines per cycle (seed 23)
+     - dr2_write_aggressor
+
 Cover points
 ------------
 
@@ -367,22 +389,18 @@ Known failures
 These tests fail against the current design and are listed in
 ``dv/top/known_issues.list``.
 
-- mem_err_read: RUSER poison on one beat of a memory read poisons only that
-  half. The interface specification (section Memory ports) poisons both.
-- reset_mid and apb: the memory RREADY and BREADY and ``apb_pready_o`` are
-  high while reset is asserted. The valids and ``irq_o`` fall in the time
-  step in which ``rst_ni`` falls, as they must.
-- rand_err: a write burst that sets every byte of a poisoned half with
-  narrow beats (a WRAP burst of eight 8-byte beats over the whole line) does
-  not clear the poison, so a later read gets SLVERR. The interface
-  specification (sections Transfers and Data errors and poison) treats the
-  bytes a burst writes in one line as one line access, which clears it.
 - pool_bandwidth: each slice keeps about 12 read misses outstanding at
   memory and reaches 0.25 lines per cycle, with no backpressure from the
   memory model. The tracker is sized for 0.5 lines per cycle at 45 cycles.
 
 Not yet tested
 --------------
+
+- A WRAP burst of narrow beats that writes every byte of a poisoned half in
+  two visits to that half. An earlier run of rand_err (seed 11) saw the half
+  stay poisoned, against the specification, which treats the bytes a burst
+  writes in one line as one line access. The front end sends such a burst as
+  two line requests for that line. No test in the list reproduces it now.
 
 - Host coherence. The host link model and the agent caches are written, but
   the directory engine is not built, so the tests only check that the host

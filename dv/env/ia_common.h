@@ -12,6 +12,12 @@ namespace ia {
 constexpr int kNumPorts = 8;
 constexpr int kNumSlices = 4;
 constexpr int kNumAgents = 8;
+constexpr int kNumWays = 16;
+constexpr int kNumBanks = 8;
+constexpr int kNumParts = 32;
+constexpr int kTagWordBits = 48;
+constexpr int kBeatCodeBits = 289;
+constexpr int kLineCodeBits = 2 * kBeatCodeBits;
 constexpr int kLineBytes = 64;
 constexpr int kBeatBytes = 32;
 constexpr int kLaWidth = 34;
@@ -56,6 +62,15 @@ inline uint64_t la_of(uint64_t tag, uint64_t set, int slice, int set_bits) {
   uint64_t upper = (tag << (2 + set_bits)) | ((set & ((1ULL << set_bits) - 1)) << 2);
   return upper | static_cast<uint64_t>((slice ^ fold_slice(upper)) & 3);
 }
+
+// TAG ENTRY FIELDS
+enum LineState : int { kStateI = 0, kStateP = 1, kStateC = 2, kStateD = 3 };
+inline int entry_state(uint64_t word) { return static_cast<int>((word >> 18) & 3); }
+inline int entry_part(uint64_t word) { return static_cast<int>((word >> 4) & 31); }
+inline int entry_rrpv(uint64_t word) { return static_cast<int>((word >> 2) & 3); }
+inline bool entry_disabled(uint64_t word) { return ((word >> 1) & 1) != 0; }
+inline uint64_t entry_tag(uint64_t word) { return (word >> 20) & ((1ULL << 21) - 1); }
+inline bool entry_counts(uint64_t word) { return !entry_disabled(word) && entry_state(word) != kStateI; }
 
 // RANDOM
 class Rng {

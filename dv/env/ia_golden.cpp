@@ -188,6 +188,15 @@ void Golden::poison_half(uint64_t line_addr, int half, bool sure, uint64_t now) 
   state.unclean_cycle[half] = now;
 }
 
+void Golden::clear_poison(uint64_t line_addr, uint64_t now) {
+  LineState& state = line(mask(line_addr) & ~63ULL);
+  for (int half = 0; half < 2; half++) {
+    if (state.poison[half] != Poison::kClean) state.unclean_cycle[half] = now;
+    state.poison[half] = Poison::kClean;
+  }
+  state.taint = 0;
+}
+
 uint64_t Golden::last_unclean(uint64_t line_addr, int half) const {
   auto it = lines_.find(mask(line_addr) & ~63ULL);
   if (it == lines_.end()) return 0;

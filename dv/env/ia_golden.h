@@ -35,6 +35,8 @@ class Golden {
   // POISON EVENTS
   void poison_half(uint64_t line_addr, int half, bool sure, uint64_t now);
   uint64_t last_unclean(uint64_t line_addr, int half) const;
+  // The cache dropped its poisoned copy of a clean line, so memory data is read again.
+  void clear_poison(uint64_t line_addr, uint64_t now);
 
   // Drops every version and takes a new base image (memory contents after a reset).
   struct BaseLine {

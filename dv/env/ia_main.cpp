@@ -572,10 +572,6 @@ void test_occupancy(Tb& tb) {
   check_occupancy(tb, expect);
 }
 
-void test_occupancy_backdoor(Tb& tb) {
-  (void)tb;
-  Log::get().error("not run: the hierarchy path of the tag arrays for the recount is not known yet");
-}
 
 void test_apb(Tb& tb) {
   tb.strict_reset = true;
@@ -643,6 +639,15 @@ void test_apb(Tb& tb) {
     Log::get().error("%llu APB wait states after reset, expected none",
                      static_cast<unsigned long long>(tb.apb_driver.wait_states));
   }
+
+  // a second reset is checked from the moment rst_ni falls, apb_pready_o included
+  tb.apb_write(IA_LLC_CTRL_OFFSET, 0x12340000u);
+  tb.assert_reset(kResetCycles);
+  tb.step();
+  id = tb.apb_read(IA_LLC_ID_OFFSET);
+  if (id != IA_LLC_ID_VALUE) Log::get().error("ID reads %08x after the second reset", id);
+  ctrl = tb.apb_read(IA_LLC_CTRL_OFFSET);
+  if (ctrl != IA_LLC_CTRL_RESET) Log::get().error("CTRL reads %08x after the second reset", ctrl);
 }
 
 void test_full_smoke(Tb& tb) {
@@ -651,6 +656,730 @@ void test_full_smoke(Tb& tb) {
   TrafficCfg cfg;
   cfg.region_lines = 512;
   run_random(tb, cfg, 40, 50000);
+}
+
+// BACKDOOR HELPERS
+void clear_error_log(Tb& tb) {
+  tb.apb_write(IA_LLC_ERR_STATUS_OFFSET, IA_LLC_ERR_KIND_MASK);
+  tb.apb_write(IA_LLC_ERR_CAPTURE_OFFSET, IA_LLC_ERR_CAPTURE_VALID_MASK);
+  for (uint32_t kind = 1; kind < IA_LLC_ERR_KINDS; kind++) {
+    tb.apb_write(static_cast<uint16_t>(IA_LLC_ERR_COUNT_OFFSET(kind)), 0);
+  }
+}
+
+uint32_t err_count(Tb& tb, uint32_t kind) {
+  return tb.apb_read(static_cast<uint16_t>(IA_LLC_ERR_COUNT_OFFSET(kind))) & IA_LLC_ERR_COUNT_MASK;
+}
+
+struct Capture {
+  bool valid;
+  uint32_t kind, slice, source, set, way;
+  uint64_t addr;
+};
+
+Capture read_capture(Tb& tb) {
+  uint32_t value = tb.apb_read(IA_LLC_ERR_CAPTURE_OFFSET);
+  Capture c;
+  c.valid = (value & IA_LLC_ERR_CAPTURE_VALID_MASK) != 0;
+  c.kind = reg_field(value, IA_LLC_ERR_CAPTURE_KIND_MASK, IA_LLC_ERR_CAPTURE_KIND_SHIFT);
+  c.slice = reg_field(value, IA_LLC_ERR_CAPTURE_SLICE_MASK, IA_LLC_ERR_CAPTURE_SLICE_SHIFT);
+  c.source = reg_field(value, IA_LLC_ERR_CAPTURE_SOURCE_MASK, IA_LLC_ERR_CAPTURE_SOURCE_SHIFT);
+  c.set = reg_field(value, IA_LLC_ERR_CAPTURE_SET_MASK, IA_LLC_ERR_CAPTURE_SET_SHIFT);
+  c.way = reg_field(value, IA_LLC_ERR_CAPTURE_WAY_MASK, IA_LLC_ERR_CAPTURE_WAY_SHIFT);
+  uint64_t lo = tb.apb_read(IA_LLC_ERR_ADDR_LO_OFFSET);
+  uint64_t hi = tb.apb_read(IA_LLC_ERR_ADDR_HI_OFFSET) & IA_LLC_ERR_ADDR_HI_MASK;
+  c.addr = (hi << 32) | lo;
+  return c;
+}
+
+// The address is the request line where the source knows one and zero otherwise, so zero is also accepted.
+// addr ~0 accepts any address.
+void expect_capture(Tb& tb, const char* what, uint32_t kind, uint32_t source, int slice, uint64_t set, int way,
+                    uint64_t addr) {
+  Capture c = read_capture(tb);
+  if (!c.valid || c.kind != kind || c.source != source || c.slice != static_cast<uint32_t>(slice) ||
+      c.set != static_cast<uint32_t>(set) || c.way != static_cast<uint32_t>(way) ||
+      (addr != ~0ULL && c.addr != addr && c.addr != 0)) {
+    Log::get().error("%s: ERR_CAPTURE valid %d kind %u source %u slice %u set %u way %u addr %010llx, expected kind %u "
+                     "source %u slice %d set %llu way %d addr %010llx",
+                     what, c.valid, c.kind, c.source, c.slice, c.set, c.way, static_cast<unsigned long long>(c.addr), kind,
+                     source, slice, static_cast<unsigned long long>(set), way, static_cast<unsigned long long>(addr));
+  }
+}
+
+void set_scrub(Tb& tb, bool enable, uint32_t interval) {
+  tb.apb_write(IA_LLC_CTRL_OFFSET, (interval << IA_LLC_CTRL_SCRUB_INTERVAL_SHIFT) | (enable ? 1U : 0U));
+}
+
+std::array<uint32_t, 32> read_occupancy(Tb& tb) {
+  std::array<uint32_t, 32> value{};
+  for (uint32_t part = 0; part < IA_LLC_PARTS; part++) {
+    value[part] = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(part))) & IA_LLC_OCC_MASK;
+  }
+  return value;
+}
+
+// Tag writes wait in a write buffer for a few cycles, so the tags are read only on an idle block.
+bool compare_recount(Tb& tb, const char* when) {
+  tb.steps(400);
+  if (tb.stop) return false;
+  auto counted = tb.recount_occupancy();
+  auto regs = read_occupancy(tb);
+  uint32_t total = 0;
+  bool ok = true;
+  for (int part = 0; part < kNumParts; part++) {
+    total += counted[part];
+    if (regs[part] != counted[part]) {
+      Log::get().error("%s: OCC[%d] reads %u, the tag arrays hold %u lines of it", when, part, regs[part], counted[part]);
+      ok = false;
+    }
+  }
+  std::printf("occupancy: %s, %u lines in the tag arrays, registers %s\n", when, total, ok ? "agree" : "differ");
+  return ok;
+}
+
+std::pair<int, uint64_t> slice_set(const Tb& tb, uint64_t line) {
+  uint64_t la = (tb.golden.mask(line << 6) >> 6) & la_mask();
+  return {slice_of(la), set_of(la, tb.build.set_bits())};
+}
+
+uint64_t line_addr(const Tb& tb, uint64_t line) { return tb.golden.mask(line << 6); }
+
+void read_line(Tb& tb, int port, uint64_t line) {
+  tb.client[port]->push(tb.traffic.full_line(false, line, port));
+  tb.drain(20000);
+}
+
+uint64_t write_line(Tb& tb, int port, uint64_t line, int user = 0) {
+  tb.client[port]->push(tb.traffic.full_line(true, line, port, user));
+  tb.drain(20000);
+  return line;
+}
+
+uint64_t slverr_beats(const Tb& tb) { return tb.cover.count("client.read_slverr"); }
+
+// TESTS WITH THE RAM BACKDOOR
+void test_occupancy_backdoor(Tb& tb) {
+  if (!bring_up(tb)) return;
+  compare_recount(tb, "after reset");
+  TrafficCfg cfg;
+  cfg.p_stash = 0.3;
+  cfg.p_alias = 0.05;
+  static const uint64_t kRegions[] = {3000, 9000, 30000, 30000, 6000, 40000};
+  int round = 0;
+  for (uint64_t region : kRegions) {
+    if (tb.stop) break;
+    // queue-mapped partitions change between rounds, direct ones come from AxUSER bit 8
+    for (uint32_t q = 0; q < IA_LLC_QUEUES; q += 1 + static_cast<uint32_t>(tb.rng.below(5))) {
+      tb.apb_write(static_cast<uint16_t>(IA_LLC_QUEUE_PART_OFFSET(q)), static_cast<uint32_t>(tb.rng.below(32)));
+    }
+    cfg.region_lines = region;
+    cfg.region_base = 0x0100000 + static_cast<uint64_t>(round) * 0x40000;
+    run_random(tb, cfg, 300, 300000);
+    std::string when = "round " + std::to_string(round) + " over " + std::to_string(region) + " lines";
+    compare_recount(tb, when.c_str());
+    uint32_t status = tb.apb_read(IA_LLC_STATUS_OFFSET);
+    if (status & IA_LLC_STATUS_OCC_APPROX_MASK) Log::get().error("STATUS %08x marks the counters approximate", status);
+    round++;
+  }
+}
+
+void test_tag_errors(Tb& tb) {
+  if (!bring_up(tb)) return;
+  set_scrub(tb, false, 1024);
+  const int kLines = 16;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < kLines; i++) lines.push_back(set_lines(tb, i % 4, static_cast<uint64_t>(16 + i * 3), 1, 0x40 + i)[0]);
+  for (int i = 0; i < kLines; i++) {
+    if (i % 2 == 0) {
+      write_line(tb, i % kNumPorts, lines[i]);
+    } else {
+      read_line(tb, i % kNumPorts, lines[i]);
+    }
+  }
+  // hits bring every re-reference value to 0, so a corrected entry must equal its snapshot bit for bit
+  for (int i = 0; i < kLines; i++) read_line(tb, (i + 1) % kNumPorts, lines[i]);
+  tb.steps(400);
+  std::vector<uint64_t> snapshot(kLines);
+  std::vector<int> ways(kLines);
+  for (int i = 0; i < kLines; i++) {
+    ways[i] = tb.find_way(lines[i], &snapshot[i]);
+    if (ways[i] < 0) {
+      Log::get().error("line %010llx is not resident after its fill", static_cast<unsigned long long>(line_addr(tb, lines[i])));
+      return;
+    }
+  }
+  clear_error_log(tb);
+  if (tb.stop) return;
+
+  // DEMAND CORRECTION
+  for (int i = 0; i < 8 && !tb.stop; i++) {
+    auto [slice, set] = slice_set(tb, lines[i]);
+    int bit = static_cast<int>(tb.rng.below(kTagWordBits));
+    tb.tag_flip(slice, set, ways[i], bit);
+    if (tb.tag_row(slice, set)[ways[i]] != (snapshot[i] ^ (1ULL << bit))) {
+      Log::get().error("backdoor flip of tag bit %d did not reach the RAM", bit);
+      return;
+    }
+    read_line(tb, 4 + i % 4, lines[i]);
+    tb.steps(300);
+    uint64_t now = tb.tag_row(slice, set)[ways[i]];
+    if (now != snapshot[i]) {
+      Log::get().error("tag word of line %010llx after a demand correction of bit %d is %012llx, expected %012llx",
+                       static_cast<unsigned long long>(line_addr(tb, lines[i])), bit, static_cast<unsigned long long>(now),
+                       static_cast<unsigned long long>(snapshot[i]));
+    }
+  }
+  uint32_t count = err_count(tb, IA_LLC_ERR_TAG_CORR);
+  if (count != 8) Log::get().error("ErrTagCorr count %u after 8 corrected flips on demand", count);
+  uint32_t status = tb.apb_read(IA_LLC_ERR_STATUS_OFFSET);
+  if (status != (1U << IA_LLC_ERR_TAG_CORR)) Log::get().error("ERR_STATUS %08x after correctable tag errors", status);
+  {
+    auto [slice, set] = slice_set(tb, lines[0]);
+    expect_capture(tb, "demand tag correction", IA_LLC_ERR_TAG_CORR, IA_LLC_ERR_SOURCE_TAG, slice, set, ways[0],
+                   line_addr(tb, lines[0]));
+  }
+  if (tb.irq_seen) Log::get().error("irq_o rose for correctable tag errors, whose interrupt is disabled at reset");
+  std::printf("tag_errors: %u demand corrections logged\n", count);
+
+  // PATROL SCRUB CORRECTION
+  clear_error_log(tb);
+  const uint32_t kInterval = 16;
+  set_scrub(tb, true, kInterval);
+  for (int i = 8; i < kLines; i++) {
+    auto [slice, set] = slice_set(tb, lines[i]);
+    tb.tag_flip(slice, set, ways[i], static_cast<int>(tb.rng.below(kTagWordBits)));
+  }
+  const uint64_t kPass = static_cast<uint64_t>(tb.build.sets_per_slice) * kInterval;
+  uint64_t start = tb.cycle;
+  bool restored = false;
+  while (!tb.stop && !restored && tb.cycle - start < 4 * kPass + 4000) {
+    tb.steps(128);
+    restored = true;
+    for (int i = 8; i < kLines; i++) {
+      auto [slice, set] = slice_set(tb, lines[i]);
+      if (tb.tag_row(slice, set)[ways[i]] != snapshot[i]) restored = false;
+    }
+  }
+  if (!restored) {
+    Log::get().error("patrol scrub left tag errors uncorrected after %llu cycles",
+                     static_cast<unsigned long long>(tb.cycle - start));
+  } else {
+    std::printf("tag_errors: patrol scrub corrected 8 entries within %llu cycles\n",
+                static_cast<unsigned long long>(tb.cycle - start));
+  }
+  // another full pass finds nothing new, so the rewritten check bits are valid
+  tb.steps(kPass + 1000);
+  count = err_count(tb, IA_LLC_ERR_TAG_CORR);
+  if (count != 8) Log::get().error("ErrTagCorr count %u after 8 flips corrected by the patrol scrub and a further pass", count);
+  Capture c = read_capture(tb);
+  bool known = false;
+  for (int i = 8; i < kLines; i++) {
+    auto [slice, set] = slice_set(tb, lines[i]);
+    if (c.slice == static_cast<uint32_t>(slice) && c.set == set && c.way == static_cast<uint32_t>(ways[i])) known = true;
+  }
+  if (!c.valid || c.kind != IA_LLC_ERR_TAG_CORR || c.source != IA_LLC_ERR_SOURCE_TAG || !known) {
+    Log::get().error("scrub correction: ERR_CAPTURE valid %d kind %u source %u slice %u set %u way %u names no injected entry",
+                     c.valid, c.kind, c.source, c.slice, c.set, c.way);
+  }
+  set_scrub(tb, false, 1024);
+  for (int i = 0; i < kLines; i++) read_line(tb, i % kNumPorts, lines[i]);
+  if (tb.stop) return;
+
+  // UNCORRECTABLE ERRORS
+  // Sets 0 to 3 fill the error-set table of slice 1 and set 4 overflows it. In each set A is damaged, B is
+  // resident and looked up to find the damage, C and D are misses.
+  clear_error_log(tb);
+  const int kSlice = 1;
+  const int kDirect = 1 << kUserDirectBit;
+  struct Victim {
+    uint64_t set, a, b, c, d;
+    int way, part;
+  };
+  std::vector<Victim> victims;
+  for (int k = 0; k < 5; k++) {
+    uint64_t set = static_cast<uint64_t>(40 + 9 * k);
+    auto l = set_lines(tb, kSlice, set, 4, static_cast<uint64_t>(0x100 + 16 * k));
+    Victim v{set, l[0], l[1], l[2], l[3], -1, 3 + k};
+    if (k == 0) {
+      write_line(tb, 0, v.a, kDirect | v.part);
+    } else {
+      tb.client[k]->push(tb.traffic.full_line(false, v.a, 1, kDirect | v.part));
+      tb.drain(20000);
+    }
+    read_line(tb, 5, v.b);
+    victims.push_back(v);
+  }
+  tb.steps(400);
+  auto occ = read_occupancy(tb);
+  uint64_t slverr_before = slverr_beats(tb);
+  for (int k = 0; k < 5 && !tb.stop; k++) {
+    Victim& v = victims[k];
+    uint64_t word = 0;
+    v.way = tb.find_way(v.a, &word);
+    if (v.way < 0 || entry_part(word) != v.part) {
+      Log::get().error("line %010llx is not resident in partition %d", static_cast<unsigned long long>(line_addr(tb, v.a)),
+                       v.part);
+      return;
+    }
+    // both bits in the tag field, so the partition the counters decrement is the true one
+    int first = 20 + static_cast<int>(tb.rng.below(21));
+    int second = 20 + static_cast<int>((static_cast<uint64_t>(first - 20) + 1 + tb.rng.below(20)) % 21);
+    tb.tag_flip(kSlice, v.set, v.way, first);
+    tb.tag_flip(kSlice, v.set, v.way, second);
+    read_line(tb, 6, v.b);
+    tb.steps(300);
+    uint32_t uncorr = err_count(tb, IA_LLC_ERR_TAG_UNCORR);
+    uint32_t full = err_count(tb, IA_LLC_ERR_ERRSET_FULL);
+    if (uncorr != static_cast<uint32_t>(k + 1)) Log::get().error("ErrTagUncorr count %u after %d double flips", uncorr, k + 1);
+    if (full != (k == 4 ? 1U : 0U)) Log::get().error("ErrErrsetFull count %u after %d uncorrectable sets", full, k + 1);
+    uint64_t after = tb.tag_row(kSlice, v.set)[v.way];
+    if (!entry_disabled(after)) {
+      Log::get().error("way %d of set %llu is not disabled after an uncorrectable tag error (word %012llx)", v.way,
+                       static_cast<unsigned long long>(v.set), static_cast<unsigned long long>(after));
+    }
+    if (tb.find_way(v.a) >= 0) Log::get().error("damaged line is still found in the tags");
+    occ[v.part]--;
+    uint32_t occ_now = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(v.part))) & IA_LLC_OCC_MASK;
+    if (occ_now != occ[v.part]) {
+      Log::get().error("OCC[%d] reads %u after the way was disabled, expected %u", v.part, occ_now, occ[v.part]);
+    }
+    if (k == 0) {
+      expect_capture(tb, "uncorrectable tag error", IA_LLC_ERR_TAG_UNCORR, IA_LLC_ERR_SOURCE_TAG, kSlice, v.set, v.way, ~0ULL);
+      if (!tb.irq_level()) Log::get().error("irq_o is low after an uncorrectable tag error");
+      uint32_t st = tb.apb_read(IA_LLC_STATUS_OFFSET);
+      if (!(st & IA_LLC_STATUS_OCC_APPROX_MASK)) Log::get().error("STATUS %08x does not mark the counters approximate", st);
+    }
+  }
+  uint32_t err_status = tb.apb_read(IA_LLC_ERR_STATUS_OFFSET);
+  uint32_t expect_status = (1U << IA_LLC_ERR_TAG_UNCORR) | (1U << IA_LLC_ERR_ERRSET_FULL);
+  if (err_status != expect_status) Log::get().error("ERR_STATUS %08x, expected %08x", err_status, expect_status);
+  if (tb.stop) return;
+
+  // misses in a listed set are filled with poison, hits are served
+  for (int k = 0; k < 4; k++) {
+    for (uint64_t l : {victims[k].a, victims[k].c}) {
+      tb.golden.poison_half(l << 6, 0, true, tb.cycle);
+      tb.golden.poison_half(l << 6, 1, true, tb.cycle);
+      read_line(tb, 7, l);
+    }
+    read_line(tb, 3, victims[k].b);
+  }
+  // the overflowing set is not listed, and its damaged line was clean
+  read_line(tb, 4, victims[4].a);
+  read_line(tb, 4, victims[4].c);
+  uint64_t beats = slverr_beats(tb) - slverr_before;
+  if (beats != 16) Log::get().error("%llu SLVERR beats from misses in listed sets, expected 16", static_cast<unsigned long long>(beats));
+
+  // ERRSET_CLEAR empties the tables; lines filled with poison stay poisoned
+  tb.apb_write(IA_LLC_ERRSET_CLEAR_OFFSET, 1);
+  tb.steps(10);
+  slverr_before = slverr_beats(tb);
+  for (int k = 0; k < 4; k++) read_line(tb, 2, victims[k].d);
+  read_line(tb, 2, victims[0].c);
+  write_line(tb, 1, victims[0].a);
+  read_line(tb, 6, victims[0].a);
+  beats = slverr_beats(tb) - slverr_before;
+  if (beats != 2) {
+    Log::get().error("%llu SLVERR beats after ERRSET_CLEAR, expected 2 from the line filled with poison",
+                     static_cast<unsigned long long>(beats));
+  }
+
+  // the disabled way stays out of use
+  auto more = set_lines(tb, kSlice, victims[0].set, 24, 0x400);
+  for (size_t i = 0; i < more.size(); i++) tb.client[i % kNumPorts]->push(tb.traffic.full_line(true, more[i], 2));
+  tb.drain(50000);
+  tb.steps(400);
+  auto row = tb.tag_row(kSlice, victims[0].set);
+  int usable = 0;
+  for (uint64_t word : row) usable += entry_counts(word) ? 1 : 0;
+  if (!entry_disabled(row[victims[0].way]) || usable > kNumWays - 1) {
+    Log::get().error("set %llu after 24 more fills: way %d disabled %d, %d ways in use",
+                     static_cast<unsigned long long>(victims[0].set), victims[0].way,
+                     entry_disabled(row[victims[0].way]), usable);
+  }
+  // the damaged entries kept their partition fields, so the counters still match a recount
+  compare_recount(tb, "after uncorrectable tag errors");
+}
+
+// Positions of the bits of coded word k of half h in the 578-bit line.
+std::vector<int> data_word_bits(int half, int k) {
+  std::vector<int> bits;
+  int base = half * kBeatCodeBits;
+  for (int i = 0; i < 64; i++) bits.push_back(base + 64 * k + i);
+  for (int i = 0; i < 8; i++) bits.push_back(base + 256 + 8 * k + i);
+  if (k == 0) bits.push_back(base + 288);
+  return bits;
+}
+
+bool line_bit(const std::vector<uint8_t>& bytes, int pos) { return (bytes[pos / 8] >> (pos % 8)) & 1; }
+
+void test_data_errors(Tb& tb) {
+  if (!bring_up(tb)) return;
+  set_scrub(tb, false, 1024);
+  // CORRECTABLE
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 6; i++) lines.push_back(set_lines(tb, i % 4, static_cast<uint64_t>(60 + 5 * i), 1, 0x80 + i)[0]);
+  for (int i = 0; i < 6; i++) {
+    if (i < 3) {
+      write_line(tb, i, lines[i]);
+    } else {
+      read_line(tb, i, lines[i]);
+    }
+  }
+  tb.steps(400);
+  clear_error_log(tb);
+  std::vector<int> ways;
+  for (int i = 0; i < 6 && !tb.stop; i++) {
+    auto [slice, set] = slice_set(tb, lines[i]);
+    int way = tb.find_way(lines[i]);
+    ways.push_back(way);
+    if (way < 0) {
+      Log::get().error("line %010llx is not resident", static_cast<unsigned long long>(line_addr(tb, lines[i])));
+      return;
+    }
+    int pos = static_cast<int>(tb.rng.below(kLineCodeBits));
+    auto before = tb.data_line(slice, set, way);
+    tb.data_flip(slice, set, way, pos);
+    read_line(tb, 4 + i % 4, lines[i]);
+    read_line(tb, i % 4, lines[i]);
+    tb.steps(50);
+    auto after = tb.data_line(slice, set, way);
+    if (line_bit(after, pos) == line_bit(before, pos)) {
+      Log::get().error("data line bit %d was rewritten by a read; the specification leaves the stored line as it is", pos);
+    }
+  }
+  tb.steps(100);
+  uint32_t count = err_count(tb, IA_LLC_ERR_DATA_CORR);
+  if (count != 12) Log::get().error("ErrDataCorr count %u after 12 reads of lines with one flipped bit", count);
+  uint32_t status = tb.apb_read(IA_LLC_ERR_STATUS_OFFSET);
+  if (status != (1U << IA_LLC_ERR_DATA_CORR)) Log::get().error("ERR_STATUS %08x after correctable data errors", status);
+  {
+    auto [slice, set] = slice_set(tb, lines[0]);
+    expect_capture(tb, "correctable data error", IA_LLC_ERR_DATA_CORR, IA_LLC_ERR_SOURCE_DATA, slice, set, ways[0],
+                   line_addr(tb, lines[0]));
+  }
+  if (tb.irq_seen) Log::get().error("irq_o rose for correctable data errors, whose interrupt is disabled at reset");
+  // a full-line write replaces the damaged line
+  for (int i = 0; i < 6; i++) write_line(tb, i % 4, lines[i]);
+  for (int i = 0; i < 6; i++) read_line(tb, 4 + i % 4, lines[i]);
+  tb.steps(100);
+  count = err_count(tb, IA_LLC_ERR_DATA_CORR);
+  if (count != 12) Log::get().error("ErrDataCorr count %u after the lines were rewritten, expected it to stay 12", count);
+  if (tb.stop) return;
+
+  // UNCORRECTABLE
+  clear_error_log(tb);
+  struct Damaged {
+    uint64_t line;
+    int half;
+    bool dirty;
+    bool read_first;
+    AxiBurst data;
+  };
+  std::vector<Damaged> damaged;
+  for (int j = 0; j < 6; j++) {
+    Damaged d;
+    d.line = set_lines(tb, j % 4, static_cast<uint64_t>(100 + 7 * j), 1, 0x90 + j)[0];
+    d.half = j & 1;
+    d.dirty = j < 4;
+    d.read_first = (j % 4) < 2;
+    if (d.dirty) {
+      d.data = tb.traffic.full_line(true, d.line, 1);
+      tb.client[j]->push(d.data);
+      tb.drain(20000);
+    } else {
+      read_line(tb, j, d.line);
+    }
+    damaged.push_back(d);
+  }
+  tb.steps(400);
+  uint64_t slverr_before = slverr_beats(tb);
+  int reads = 0;
+  for (size_t j = 0; j < damaged.size() && !tb.stop; j++) {
+    Damaged& d = damaged[j];
+    auto [slice, set] = slice_set(tb, d.line);
+    int way = tb.find_way(d.line);
+    if (way < 0) {
+      Log::get().error("line %010llx is not resident", static_cast<unsigned long long>(line_addr(tb, d.line)));
+      return;
+    }
+    auto bits = data_word_bits(d.half, static_cast<int>(tb.rng.below(4)));
+    size_t first = tb.rng.below(bits.size());
+    size_t second = (first + 1 + tb.rng.below(bits.size() - 1)) % bits.size();
+    tb.data_flip(slice, set, way, bits[first]);
+    tb.data_flip(slice, set, way, bits[second]);
+    tb.golden.poison_half(d.line << 6, d.half, true, tb.cycle);
+    if (!d.read_first) continue;
+    read_line(tb, 4, d.line);
+    // a narrow read of the other half stays OKAY
+    AxiBurst narrow;
+    narrow.addr = (d.line << 6) + static_cast<uint64_t>(32 * (1 - d.half) + 8);
+    narrow.size = 3;
+    narrow.len = 1;
+    tb.client[5]->push(narrow);
+    // four narrow beats inside the damaged half are each SLVERR
+    AxiBurst inside;
+    inside.addr = (d.line << 6) + static_cast<uint64_t>(32 * d.half);
+    inside.size = 3;
+    inside.len = 3;
+    tb.client[6]->push(inside);
+    tb.drain(20000);
+    reads++;
+    if (j == 0) {
+      tb.steps(20);
+      expect_capture(tb, "uncorrectable data error", IA_LLC_ERR_DATA_UNCORR, IA_LLC_ERR_SOURCE_DATA, slice, set, way,
+                     line_addr(tb, d.line));
+      if (!tb.irq_level()) Log::get().error("irq_o is low after an uncorrectable data error");
+    }
+  }
+  uint64_t beats = slverr_beats(tb) - slverr_before;
+  if (beats != static_cast<uint64_t>(5 * reads)) {
+    Log::get().error("%llu SLVERR beats from %d sets of reads of lines with one damaged half, expected five each",
+                     static_cast<unsigned long long>(beats), reads);
+  }
+  std::printf("data_errors: %d damaged halves read, %llu SLVERR beats\n", reads, static_cast<unsigned long long>(beats));
+  tb.steps(50);
+  count = err_count(tb, IA_LLC_ERR_DATA_UNCORR);
+  if (count < static_cast<uint32_t>(reads)) Log::get().error("ErrDataUncorr count %u after %d reads", count, reads);
+  status = tb.apb_read(IA_LLC_ERR_STATUS_OFFSET);
+  if (!((status >> IA_LLC_ERR_DATA_UNCORR) & 1)) Log::get().error("ERR_STATUS %08x lacks ErrDataUncorr", status);
+  if (tb.stop) return;
+
+  // EVICTION OF DAMAGED LINES
+  std::vector<uint32_t> writes_before;
+  for (const Damaged& d : damaged) writes_before.push_back(tb.store.line(line_addr(tb, d.line)).writes);
+  int n = 0;
+  for (const Damaged& d : damaged) {
+    auto [slice, set] = slice_set(tb, d.line);
+    for (uint64_t l : set_lines(tb, slice, set, 64, 0x500 + static_cast<uint64_t>(n) * 64)) {
+      tb.client[n % kNumPorts]->push(tb.traffic.full_line(true, l, 3));
+    }
+    n++;
+  }
+  tb.drain(100000);
+  tb.steps(500);
+  for (size_t j = 0; j < damaged.size() && !tb.stop; j++) {
+    const Damaged& d = damaged[j];
+    uint64_t addr = line_addr(tb, d.line);
+    if (tb.find_way(d.line) >= 0) {
+      auto [slice, set] = slice_set(tb, d.line);
+      auto row = tb.tag_row(slice, set);
+      std::string states;
+      for (uint64_t word : row) states += "IPCD"[entry_state(word)];
+      Log::get().error("line %010llx (%s, half %d damaged) was not evicted by 64 fills of its set, way states %s, "
+                       "memory writes of the set's lines %llu",
+                       static_cast<unsigned long long>(addr), d.dirty ? "dirty" : "clean", d.half, states.c_str(),
+                       static_cast<unsigned long long>(tb.mem[slice]->writes));
+      continue;
+    }
+    const Golden::BaseLine& stored = tb.store.line(addr);
+    if (d.dirty) {
+      if (stored.writes == writes_before[j]) {
+        Log::get().error("dirty damaged line %010llx was evicted without a write-back", static_cast<unsigned long long>(addr));
+        continue;
+      }
+      if (!stored.poison[d.half] || stored.poison[1 - d.half]) {
+        Log::get().error("dirty line %010llx with half %d damaged reached memory with WUSER %d%d",
+                         static_cast<unsigned long long>(addr), d.half, stored.poison[0], stored.poison[1]);
+      }
+      int other = 1 - d.half;
+      for (int b = 0; b < kBeatBytes; b++) {
+        if (stored.data[32 * other + b] != d.data.wdata[other][b]) {
+          Log::get().error("dirty line %010llx: byte %d of the good half reached memory as %02x, written %02x",
+                           static_cast<unsigned long long>(addr), 32 * other + b, stored.data[32 * other + b],
+                           d.data.wdata[other][b]);
+          break;
+        }
+      }
+    } else {
+      if (stored.writes != writes_before[j]) {
+        Log::get().error("clean damaged line %010llx was written to memory", static_cast<unsigned long long>(addr));
+      }
+      // the clean victim was dropped, so the next read gets memory data
+      tb.golden.clear_poison(d.line << 6, tb.cycle);
+      read_line(tb, 6, d.line);
+    }
+  }
+}
+
+// Two partial writes to one resident line from two ports a cycle apart, then reads.
+void test_dr3_partial_pair(Tb& tb) {
+  if (!bring_up(tb)) return;
+  const uint64_t base = 0x3000000 >> 6;
+  for (int iter = 0; iter < 300 && !tb.stop; iter++) {
+    uint64_t line = base + static_cast<uint64_t>(iter % 40) * 7;
+    int a = iter % kNumPorts;
+    int b = (iter + 1 + static_cast<int>(tb.rng.below(kNumPorts - 1))) % kNumPorts;
+    if (iter < 40) {
+      if (iter % 2) {
+        write_line(tb, a, line);
+      } else {
+        read_line(tb, a, line);
+      }
+    }
+    AxiBurst first, second;
+    for (AxiBurst* w : {&first, &second}) {
+      w->write = true;
+      w->id = static_cast<int>(tb.rng.below(4));
+      w->size = static_cast<int>(tb.rng.below(4));
+      int span = 64 >> w->size;
+      int start = static_cast<int>(tb.rng.below(static_cast<uint64_t>(span)));
+      w->len = static_cast<int>(tb.rng.below(static_cast<uint64_t>(std::min(span - start, 8))));
+      w->addr = (line << 6) + (static_cast<uint64_t>(start) << w->size);
+      tb.traffic.fill_write(*w, 0.2);
+    }
+    tb.client[a]->push(first);
+    tb.step();
+    tb.client[b]->push(second);
+    tb.step();
+    // a read right behind them, and one after both are done
+    tb.client[(b + 1) % kNumPorts]->push(tb.traffic.full_line(false, line, 5));
+    tb.drain(20000);
+    tb.client[(b + 2) % kNumPorts]->push(tb.traffic.full_line(false, line, 6));
+    tb.drain(20000);
+  }
+  if (tb.stop) return;
+  // a write and a read of one line from two ports a cycle apart, in both orders
+  for (int iter = 0; iter < 400 && !tb.stop; iter++) {
+    uint64_t line = base + static_cast<uint64_t>(iter % 40) * 7;
+    int a = static_cast<int>(tb.rng.below(kNumPorts));
+    int b = (a + 1 + static_cast<int>(tb.rng.below(kNumPorts - 1))) % kNumPorts;
+    AxiBurst w;
+    w.write = true;
+    w.id = 1;
+    if (tb.rng.chance(0.5)) {
+      w = tb.traffic.full_line(true, line, 1);
+    } else {
+      w.size = 3;
+      w.len = static_cast<int>(tb.rng.below(8));
+      w.addr = (line << 6);
+      tb.traffic.fill_write(w, 0.0);
+    }
+    AxiBurst r = tb.traffic.full_line(false, line, 2);
+    bool write_first = (iter % 2) == 0;
+    tb.client[a]->push(write_first ? w : r);
+    tb.step();
+    tb.client[b]->push(write_first ? r : w);
+    tb.drain(20000);
+  }
+}
+
+// One port streams full-line write misses into sets full of dirty lines while four ports read.
+void test_dr2_write_aggressor(Tb& tb) {
+  if (!bring_up(tb)) return;
+  std::vector<uint64_t> sets;
+  int n = 0;
+  for (int slice = 0; slice < kNumSlices; slice++) {
+    for (int k = 0; k < 8; k++) {
+      uint64_t set = static_cast<uint64_t>(100 + 9 * k);
+      for (uint64_t l : set_lines(tb, slice, set, kNumWays, 0x600)) {
+        tb.client[n % kNumPorts]->push(tb.traffic.full_line(true, l, n % 4));
+        n++;
+      }
+      sets.push_back(static_cast<uint64_t>(slice) << 16 | set);
+    }
+  }
+  tb.drain(100000);
+  const uint64_t read_base = 0x5000000 >> 6;
+  for (uint64_t i = 0; i < 1024; i++) tb.client[4 + i % 4]->push(tb.traffic.full_line(false, read_base + i, 1));
+  tb.drain(100000);
+  tb.steps(200);
+  if (tb.stop) return;
+
+  tb.client[0]->max_writes = 32;
+  const int kWrites = 3000, kReads = 1500;
+  int written = 0;
+  std::array<int, kNumPorts> reads{};
+  uint64_t start = tb.cycle;
+  uint64_t writes_before = tb.client[0]->writes_done;
+  uint64_t reads_before = 0;
+  for (int p = 4; p < 8; p++) reads_before += tb.client[p]->reads_done;
+  uint64_t next_tag = 0x700;
+  while (!tb.stop && (written < kWrites || reads[4] < kReads)) {
+    if (written < kWrites && tb.client[0]->pending() < 32) {
+      uint64_t key = sets[tb.rng.below(sets.size())];
+      uint64_t l = set_lines(tb, static_cast<int>(key >> 16), key & 0xFFFF, 1, next_tag++)[0];
+      tb.client[0]->push(tb.traffic.full_line(true, l, static_cast<int>(tb.rng.below(4))));
+      written++;
+    }
+    for (int p = 4; p < 8; p++) {
+      if (reads[p] < kReads && tb.client[p]->pending() < 8) {
+        tb.client[p]->push(tb.traffic.full_line(false, read_base + tb.rng.below(1024), static_cast<int>(tb.rng.below(4))));
+        reads[p]++;
+      }
+    }
+    tb.step();
+    if (tb.cycle - start > 300000) {
+      Log::get().error("dr2_write_aggressor: traffic did not finish");
+      tb.stop = true;
+    }
+  }
+  tb.drain(100000);
+  if (tb.stop) return;
+  uint64_t cycles = tb.cycle - start;
+  uint64_t reads_done = 0;
+  for (int p = 4; p < 8; p++) reads_done += tb.client[p]->reads_done;
+  uint64_t mem_writes = 0;
+  for (auto& m : tb.mem) mem_writes += m->writes;
+  std::printf("dr2_write_aggressor: %llu write misses at %.3f lines per cycle, %llu reads at %.3f lines per cycle over "
+              "%llu cycles, %llu memory writes\n",
+              static_cast<unsigned long long>(tb.client[0]->writes_done - writes_before),
+              static_cast<double>(tb.client[0]->writes_done - writes_before) / static_cast<double>(cycles),
+              static_cast<unsigned long long>(reads_done - reads_before),
+              static_cast<double>(reads_done - reads_before) / static_cast<double>(cycles),
+              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(mem_writes));
+}
+
+// Read misses offered at two lines per cycle, about 0.5 per slice, with 45-cycle memory.
+void test_pool_bandwidth(Tb& tb) {
+  if (!bring_up(tb)) return;
+  for (auto& c : tb.client) c->max_reads = 32;
+  for (auto& m : tb.mem) m->latency = 45;
+  const uint64_t base = 0x6000000 >> 6;
+  const int kLines = 12000;
+  const uint64_t kWarm = 300;
+  std::array<uint64_t, kNumSlices> offered{}, reads_at_start{}, reads_at_end{};
+  uint64_t start = tb.cycle;
+  uint64_t window_start = start + kWarm;
+  uint64_t window_end = 0;
+  int issued = 0;
+  int port = 0;
+  while (!tb.stop && issued < kLines) {
+    if (tb.cycle == window_start) {
+      for (int s = 0; s < kNumSlices; s++) reads_at_start[s] = tb.mem[s]->reads;
+    }
+    for (int k = 0; k < 2 && issued < kLines; k++) {
+      uint64_t line = base + static_cast<uint64_t>(issued);
+      tb.client[port]->push(tb.traffic.full_line(false, line, issued & 3));
+      if (tb.cycle >= window_start) offered[slice_of(line & la_mask())]++;
+      port = (port + 1) % kNumPorts;
+      issued++;
+    }
+    tb.step();
+  }
+  window_end = tb.cycle;
+  for (int s = 0; s < kNumSlices; s++) reads_at_end[s] = tb.mem[s]->reads;
+  size_t backlog = 0;
+  for (auto& c : tb.client) backlog += c->pending();
+  tb.drain(100000);
+  if (tb.stop) return;
+  double window = static_cast<double>(window_end - window_start);
+  std::printf("pool_bandwidth: offered 2.0 lines per cycle for %.0f cycles, %zu reads still queued at the end\n", window,
+              backlog);
+  for (int s = 0; s < kNumSlices; s++) {
+    double want = static_cast<double>(offered[s]) / window;
+    double got = static_cast<double>(reads_at_end[s] - reads_at_start[s]) / window;
+    std::printf("pool_bandwidth: slice %d offered %.3f, memory reads %.3f lines per cycle, %.1f reads outstanding at "
+                "memory on average, RREADY low in %llu cycles with RVALID\n",
+                s, want, got, static_cast<double>(tb.mem[s]->read_occupancy) / static_cast<double>(tb.cycle - start),
+                static_cast<unsigned long long>(tb.mem[s]->r_stalls));
+    if (got < 0.95 * want) {
+      Log::get().error("slice %d sustains %.3f read misses per cycle of the %.3f offered", s, got, want);
+    }
+  }
+  std::printf("pool_bandwidth: all %d reads done %llu cycles after the first was issued\n", kLines,
+              static_cast<unsigned long long>(tb.cycle - start));
 }
 
 }  // namespace
@@ -689,6 +1418,11 @@ int main(int argc, char** argv) {
       {"throughput", test_throughput},
       {"occupancy", test_occupancy},
       {"occupancy_backdoor", test_occupancy_backdoor},
+      {"tag_errors", test_tag_errors},
+      {"data_errors", test_data_errors},
+      {"dr3_partial_pair", test_dr3_partial_pair},
+      {"dr2_write_aggressor", test_dr2_write_aggressor},
+      {"pool_bandwidth", test_pool_bandwidth},
       {"apb", test_apb},
       {"full_smoke", test_full_smoke},
   };

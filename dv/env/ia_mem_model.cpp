@@ -87,6 +87,8 @@ void MemModel::reset() {
 }
 
 void MemModel::sample(const MemPinsIn& in, uint64_t cycle) {
+  if (out_.r_valid && !in.r_ready) r_stalls++;
+  read_occupancy += reads_.size();
   // R
   if (out_.r_valid && in.r_ready) {
     Read& r = reads_[static_cast<size_t>(r_current_)];

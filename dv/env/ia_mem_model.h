@@ -71,6 +71,9 @@ class MemModel {
   uint64_t reads = 0;
   uint64_t writes = 0;
   uint64_t write_errors = 0;
+  uint64_t r_stalls = 0;       // cycles with RVALID high and RREADY low
+  uint64_t read_occupancy = 0; // sum over cycles of the reads outstanding
+  size_t outstanding_reads() const { return reads_.size(); }
 
  private:
   struct Read {

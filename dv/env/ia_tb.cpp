@@ -2,7 +2,9 @@
 
 #include <algorithm>
 
+#include "Vtb_top__Dpi.h"
 #include "ia_bits.h"
+#include "svdpi.h"
 
 namespace ia {
 
@@ -166,8 +168,10 @@ void Tb::check_quiet() {
     if (cin_[p].aw_ready || cin_[p].ar_ready || cin_[p].w_ready) any_ready = true;
   }
   if (in_reset) {
-    // before the first clock edge in reset only the strict tests check, see the known issues
-    if (!strict_reset && edges_in_reset == 0) return;
+    // At power-up an internal reset net can start low from the random initial state, so an event-driven
+    // simulation sees no falling edge and the flops behind it keep random values until the first clock edge.
+    // Silicon clears them at once, so the first reset is checked from its first clock edge only.
+    if (first_reset && edges_in_reset == 0) return;
     if (any_ready) Log::get().error("a client port shows AWREADY, ARREADY or WREADY while reset is asserted");
     for (int p = 0; p < kNumPorts; p++) {
       if (cin_[p].b_valid || cin_[p].r_valid) Log::get().error("client port %d shows BVALID or RVALID in reset", p);
@@ -286,10 +290,26 @@ void Tb::step() {
   if (Log::get().errors > 0 && !keep_going) stop = true;
 }
 
+int Tb::active_outputs() {
+  read_pins();
+  int active = irq_ ? 1 : 0;
+  for (const auto& c : cin_) active += c.b_valid + c.r_valid;
+  for (const auto& m : min_) active += m.ar_valid + m.aw_valid + m.w_valid;
+  return active;
+}
+
 void Tb::assert_reset(int cycles) {
+  // valids and irq_o must fall in the time step in which rst_ni falls, before any clock edge
+  int before = active_outputs();
   in_reset = true;
   edges_in_reset = 0;
   dut_->rst_ni = 0;
+  dut_->eval();
+  int after = active_outputs();
+  if (strict_reset) {
+    std::printf("reset: %d valid outputs and irq_o high before rst_ni fell, %d high after it fell, no clock edge\n",
+                before, after);
+  }
   for (auto& c : client) c->reset();
   for (auto& m : mem) m->reset();
   host.reset();
@@ -301,6 +321,7 @@ void Tb::assert_reset(int cycles) {
   write_pins();
   dut_->eval();
   for (int i = 0; i < cycles && !stop; i++) step();
+  first_reset = false;
   // the cache is empty after reset, so memory is the new truth
   golden.reset_base(store.lines());
   in_reset = false;
@@ -336,6 +357,83 @@ bool Tb::drain(uint64_t limit) {
     }
   }
   return !stop;
+}
+
+// BACKDOOR
+bool Tb::backdoor_scope() {
+  svScope scope = svGetScopeFromName("TOP.tb_top");
+  if (!scope) {
+    Log::get().error("backdoor: scope TOP.tb_top not found");
+    stop = true;
+    return false;
+  }
+  svSetScope(scope);
+  return true;
+}
+
+std::array<uint64_t, kNumWays> Tb::tag_row(int slice, uint64_t set) {
+  std::array<uint64_t, kNumWays> words{};
+  svBitVecVal row[kNumWays * kTagWordBits / 32] = {};
+  if (!backdoor_scope()) return words;
+  tb_tag_read(slice, static_cast<int>(set % kNumBanks), static_cast<int>(set / kNumBanks), row);
+  for (int w = 0; w < kNumWays; w++) {
+    uint64_t value = 0;
+    for (int i = 0; i < kTagWordBits; i++) {
+      int pos = w * kTagWordBits + i;
+      value |= static_cast<uint64_t>((row[pos / 32] >> (pos % 32)) & 1U) << i;
+    }
+    words[w] = value;
+  }
+  return words;
+}
+
+void Tb::tag_flip(int slice, uint64_t set, int way, int bit) {
+  if (!backdoor_scope()) return;
+  tb_tag_flip(slice, static_cast<int>(set % kNumBanks), static_cast<int>(set / kNumBanks), way * kTagWordBits + bit);
+}
+
+std::vector<uint8_t> Tb::data_line(int slice, uint64_t set, int way) {
+  std::vector<uint8_t> bytes((kLineCodeBits + 7) / 8, 0);
+  svBitVecVal line[(kLineCodeBits + 31) / 32] = {};
+  if (!backdoor_scope()) return bytes;
+  int addr = static_cast<int>(set / kNumBanks) * kNumWays + way;
+  tb_data_read(slice, static_cast<int>(set % kNumBanks), addr, line);
+  for (int pos = 0; pos < kLineCodeBits; pos++) {
+    if ((line[pos / 32] >> (pos % 32)) & 1U) bytes[pos / 8] |= static_cast<uint8_t>(1U << (pos % 8));
+  }
+  return bytes;
+}
+
+void Tb::data_flip(int slice, uint64_t set, int way, int position) {
+  if (!backdoor_scope()) return;
+  int addr = static_cast<int>(set / kNumBanks) * kNumWays + way;
+  tb_data_flip(slice, static_cast<int>(set % kNumBanks), addr, position);
+}
+
+int Tb::find_way(uint64_t line, uint64_t* word) {
+  uint64_t la = (golden.mask(line << 6) >> 6) & la_mask();
+  int bits = build.set_bits();
+  auto row = tag_row(slice_of(la), set_of(la, bits));
+  for (int w = 0; w < kNumWays; w++) {
+    if (entry_counts(row[w]) && entry_tag(row[w]) == tag_of(la, bits)) {
+      if (word) *word = row[w];
+      return w;
+    }
+  }
+  return -1;
+}
+
+std::array<uint32_t, kNumParts> Tb::recount_occupancy() {
+  std::array<uint32_t, kNumParts> count{};
+  for (int s = 0; s < kNumSlices; s++) {
+    for (int set = 0; set < build.sets_per_slice; set++) {
+      auto row = tag_row(s, static_cast<uint64_t>(set));
+      for (uint64_t word : row) {
+        if (entry_counts(word)) count[entry_part(word)]++;
+      }
+    }
+  }
+  return count;
 }
 
 uint32_t Tb::apb_read(uint16_t addr) {

@@ -38,6 +38,17 @@ class Tb {
   bool drain(uint64_t limit);
   void finish();
 
+  // BACKDOOR
+  // Tag words are 48 bits: the entry in bits 40:0, its check bits above.
+  std::array<uint64_t, kNumWays> tag_row(int slice, uint64_t set);
+  void tag_flip(int slice, uint64_t set, int way, int bit);
+  // The coded line as bytes, bit n of the line in byte n / 8.
+  std::vector<uint8_t> data_line(int slice, uint64_t set, int way);
+  void data_flip(int slice, uint64_t set, int way, int position);
+  // Way of a resident line (state P, C or D and not disabled), or -1.
+  int find_way(uint64_t line, uint64_t* word = nullptr);
+  std::array<uint32_t, kNumParts> recount_occupancy();
+
   // APB
   bool apb(bool write, uint16_t addr, uint32_t wdata, uint32_t* rdata, bool* slverr, uint8_t strb = 0xF);
   uint32_t apb_read(uint16_t addr);
@@ -61,6 +72,7 @@ class Tb {
   // every ready output low in reset, not only those of the client request channels
   bool strict_reset = false;
   uint64_t edges_in_reset = 0;
+  bool first_reset = true;
   bool irq_seen = false;
   uint64_t stall_limit = 20000;
   uint64_t max_cycles = 400000;
@@ -69,6 +81,8 @@ class Tb {
   bool ready_seen = false;
 
  private:
+  bool backdoor_scope();
+  int active_outputs();
   void read_pins();
   void write_pins();
   void check_quiet();

@@ -300,4 +300,248 @@ module tb_top
     .irq_o            (irq_o)
   );
 
+`ifndef SYNTHESIS
+  // BACKDOOR
+  // The harness reaches the tag and data RAMs of every slice and bank through these tasks.
+  localparam int unsigned TagRowWidth = TagRowBits;
+  localparam int unsigned DataLineWidth = LineCodeBits;
+
+  export "DPI-C" task tb_tag_read;
+  export "DPI-C" task tb_tag_write;
+  export "DPI-C" task tb_tag_flip;
+  export "DPI-C" task tb_data_read;
+  export "DPI-C" task tb_data_write;
+  export "DPI-C" task tb_data_flip;
+
+  task automatic tb_tag_read(input int slice, input int bank, input int addr, output bit [TagRowWidth-1:0] row);
+    row = '0;
+    case (slice * NumBanks + bank)
+      0: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_read(addr);
+      1: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_read(addr);
+      2: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_read(addr);
+      3: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_read(addr);
+      4: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_read(addr);
+      5: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_read(addr);
+      6: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_read(addr);
+      7: row = u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_read(addr);
+      8: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_read(addr);
+      9: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_read(addr);
+      10: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_read(addr);
+      11: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_read(addr);
+      12: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_read(addr);
+      13: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_read(addr);
+      14: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_read(addr);
+      15: row = u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_read(addr);
+      16: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_read(addr);
+      17: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_read(addr);
+      18: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_read(addr);
+      19: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_read(addr);
+      20: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_read(addr);
+      21: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_read(addr);
+      22: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_read(addr);
+      23: row = u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_read(addr);
+      24: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_read(addr);
+      25: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_read(addr);
+      26: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_read(addr);
+      27: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_read(addr);
+      28: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_read(addr);
+      29: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_read(addr);
+      30: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_read(addr);
+      31: row = u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_read(addr);
+      default: row = '0;
+    endcase
+  endtask
+
+  task automatic tb_tag_write(input int slice, input int bank, input int addr, input bit [TagRowWidth-1:0] row);
+    case (slice * NumBanks + bank)
+      0: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_write(addr, row);
+      1: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_write(addr, row);
+      2: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_write(addr, row);
+      3: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_write(addr, row);
+      4: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_write(addr, row);
+      5: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_write(addr, row);
+      6: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_write(addr, row);
+      7: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_write(addr, row);
+      8: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_write(addr, row);
+      9: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_write(addr, row);
+      10: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_write(addr, row);
+      11: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_write(addr, row);
+      12: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_write(addr, row);
+      13: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_write(addr, row);
+      14: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_write(addr, row);
+      15: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_write(addr, row);
+      16: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_write(addr, row);
+      17: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_write(addr, row);
+      18: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_write(addr, row);
+      19: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_write(addr, row);
+      20: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_write(addr, row);
+      21: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_write(addr, row);
+      22: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_write(addr, row);
+      23: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_write(addr, row);
+      24: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_write(addr, row);
+      25: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_write(addr, row);
+      26: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_write(addr, row);
+      27: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_write(addr, row);
+      28: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_write(addr, row);
+      29: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_write(addr, row);
+      30: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_write(addr, row);
+      31: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_write(addr, row);
+      default: ;
+    endcase
+  endtask
+
+  task automatic tb_tag_flip(input int slice, input int bank, input int addr, input int position);
+    case (slice * NumBanks + bank)
+      0: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      1: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      2: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      3: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      4: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      5: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      6: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      7: u_dut.gen_slice[0].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      8: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      9: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      10: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      11: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      12: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      13: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      14: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      15: u_dut.gen_slice[1].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      16: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      17: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      18: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      19: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      20: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      21: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      22: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      23: u_dut.gen_slice[2].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      24: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      25: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      26: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      27: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      28: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      29: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      30: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      31: u_dut.gen_slice[3].u_slice.u_tag_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      default: ;
+    endcase
+  endtask
+
+  task automatic tb_data_read(input int slice, input int bank, input int addr, output bit [DataLineWidth-1:0] line);
+    line = '0;
+    case (slice * NumBanks + bank)
+      0: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_read(addr);
+      1: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_read(addr);
+      2: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_read(addr);
+      3: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_read(addr);
+      4: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_read(addr);
+      5: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_read(addr);
+      6: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_read(addr);
+      7: line = u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_read(addr);
+      8: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_read(addr);
+      9: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_read(addr);
+      10: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_read(addr);
+      11: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_read(addr);
+      12: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_read(addr);
+      13: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_read(addr);
+      14: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_read(addr);
+      15: line = u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_read(addr);
+      16: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_read(addr);
+      17: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_read(addr);
+      18: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_read(addr);
+      19: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_read(addr);
+      20: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_read(addr);
+      21: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_read(addr);
+      22: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_read(addr);
+      23: line = u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_read(addr);
+      24: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_read(addr);
+      25: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_read(addr);
+      26: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_read(addr);
+      27: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_read(addr);
+      28: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_read(addr);
+      29: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_read(addr);
+      30: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_read(addr);
+      31: line = u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_read(addr);
+      default: line = '0;
+    endcase
+  endtask
+
+  task automatic tb_data_write(input int slice, input int bank, input int addr, input bit [DataLineWidth-1:0] line);
+    case (slice * NumBanks + bank)
+      0: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_write(addr, line);
+      1: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_write(addr, line);
+      2: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_write(addr, line);
+      3: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_write(addr, line);
+      4: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_write(addr, line);
+      5: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_write(addr, line);
+      6: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_write(addr, line);
+      7: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_write(addr, line);
+      8: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_write(addr, line);
+      9: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_write(addr, line);
+      10: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_write(addr, line);
+      11: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_write(addr, line);
+      12: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_write(addr, line);
+      13: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_write(addr, line);
+      14: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_write(addr, line);
+      15: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_write(addr, line);
+      16: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_write(addr, line);
+      17: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_write(addr, line);
+      18: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_write(addr, line);
+      19: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_write(addr, line);
+      20: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_write(addr, line);
+      21: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_write(addr, line);
+      22: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_write(addr, line);
+      23: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_write(addr, line);
+      24: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_write(addr, line);
+      25: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_write(addr, line);
+      26: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_write(addr, line);
+      27: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_write(addr, line);
+      28: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_write(addr, line);
+      29: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_write(addr, line);
+      30: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_write(addr, line);
+      31: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_write(addr, line);
+      default: ;
+    endcase
+  endtask
+
+  task automatic tb_data_flip(input int slice, input int bank, input int addr, input int position);
+    case (slice * NumBanks + bank)
+      0: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      1: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      2: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      3: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      4: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      5: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      6: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      7: u_dut.gen_slice[0].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      8: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      9: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      10: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      11: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      12: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      13: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      14: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      15: u_dut.gen_slice[1].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      16: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      17: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      18: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      19: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      20: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      21: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      22: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      23: u_dut.gen_slice[2].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      24: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      25: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      26: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      27: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      28: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[4].u_ram.backdoor_flip(addr, position);
+      29: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[5].u_ram.backdoor_flip(addr, position);
+      30: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[6].u_ram.backdoor_flip(addr, position);
+      31: u_dut.gen_slice[3].u_slice.u_data_array.gen_bank[7].u_ram.backdoor_flip(addr, position);
+      default: ;
+    endcase
+  endtask
+`endif
+
 endmodule
