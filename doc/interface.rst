@@ -892,7 +892,9 @@ Tag errors
 - When the table is full the set is not listed and ErrErrsetFull is logged
   along with ErrTagUncorr.
 - A patrol scrubber reads one set per scrub interval (a register) while it
-  is enabled, and corrects tag errors as above.
+  is enabled, and corrects tag errors as above. A scrub read that falls due
+  is made within 64 cycles however busy the slice is, so each slice visits
+  all of its sets within SetsPerSlice x (SCRUB_INTERVAL + 64) cycles.
 
 Data errors and poison
 ~~~~~~~~~~~~~~~~~~~~~~
