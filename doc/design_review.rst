@@ -52,8 +52,10 @@ the case stays open until that test exists and passes.
      - Every pass also compares its line with the line and victim addresses
        of older passes between the tracker check and allocation, and retries
        on a match.
-     - Top-level test ``dr1_crossing`` (client half). Host half not yet
-       written (needs the directory engine). Model ``pipe.m``.
+     - Top-level test ``dr3_partial_pair``, whose second part issues a write
+       and a read of one line from two ports one cycle apart (client half).
+       Host half not yet written (needs the directory engine). Model
+       ``pipe.m``.
    * - DR2
      - high
      - An aggressor streams full-line write misses into sets full of dirty
@@ -144,7 +146,8 @@ the case stays open until that test exists and passes.
      - The pool is stored a beat per row and interleaved by entry over four
        banks, and allocation steers to a free bank.
      - Unit test ``miss_path`` (pool bank steering). Top-level test
-       ``pool_bandwidth``.
+       ``pool_bandwidth``, which fails: a slice sustains 0.25 read misses per
+       cycle against 0.5 (listed as a known issue).
    * - DR11
      - high
      - Quotas checked per slice against a quarter of the quota make stashes
@@ -165,7 +168,9 @@ the case stays open until that test exists and passes.
      - Write beats stream into the slice pools, read lines go straight into
        reorder buffers in RAM macros with one bypass beat register, and wide
        counters are central registers fed by narrow increments.
-     - Synthesis flop count, not yet measured.
+     - ``make synth``, full build: 19,868 flops outside macros per slice and
+       18,783 for the front end, host port and configuration unit, against
+       20,000 each.
    * - DR13
      - medium
      - The 256 KiB build that is placed and routed has 256 sets, a 24-bit tag
@@ -233,7 +238,10 @@ the case stays open until that test exists and passes.
        stash ports in the same cycle, and the pool entries of the two lanes
        are steered to different banks.
      - Top-level test ``stash_rate`` not yet written (needs the stash target
-       set-up). Unit test ``miss_path`` (lane bank steering).
+       set-up). Unit test ``miss_path`` (lane bank steering). The unit test
+       ``fe_port`` measures 0.93 to 0.96 stash lines per cycle from the two
+       ports with ideal slices, so the front end alone is near the target
+       and falls below it on some seeds.
    * - R2-4, F4
      - high
      - Host credits granted just after reset are lost, because the block's
