@@ -1382,6 +1382,237 @@ void test_pool_bandwidth(Tb& tb) {
               static_cast<unsigned long long>(tb.cycle - start));
 }
 
+// TESTS OF BURSTS OVER POISON AND SCRUB UNDER LOAD
+struct LineWrite {
+  int size, len, burst, offset;
+};
+
+// Fills the line from memory with RUSER poison on both beats and checks SLVERR on both read beats.
+bool fill_poisoned(Tb& tb, int port, uint64_t line) {
+  Golden::BaseLine& stored = tb.store.line(line << 6);
+  stored.poison[0] = true;
+  stored.poison[1] = true;
+  tb.golden.poison_half(line << 6, 0, true, tb.cycle);
+  tb.golden.poison_half(line << 6, 1, true, tb.cycle);
+  uint64_t before = slverr_beats(tb);
+  read_line(tb, port, line);
+  uint64_t beats = slverr_beats(tb) - before;
+  if (beats != 2) {
+    Log::get().error("poisoned fill of line %010llx gave %llu SLVERR beats, expected 2",
+                     static_cast<unsigned long long>(line_addr(tb, line)), static_cast<unsigned long long>(beats));
+    return false;
+  }
+  return true;
+}
+
+void test_wrap_poison(Tb& tb) {
+  if (!bring_up(tb)) return;
+  // Every case uses a line of its own, so all cases run and are listed even after a failure.
+  tb.keep_going = true;
+  Log::get().max_print = 60;
+  static const LineWrite kCases[] = {
+      {3, 7, kWrap, 0x30}, {3, 7, kWrap, 0x08}, {3, 7, kWrap, 0x18}, {3, 7, kWrap, 0x28}, {3, 7, kWrap, 0x38},
+      {3, 7, kWrap, 0x20}, {2, 15, kWrap, 0x34}, {2, 15, kWrap, 0x0C}, {4, 3, kWrap, 0x30}, {4, 3, kWrap, 0x10},
+      {3, 7, kIncr, 0x00}, {2, 15, kIncr, 0x00}, {4, 3, kIncr, 0x00}, {5, 1, kIncr, 0x00},
+  };
+  const int kRounds = 2;
+  int failed = 0, total = 0;
+  for (int round = 0; round < kRounds && !tb.stop; round++) {
+    int index = 0;
+    for (const LineWrite& c : kCases) {
+      if (tb.stop) break;
+      int slice = (index + round) % kNumSlices;
+      uint64_t set = static_cast<uint64_t>(8 + 11 * index + 3 * round) % static_cast<uint64_t>(tb.build.sets_per_slice);
+      uint64_t line = set_lines(tb, slice, set, 1, static_cast<uint64_t>(0x200 + 0x20 * round + index))[0];
+      int fill_port = (index + 3 * round) % kNumPorts;
+      int write_port = (index + 3 * round + 1) % kNumPorts;
+      int read_port = (index + 3 * round + 5) % kNumPorts;
+      index++;
+      total++;
+      if (!fill_poisoned(tb, fill_port, line)) {
+        failed++;
+        continue;
+      }
+
+      AxiBurst w;
+      w.write = true;
+      w.id = write_port;
+      w.size = c.size;
+      w.len = c.len;
+      w.burst = c.burst;
+      w.addr = (line << 6) + static_cast<uint64_t>(c.offset);
+      tb.traffic.fill_write(w, 0.0);
+      tb.client[write_port]->push(w);
+      tb.drain(20000);
+
+      // the golden memory fails any OKAY beat with stale data and any SLVERR after the write closed
+      int errors_before = Log::get().errors;
+      uint64_t before = slverr_beats(tb);
+      read_line(tb, read_port, line);
+      uint64_t beats = slverr_beats(tb) - before;
+      if (beats != 0) {
+        Log::get().error("%s size %d len %d from offset 0x%02x over poisoned line %010llx (slice %d, port %d): %llu "
+                         "SLVERR beats on the read that follows, expected none",
+                         c.burst == kWrap ? "WRAP" : "INCR", c.size, c.len, c.offset,
+                         static_cast<unsigned long long>(line_addr(tb, line)), slice, write_port,
+                         static_cast<unsigned long long>(beats));
+      }
+      bool ok = beats == 0 && Log::get().errors == errors_before;
+      if (!ok) failed++;
+      std::printf("wrap_poison: %s size %d len %2d offset 0x%02x slice %d port %d: %s\n",
+                  c.burst == kWrap ? "WRAP" : "INCR", c.size, c.len, c.offset, slice, write_port,
+                  ok ? "poison cleared" : "poison kept or data wrong");
+    }
+  }
+  std::printf("wrap_poison: %d of %d line writes cleared the poison of both halves\n", total - failed, total);
+}
+
+void test_scrub_under_load(Tb& tb) {
+  if (!bring_up(tb)) return;
+  set_scrub(tb, false, 1024);
+  const int kHotSets = 16;
+  const int kHotPerSet = 2;
+  const int kFlips = 12;
+  const uint32_t kInterval = 16;
+  const int kDepth = 8;
+
+  // hot lines in sets 0 to 15 of every slice, flipped entries in sets above
+  std::vector<uint64_t> hot;
+  for (int slice = 0; slice < kNumSlices; slice++) {
+    for (int set = 0; set < kHotSets; set++) {
+      auto l = set_lines(tb, slice, static_cast<uint64_t>(set), kHotPerSet, static_cast<uint64_t>(0x60 + set));
+      hot.insert(hot.end(), l.begin(), l.end());
+    }
+  }
+  std::vector<uint64_t> targets;
+  for (int i = 0; i < kFlips; i++) {
+    uint64_t span = static_cast<uint64_t>(tb.build.sets_per_slice - 2 * kHotSets);
+    uint64_t set = static_cast<uint64_t>(2 * kHotSets) + (static_cast<uint64_t>(i) * span) / kFlips + tb.rng.below(span / kFlips);
+    targets.push_back(set_lines(tb, i % kNumSlices, set, 1, static_cast<uint64_t>(0x300 + i))[0]);
+  }
+  for (size_t i = 0; i < hot.size(); i++) {
+    tb.client[i % kNumPorts]->push(tb.traffic.full_line(i % 3 == 0, hot[i], static_cast<int>(i % 4)));
+  }
+  for (size_t i = 0; i < targets.size(); i++) {
+    tb.client[i % kNumPorts]->push(tb.traffic.full_line(i % 2 == 0, targets[i], 1));
+  }
+  tb.drain(50000);
+  // a hit sets the re-reference value to 0, so a corrected entry equals its snapshot
+  for (size_t i = 0; i < targets.size(); i++) tb.client[(i + 3) % kNumPorts]->push(tb.traffic.full_line(false, targets[i], 2));
+  tb.drain(20000);
+  tb.steps(400);
+  if (tb.stop) return;
+  std::vector<uint64_t> snapshot(kFlips);
+  std::vector<int> ways(kFlips);
+  for (int i = 0; i < kFlips; i++) {
+    ways[i] = tb.find_way(targets[i], &snapshot[i]);
+    if (ways[i] < 0) {
+      Log::get().error("line %010llx is not resident after its fill", static_cast<unsigned long long>(line_addr(tb, targets[i])));
+      return;
+    }
+  }
+  for (uint64_t l : hot) {
+    if (tb.find_way(l) < 0) {
+      Log::get().error("hot line %010llx is not resident after its fill", static_cast<unsigned long long>(line_addr(tb, l)));
+      return;
+    }
+  }
+  clear_error_log(tb);
+  set_scrub(tb, true, kInterval);
+  for (int i = 0; i < kFlips; i++) {
+    auto [slice, set] = slice_set(tb, targets[i]);
+    int bit = static_cast<int>(tb.rng.below(kTagWordBits));
+    tb.tag_flip(slice, set, ways[i], bit);
+    if (tb.tag_row(slice, set)[ways[i]] != (snapshot[i] ^ (1ULL << bit))) {
+      Log::get().error("backdoor flip of tag bit %d did not reach the RAM", bit);
+      return;
+    }
+  }
+
+  // SATURATING HITS
+  const uint64_t kBound = static_cast<uint64_t>(tb.build.sets_per_slice) * (kInterval + 64) * 3 / 2;
+  uint64_t mem_reads = 0;
+  for (auto& m : tb.mem) mem_reads += m->reads;
+  std::array<uint64_t, kNumPorts> beats_before{};
+  for (int p = 0; p < kNumPorts; p++) beats_before[p] = tb.client[p]->r_beats;
+  std::vector<uint64_t> restored_at(kFlips, 0);
+  std::vector<std::pair<uint64_t, uint32_t>> arrivals;
+  uint32_t logged = 0;
+  uint64_t starved = 0;
+  uint64_t start = tb.cycle;
+  while (!tb.stop && tb.cycle - start < kBound) {
+    for (int p = 0; p < kNumPorts; p++) {
+      while (tb.client[p]->pending() < static_cast<size_t>(kDepth)) {
+        uint64_t line = hot[tb.rng.below(hot.size())];
+        tb.client[p]->push(tb.traffic.full_line(false, line, static_cast<int>(tb.rng.below(4)) * 8 + p));
+      }
+    }
+    tb.step();
+    for (int p = 0; p < kNumPorts; p++) {
+      if (tb.client[p]->pending() == 0) starved++;
+    }
+    uint64_t now = tb.cycle - start;
+    if (now % 16 == 0) {
+      for (int i = 0; i < kFlips; i++) {
+        if (restored_at[i] != 0) continue;
+        auto [slice, set] = slice_set(tb, targets[i]);
+        if (tb.tag_row(slice, set)[ways[i]] == snapshot[i]) restored_at[i] = now;
+      }
+    }
+    // the register read takes a few cycles in which the queues only drain
+    if (now % 512 == 0) {
+      uint32_t count = err_count(tb, IA_LLC_ERR_TAG_CORR);
+      if (count != logged) {
+        arrivals.push_back({tb.cycle - start, count});
+        logged = count;
+      }
+    }
+  }
+  if (tb.stop) return;
+  uint64_t cycles = tb.cycle - start;
+  uint64_t mem_after = 0;
+  for (auto& m : tb.mem) mem_after += m->reads;
+  uint64_t beats = 0;
+  for (int p = 0; p < kNumPorts; p++) beats += tb.client[p]->r_beats - beats_before[p];
+  std::printf("scrub_under_load: %llu cycles of hits (bound %llu), %.2f read beats per cycle on 8 ports, %llu port-cycles "
+              "without a queued request, %llu memory reads\n",
+              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(kBound),
+              static_cast<double>(beats) / static_cast<double>(cycles), static_cast<unsigned long long>(starved),
+              static_cast<unsigned long long>(mem_after - mem_reads));
+  if (mem_after != mem_reads) Log::get().error("%llu memory reads during the all-hit traffic", static_cast<unsigned long long>(mem_after - mem_reads));
+
+  // every entry restored within the bound
+  int missing = 0;
+  for (int i = 0; i < kFlips; i++) {
+    auto [slice, set] = slice_set(tb, targets[i]);
+    if (restored_at[i] == 0 && tb.tag_row(slice, set)[ways[i]] == snapshot[i]) restored_at[i] = cycles;
+    if (restored_at[i] == 0) {
+      missing++;
+      Log::get().error("tag entry slice %d set %llu way %d still differs from its snapshot %llu cycles after the flip "
+                       "(word %012llx, expected %012llx)",
+                       slice, static_cast<unsigned long long>(set), ways[i], static_cast<unsigned long long>(cycles),
+                       static_cast<unsigned long long>(tb.tag_row(slice, set)[ways[i]]),
+                       static_cast<unsigned long long>(snapshot[i]));
+    } else {
+      std::printf("scrub_under_load: slice %d set %3llu way %2d restored by cycle %llu\n", slice,
+                  static_cast<unsigned long long>(set), ways[i], static_cast<unsigned long long>(restored_at[i]));
+    }
+  }
+  for (const auto& a : arrivals) {
+    std::printf("scrub_under_load: ErrTagCorr reads %u at cycle %llu\n", a.second, static_cast<unsigned long long>(a.first));
+  }
+  uint32_t count = err_count(tb, IA_LLC_ERR_TAG_CORR);
+  std::printf("scrub_under_load: %u scrub corrections logged for %d flips, %d entries not restored within %llu cycles\n",
+              count, kFlips, kFlips - missing == kFlips ? 0 : missing, static_cast<unsigned long long>(kBound));
+  if (count != static_cast<uint32_t>(kFlips)) Log::get().error("ErrTagCorr count %u after %d flips and the scrub bound", count, kFlips);
+  uint32_t status = tb.apb_read(IA_LLC_ERR_STATUS_OFFSET);
+  if (status != (1U << IA_LLC_ERR_TAG_CORR)) Log::get().error("ERR_STATUS %08x after correctable tag errors", status);
+  set_scrub(tb, false, 1024);
+  tb.drain(20000);
+  for (int i = 0; i < kFlips; i++) tb.client[i % kNumPorts]->push(tb.traffic.full_line(false, targets[i], 3));
+  tb.drain(20000);
+}
+
 }  // namespace
 }  // namespace ia
 
@@ -1423,6 +1654,8 @@ int main(int argc, char** argv) {
       {"dr3_partial_pair", test_dr3_partial_pair},
       {"dr2_write_aggressor", test_dr2_write_aggressor},
       {"pool_bandwidth", test_pool_bandwidth},
+      {"wrap_poison", test_wrap_poison},
+      {"scrub_under_load", test_scrub_under_load},
       {"apb", test_apb},
       {"full_smoke", test_full_smoke},
   };
