@@ -48,7 +48,8 @@ module ia_secded_dec #(
     end
   end
 
-  assign check_hit = $onehot(syndrome_o);
+  // a lone set bit names a check bit; written out because formal front ends refuse $onehot here
+  assign check_hit = (syndrome_o != '0) && ((syndrome_o & (syndrome_o - 1'b1)) == '0);
   assign data_o    = data_i ^ data_hit;
   assign single_o  = check_hit || (data_hit != '0);
   assign double_o  = (syndrome_o != '0) && !single_o;
