@@ -40,9 +40,11 @@ the clock, and then lets each model drive its inputs for the next cycle.
        half line
    * - Memory model (x4)
      - LPDDR5X controller. Latency 45 cycles by default with optional jitter,
-       reordering across IDs, optional R interleaving, AR, AW, W and R
-       backpressure, RRESP, RUSER and BRESP error injection, a store shared by
-       the four ports
+       a write latency of its own, reordering across IDs, optional R
+       interleaving, AR, AW, W and R backpressure, RRESP, RUSER and BRESP error
+       injection, a store shared by the four ports with counts of reads and
+       writes per line. Write data can be held back and stored only with its
+       B response, so a read issued too early returns the old line
    * - Host link model
      - Link-ready level, credits per channel and one cache per agent (I, S, E,
        M) that follows the host agent rules
@@ -159,9 +161,10 @@ stopping at the first, and ``+trace_addr=HEX`` to print every write and read
 of one byte. Neither is used by the test list.
 
 Verilator compiles the design slowly: the two builds took 13 minutes on two
-cores, while the simulator's C++ flow builds them in seconds and runs the
-list in about two minutes. The per-landing run therefore uses the simulator,
-and Verilator serves the coverage run.
+cores, while the simulator's C++ flow builds them in seconds. With the
+simulator the whole list, builds included, took 9 minutes with four jobs on
+a shared, heavily loaded machine. The per-landing run therefore uses the
+simulator, and Verilator serves the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +311,60 @@ and Verilator serves the coverage run.
      - Read misses to new lines offered at two lines per cycle (about 0.5
        per slice) with 45-cycle memory. Fails when a slice's memory reads
        fall below 95% of the misses offered to it
+   * - wrap_poison
+     - reduced
+     - 25
+     - Lines filled with RUSER poison on both beats, then rewritten whole by
+       one burst from another port: ten WRAP bursts of 4, 8 and 16-byte
+       beats from several start offsets, and four INCR bursts of 4 to
+       32-byte beats as controls. The read that follows must be OKAY on both
+       halves with the new data. Fourteen cases in two rounds over the slices
+       and ports, each on a line of its own, so every case runs after a
+       failure
+   * - scrub_under_load
+     - reduced
+     - 26
+     - Patrol scrub at interval 16 while all eight ports keep eight hit reads
+       queued on 128 resident lines. Twelve single-bit tag flips in other
+       sets must be restored within 30,720 cycles, one and a half times the
+       service bound of the specification. ErrTagCorr counts twelve, the
+       error status holds only ErrTagCorr, and no memory read is made while
+       the load runs
+   * - rand_mix
+     - full, reduced
+     - 29, 30
+     - Random traffic on all ports, 900 bursts each: a resident region of
+       1,536 lines, 40 lines on each of three sets per slice with tags up to
+       the top address bit, far lines anywhere, aliased address bits in the
+       reduced build, six IDs per port, client and memory backpressure, and
+       memory reads of 45 to 105 cycles that complete out of order across
+       IDs. Then eight pairs on one port, an older partial write held behind
+       a 300-cycle fill and a younger full-line write of another ID
+   * - wb_then_read
+     - reduced
+     - 31
+     - 48 sets over the four slices. A dirty line (whole or partial write)
+       fills a set with fifteen clean lines that are hit again, so it is the
+       victim of the next miss. A read or write miss from one port evicts it,
+       and another port reads it in the same or the next cycle, a third 12
+       cycles later. Memory reads take 20 cycles and writes 160, AWREADY is
+       high half the time, and write data reaches the memory store only with
+       its B. Fails on stale data, when no line is written back or when no
+       read reaches memory behind the write-back
+   * - stash_rate
+     - reduced
+     - 27
+     - Ports 0 and 1 stash full lines to random addresses over all slices,
+       queue 77 mapped to partition 21, WVALID high in every cycle, 45-cycle
+       memory, the other six ports idle. Fails below 0.939 lines per cycle
+       over 20,000 cycles after 2,000 of warm-up
+   * - stash_rate_loaded
+     - reduced
+     - 28
+     - The same stash traffic while ports 4 to 7 read each stashed line once,
+       at a random point within 2,000 packets of its B. Fails on the stash
+       rate as above and prints the fraction of core reads that hit, counted
+       from the memory reads
    * - apb
      - reduced
      - 17
@@ -323,8 +380,8 @@ and Verilator serves the coverage run.
 Measured targets
 ----------------
 
-Both targets are measured by ``make test`` in the reduced build and fail the
-test when missed.
+The targets below are measured by ``make test`` in the reduced build, and
+each test fails when its target is missed.
 
 .. list-table::
    :header-rows: 1
@@ -342,13 +399,25 @@ test when missed.
      - 3.0 lines per cycle
      - 3.04 lines per cycle (seed 15)
      - throughput
+   * - Stash rate, ports 0 and 1
+     - 0.939 lines per cycle
+     - 0.645 lines per cycle (seed 27), 0.618 with core reads (seed 28)
+     - stash_rate, stash_rate_loaded
 
 The throughput figure is the sustained rate, from 64 cycles after the first
 beat until the first port has no read left. The whole run, ramp and tail
 included, gives 3.00. The margin is small, and other seeds give 3.00 to 3.04.
 
-Two more figures are printed by their tests. They are not targets of the
-interface specification, and only pool_bandwidth fails on its figure.
+The stash rate counts B responses on ports 0 and 1. The stash target is set
+with the header partition at a 2 MiB maximum and also asks that no stash
+write through for lack of resources and that 95% of the core reads hit.
+Partition maxima and the write-through counters come with the quota unit, so
+the maximum is not set, write-throughs are not counted apart from evictions,
+and the hit fraction is printed but does not fail the test.
+
+Three more figures are printed by their tests. Only pool_bandwidth fails
+on its figure. The first two are not targets of the interface specification,
+and the third is a part of the stash target that is not enforced yet.
 
 .. list-table::
    :header-rows: 1
@@ -365,6 +434,10 @@ interface specification, and only pool_bandwidth fails on its figure.
        reading
      - 0.32 write lines and 0.64 read lines per cycle (seed 23)
      - dr2_write_aggressor
+   * - Core reads of stashed lines that hit, each read within 2,000 packets
+       of the line's arrival (target 95%)
+     - 98.2% of 13,689 reads (seed 28)
+     - stash_rate_loaded
 
 Cover points
 ------------
@@ -377,11 +450,23 @@ They are reported and do not gate yet. The names are in
   bursts over several lines and across a 4 KB boundary, aliased address bits.
 - Exclusive accesses, direct partitions, stashes on ports 0 and 1 and the
   stash bit on other ports, write beats with no strobe, W before AW.
-- R and B stalled by the client, reads and writes completed out of issue
-  order across IDs, SLVERR beats.
+- R and B stalled by the client, reads completed out of issue order across
+  IDs, SLVERR beats.
 - Memory reads completed out of order, memory W before AW, each kind of
   injected memory error, WUSER poison written.
 - Reset, interrupt raised, host link ready.
+
+Memory W before AW is hit in rand_mix and wb_then_read, where the memory
+model holds AWREADY low at random while WREADY is high, and the block then
+hands over write data before the address of the same write.
+
+Writes completed out of issue order across IDs are no longer a cover point.
+The block answers the writes of a port in AW order, which the specification
+allows without requiring it. In rand_mix an older write of one ID waits for a
+300-cycle fill while a younger write of another ID on the same port hits
+another line, and the younger B has always come second (none of 8 pairs, in
+both builds). The logs still count the event as
+``client.write_reordered_across_ids``.
 
 Known failures
 --------------
@@ -392,22 +477,32 @@ These tests fail against the current design and are listed in
 - pool_bandwidth: each slice keeps about 12 read misses outstanding at
   memory and reaches 0.25 lines per cycle, with no backpressure from the
   memory model. The tracker is sized for 0.5 lines per cycle at 45 cycles.
+- wrap_poison (seed 25): a WRAP burst that rewrites a whole poisoned line
+  from a start inside a half leaves a half poisoned, so the read that follows
+  gets SLVERR on a beat whose bytes were all rewritten. The specification
+  treats the bytes a burst writes in one line as one line access. 18 of the
+  20 WRAP cases fail, the two that start at offset 0x20 pass, and so do all
+  eight INCR controls. The same fault was first seen in a run of rand_err
+  (seed 11).
+- stash_rate (seed 27) and stash_rate_loaded (seed 28): each stash port
+  takes about one full-line write per three cycles while WVALID is high in
+  every cycle. Ports 0 and 1 together reach 0.645 lines per cycle, and 0.618
+  while the cores read the headers, against 0.939. In a short trace of port
+  0, WREADY and AWREADY were low together for one or three cycles between
+  bursts. Variants run outside the list gave 0.333 for port 0 alone, and
+  the same 0.645 for plain full-line writes without the stash bit.
 
 Not yet tested
 --------------
-
-- A WRAP burst of narrow beats that writes every byte of a poisoned half in
-  two visits to that half. An earlier run of rand_err (seed 11) saw the half
-  stay poisoned, against the specification, which treats the bytes a burst
-  writes in one line as one line access. The front end sends such a burst as
-  two line requests for that line. No test in the list reproduces it now.
 
 - Host coherence. The host link model and the agent caches are written, but
   the directory engine is not built, so the tests only check that the host
   port stays silent. Single writer, inclusion and the host corner cases wait
   for it.
-- Quotas, maintenance operations, the stash rate and the victim partition
-  target wait for their units.
+- Quotas, maintenance operations and the victim partition target wait for
+  their units. Of the stash target only the rate is enforced. The 2 MiB
+  partition maximum, the count of stashes written through and the 95% of
+  core reads that hit wait for the quota unit and the stash counters.
 - ECC errors in the line buffer pools and reorder buffers, and errors that
   meet traffic to the same set, are not injected. The rewritten tag check
   bits are shown valid by a further scrub pass that logs nothing, not by an

@@ -233,6 +233,8 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
                          b->lock);
       }
       q.pop_front();
+      if (record_writes) completed_writes.push_back({b->addr, cycle});
+      b_wait_sum += cycle - b->handshake_cycle;
       golden_.close_write(b->wid, cycle);
       writes_out_--;
       writes_done++;
@@ -256,7 +258,11 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
     aw_shown_ = false;
     if (b->w_sent > 0) cover_.hit("client.w_taken_before_aw");
   }
+  if (out_.w_valid) w_valid_cycles++;
+  if (out_.w_valid && !in.w_ready) w_stall_cycles++;
+  if (out_.aw_valid && !in.aw_ready) aw_stall_cycles++;
   if (out_.w_valid && in.w_ready) {
+    w_beats++;
     auto b = w_queue_.front();
     b->w_sent++;
     if (b->w_sent >= b->beats()) w_queue_.pop_front();

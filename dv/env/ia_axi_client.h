@@ -76,6 +76,7 @@ class AxiClient {
   bool w_before_aw = true;
   int max_reads = 8;
   int max_writes = 8;
+  bool record_writes = false;  // keep the address and B cycle of every completed write
 
   void push(const AxiBurst& burst);
   void sample(const ClientPinsIn& in, uint64_t cycle);
@@ -90,6 +91,12 @@ class AxiClient {
   uint64_t reads_done = 0;
   uint64_t writes_done = 0;
   uint64_t r_beats = 0;
+  uint64_t w_beats = 0;
+  uint64_t w_valid_cycles = 0;
+  uint64_t w_stall_cycles = 0;   // WVALID high and WREADY low
+  uint64_t aw_stall_cycles = 0;  // AWVALID high and AWREADY low
+  uint64_t b_wait_sum = 0;       // cycles from AW handshake to B, summed over writes
+  std::deque<std::pair<uint64_t, uint64_t>> completed_writes;
   uint64_t last_progress = 0;
   std::vector<uint64_t> read_latency;
 

@@ -44,6 +44,7 @@ class Golden {
     bool poison[2];
     bool read_error;
     uint32_t writes;  // memory writes of the line, in the memory store only
+    uint32_t reads;   // memory reads of the line, in the memory store only
   };
   void reset_base(const std::unordered_map<uint64_t, BaseLine>& base);
 

@@ -1613,6 +1613,286 @@ void test_scrub_under_load(Tb& tb) {
   tb.drain(20000);
 }
 
+// TESTS OF MIXED TRAFFIC, EVICTION ORDER AND STASH RATE
+// Hits on a resident region and misses on lines crowding a few sets, with slow, reordering memory.
+void test_rand_mix(Tb& tb) {
+  if (!bring_up(tb)) return;
+  set_backpressure(tb, 0.85, 0.75);
+  for (auto& m : tb.mem) {
+    m->latency = 45;
+    m->jitter = 60;
+  }
+  TrafficCfg cfg;
+  cfg.region_base = 0x4000000;
+  cfg.region_lines = 1536;
+  cfg.id_count = 6;
+  cfg.p_alias = 0.1;
+  cfg.p_far = 0.05;
+  cfg.p_hot = 0.45;
+  cfg.p_write = 0.5;
+  // 40 lines on each of three sets per slice, with tags up to the top of the build's address range
+  for (int slice = 0; slice < kNumSlices; slice++) {
+    for (int k = 0; k < 3; k++) {
+      uint64_t set = tb.rng.below(static_cast<uint64_t>(tb.build.sets_per_slice));
+      uint64_t first = tb.rng.below((1ULL << 21) - 64);
+      auto lines = set_lines(tb, slice, set, 40, first);
+      cfg.hot_lines.insert(cfg.hot_lines.end(), lines.begin(), lines.end());
+    }
+  }
+  const int kBursts = 900;
+  uint64_t start = tb.cycle;
+  run_random(tb, cfg, kBursts, 300000);
+  if (tb.stop) return;
+  uint64_t random_cycles = tb.cycle - start;
+
+  // An older write waits for the fill of its line while a younger write of another ID on the same port hits
+  // elsewhere. The younger B may come first, and the golden memory scores both.
+  set_backpressure(tb, 1.0, 1.0);
+  for (auto& m : tb.mem) {
+    m->latency = 300;
+    m->jitter = 0;
+  }
+  const uint64_t pair_base = 0x7000000 >> 6;
+  for (int i = 0; i < kNumPorts; i++) write_line(tb, i, pair_base + 64 + static_cast<uint64_t>(i));
+  uint64_t reordered_before = tb.cover.count("client.write_reordered_across_ids");
+  const int kPairs = 8;
+  for (int k = 0; k < kPairs && !tb.stop; k++) {
+    int port = k % kNumPorts;
+    uint64_t held = pair_base + static_cast<uint64_t>(k);
+    tb.client[(port + 4) % kNumPorts]->push(tb.traffic.full_line(false, held, 3));
+    tb.steps(20);
+    AxiBurst older;
+    older.write = true;
+    older.id = 1;
+    older.size = 2;
+    older.addr = (held << 6) + 8;
+    tb.traffic.fill_write(older, 0.0);
+    tb.client[port]->push(older);
+    tb.client[port]->push(tb.traffic.full_line(true, pair_base + 64 + static_cast<uint64_t>(k), 2));
+    tb.drain(20000);
+  }
+  if (tb.stop) return;
+  uint64_t reads = 0, writes = 0;
+  for (auto& m : tb.mem) {
+    reads += m->reads;
+    writes += m->writes;
+  }
+  std::printf("rand_mix: %d bursts on 8 ports in %llu cycles, %llu memory reads, %llu memory writes, %llu reads and "
+              "%llu writes completed out of order across IDs\n",
+              kBursts * kNumPorts, static_cast<unsigned long long>(random_cycles),
+              static_cast<unsigned long long>(reads), static_cast<unsigned long long>(writes),
+              static_cast<unsigned long long>(tb.cover.count("client.read_reordered_across_ids")),
+              static_cast<unsigned long long>(reordered_before));
+  std::printf("rand_mix: %llu of %d younger writes answered before an older write of another ID held behind a fill\n",
+              static_cast<unsigned long long>(tb.cover.count("client.write_reordered_across_ids") - reordered_before),
+              kPairs);
+  if (reads == 0 || writes == 0) Log::get().error("rand_mix: no miss or no write-back reached memory");
+}
+
+// A dirty line is evicted by a miss and read at once from another port, with memory writes slower than reads.
+void test_wb_then_read(Tb& tb) {
+  if (!bring_up(tb)) return;
+  for (auto& m : tb.mem) {
+    m->latency = 20;
+    m->write_latency = 160;
+    m->jitter = 8;
+    m->commit_at_b = true;
+    m->p_aw_ready = 0.5;
+  }
+  const int kCases = 48;
+  int written_back = 0, behind = 0;
+  for (int k = 0; k < kCases && !tb.stop; k++) {
+    int slice = k % kNumSlices;
+    uint64_t set = static_cast<uint64_t>(3 + 7 * k) % static_cast<uint64_t>(tb.build.sets_per_slice);
+    auto lines = set_lines(tb, slice, set, kNumWays + 1, static_cast<uint64_t>(0x100 + 32 * k));
+    uint64_t dirty = lines[0];
+    uint64_t trigger = lines[kNumWays];
+    int gap = k % 2;
+    bool write_trigger = (k / 2) % 2 == 1;
+    int miss_port = k % kNumPorts;
+    int read_port = (k + 3) % kNumPorts;
+    int late_port = (k + 5) % kNumPorts;
+
+    // the dirty line goes in first and the other fifteen are hit again, so it holds the only way not at 0
+    if ((k / 4) % 2 == 0) {
+      write_line(tb, miss_port, dirty);
+    } else {
+      AxiBurst part;
+      part.write = true;
+      part.id = 1;
+      part.size = 2;
+      part.len = 5;
+      part.addr = (dirty << 6) + 4 * tb.rng.below(10);
+      tb.traffic.fill_write(part, 0.0);
+      tb.client[miss_port]->push(part);
+      tb.drain(20000);
+    }
+    for (int i = 1; i < kNumWays; i++) tb.client[i % kNumPorts]->push(tb.traffic.full_line(false, lines[i], i & 3));
+    tb.drain(20000);
+    for (int i = 1; i < kNumWays; i++) tb.client[(i + 1) % kNumPorts]->push(tb.traffic.full_line(false, lines[i], i & 3));
+    tb.drain(20000);
+    tb.steps(300);
+    if (tb.stop) break;
+
+    const Golden::BaseLine& stored = tb.store.line(line_addr(tb, dirty));
+    uint32_t writes_before = stored.writes;
+    uint32_t reads_before = stored.reads;
+    tb.client[miss_port]->push(tb.traffic.full_line(write_trigger, trigger, 2));
+    if (gap) tb.step();
+    tb.client[read_port]->push(tb.traffic.full_line(false, dirty, 3));
+    tb.steps(12);
+    tb.client[late_port]->push(tb.traffic.full_line(false, dirty, 4));
+    tb.drain(20000);
+    tb.steps(400);
+    const Golden::BaseLine& after = tb.store.line(line_addr(tb, dirty));
+    bool evicted = after.writes > writes_before;
+    bool refetched = after.reads > reads_before;
+    written_back += evicted ? 1 : 0;
+    behind += (evicted && refetched) ? 1 : 0;
+  }
+  if (tb.stop) return;
+  std::printf("wb_then_read: %d cases over 4 slices, %d dirty lines written back, %d read again from memory behind "
+              "their write-back (read latency 20, write latency 160)\n",
+              kCases, written_back, behind);
+  if (written_back == 0) Log::get().error("wb_then_read: no dirty line was evicted by the miss");
+  if (behind == 0) Log::get().error("wb_then_read: no read of an evicted line reached memory behind its write-back");
+}
+
+// Ports 0 and 1 stash header lines back to back; optionally cores on ports 4 to 7 read each one back.
+void run_stash_rate(Tb& tb, bool loaded) {
+  if (!bring_up(tb)) return;
+  const uint32_t kQueue = 77;
+  const uint32_t kHeaderPart = 21;
+  const int kStash = (1 << kUserStashBit) | static_cast<int>(kQueue);
+  const uint64_t kWarm = 2000;
+  const uint64_t kWindow = 20000;
+  const uint64_t kPacketWindow = 2000;
+  const double kTarget = 0.939;
+  const uint64_t base = 0x40000000 >> 6;
+  const uint64_t kRegion = 1ULL << 24;
+  tb.apb_write(static_cast<uint16_t>(IA_LLC_QUEUE_PART_OFFSET(kQueue)), kHeaderPart);
+  for (auto& m : tb.mem) m->latency = 45;
+  for (int p = 0; p < 2; p++) {
+    tb.client[p]->max_writes = 64;
+    tb.client[p]->record_writes = loaded;
+  }
+  for (int p = 4; p < kNumPorts; p++) tb.client[p]->max_reads = 32;
+
+  uint64_t start = tb.cycle;
+  uint64_t window_start = start + kWarm;
+  uint64_t window_end = window_start + kWindow;
+  uint64_t done_start = 0, done_end = 0, valid_start = 0, valid_end = 0, beats_start = 0, beats_end = 0;
+  uint64_t aw_stall_start = 0, aw_stall_end = 0, b_wait_start = 0, b_wait_end = 0;
+  uint64_t mem_writes_start = 0, mem_writes_end = 0;
+  uint64_t arrived = 0, core_reads = 0, late = 0, max_lag = 0;
+  std::multimap<uint64_t, std::pair<uint64_t, uint64_t>> due;  // packet count, then line and arrival
+  int core = 4;
+  auto sum = [&](uint64_t AxiClient::*field) {
+    return tb.client[0].get()->*field + tb.client[1].get()->*field;
+  };
+  auto mem_writes = [&]() {
+    uint64_t n = 0;
+    for (auto& m : tb.mem) n += m->writes;
+    return n;
+  };
+  auto issue_due = [&](bool all) {
+    while (!due.empty() && (all || due.begin()->first <= arrived)) {
+      int port = -1;
+      for (int k = 0; k < 4; k++) {
+        int p = 4 + (core - 4 + k) % 4;
+        if (tb.client[p]->pending() < 24) {
+          port = p;
+          break;
+        }
+      }
+      if (port < 0) break;
+      core = 4 + (port - 4 + 1) % 4;
+      auto [line, when] = due.begin()->second;
+      due.erase(due.begin());
+      uint64_t lag = arrived - when;
+      max_lag = std::max(max_lag, lag);
+      if (lag > kPacketWindow) late++;
+      tb.client[port]->push(tb.traffic.full_line(false, line, static_cast<int>(tb.rng.below(4))));
+      core_reads++;
+    }
+  };
+
+  while (!tb.stop && tb.cycle < window_end + 100) {
+    for (int p = 0; p < 2; p++) {
+      while (tb.client[p]->pending() < 48) {
+        uint64_t line = base + tb.rng.below(kRegion);
+        tb.client[p]->push(tb.traffic.full_line(true, line, static_cast<int>(tb.rng.below(4)), kStash));
+      }
+    }
+    tb.step();
+    if (tb.cycle == window_start) {
+      done_start = sum(&AxiClient::writes_done);
+      valid_start = sum(&AxiClient::w_valid_cycles);
+      beats_start = sum(&AxiClient::w_beats);
+      aw_stall_start = sum(&AxiClient::aw_stall_cycles);
+      b_wait_start = sum(&AxiClient::b_wait_sum);
+      mem_writes_start = mem_writes();
+    }
+    if (tb.cycle == window_end) {
+      done_end = sum(&AxiClient::writes_done);
+      valid_end = sum(&AxiClient::w_valid_cycles);
+      beats_end = sum(&AxiClient::w_beats);
+      aw_stall_end = sum(&AxiClient::aw_stall_cycles);
+      b_wait_end = sum(&AxiClient::b_wait_sum);
+      mem_writes_end = mem_writes();
+    }
+    if (loaded) {
+      for (int p = 0; p < 2; p++) {
+        auto& done = tb.client[p]->completed_writes;
+        while (!done.empty()) {
+          arrived++;
+          due.insert({arrived + tb.rng.below(kPacketWindow), {done.front().first >> 6, arrived}});
+          done.pop_front();
+        }
+      }
+      issue_due(false);
+    }
+  }
+  // stashing has stopped, so the remaining reads fall within their window however late they go
+  while (!tb.stop && loaded && !due.empty()) {
+    issue_due(true);
+    tb.step();
+  }
+  tb.drain(100000);
+  if (tb.stop) return;
+
+  double window = static_cast<double>(kWindow);
+  double rate = static_cast<double>(done_end - done_start) / window;
+  std::printf("stash_rate: %.3f lines per cycle (target %.3f) on ports 0 and 1 over %llu cycles after %llu of warm-up, "
+              "%s\n",
+              rate, kTarget, static_cast<unsigned long long>(kWindow), static_cast<unsigned long long>(kWarm),
+              loaded ? "cores on ports 4 to 7 reading each header" : "six ports idle");
+  std::printf("stash_rate: WVALID high in %.1f%% of port-cycles, %.3f W beats per cycle, %llu memory writes in the "
+              "window, partition %u through queue %u\n",
+              100.0 * static_cast<double>(valid_end - valid_start) / (2.0 * window),
+              static_cast<double>(beats_end - beats_start) / window,
+              static_cast<unsigned long long>(mem_writes_end - mem_writes_start), kHeaderPart, kQueue);
+  std::printf("stash_rate: AWVALID waiting for AWREADY in %.1f%% of port-cycles, %.1f cycles from AW to B on average\n",
+              100.0 * static_cast<double>(aw_stall_end - aw_stall_start) / (2.0 * window),
+              done_end > done_start ? static_cast<double>(b_wait_end - b_wait_start) / static_cast<double>(done_end - done_start)
+                                    : 0.0);
+  if (loaded) {
+    uint64_t mem_reads = 0;
+    for (auto& m : tb.mem) mem_reads += m->reads;
+    double hits = core_reads ? 1.0 - static_cast<double>(mem_reads) / static_cast<double>(core_reads) : 0.0;
+    std::printf("stash_rate: %.1f%% of %llu core reads hit (%llu memory reads), each read issued within %llu packets of "
+                "its header's B (%llu later), the 95%% target is not enforced in this build\n",
+                100.0 * hits, static_cast<unsigned long long>(core_reads), static_cast<unsigned long long>(mem_reads),
+                static_cast<unsigned long long>(max_lag), static_cast<unsigned long long>(late));
+    if (core_reads == 0) Log::get().error("stash_rate: no core read was issued");
+  }
+  if (rate < kTarget) Log::get().error("stash rate %.3f lines per cycle is below the target of %.3f", rate, kTarget);
+}
+
+void test_stash_rate(Tb& tb) { run_stash_rate(tb, false); }
+
+void test_stash_rate_loaded(Tb& tb) { run_stash_rate(tb, true); }
+
 }  // namespace
 }  // namespace ia
 
@@ -1656,6 +1936,10 @@ int main(int argc, char** argv) {
       {"pool_bandwidth", test_pool_bandwidth},
       {"wrap_poison", test_wrap_poison},
       {"scrub_under_load", test_scrub_under_load},
+      {"rand_mix", test_rand_mix},
+      {"wb_then_read", test_wb_then_read},
+      {"stash_rate", test_stash_rate},
+      {"stash_rate_loaded", test_stash_rate_loaded},
       {"apb", test_apb},
       {"full_smoke", test_full_smoke},
   };

@@ -12,6 +12,7 @@ Golden::BaseLine& MemStore::line(uint64_t line_addr) {
   fresh.poison[0] = fresh.poison[1] = false;
   fresh.read_error = false;
   fresh.writes = 0;
+  fresh.reads = 0;
   return fresh;
 }
 
@@ -37,8 +38,18 @@ bool MemModel::check_ax(const char* channel, uint64_t addr, int len, int size, i
   return ok;
 }
 
+void MemModel::commit(uint64_t line, const std::array<uint8_t, kLineBytes>& data, uint64_t strb, const bool poison[2]) {
+  Golden::BaseLine& stored = store_.line(line);
+  for (int b = 0; b < kLineBytes; b++) {
+    if ((strb >> b) & 1ULL) stored.data[b] = data[b];
+  }
+  for (int half = 0; half < 2; half++) {
+    if ((strb >> (32 * half)) & 0xFFFFFFFFULL) stored.poison[half] = poison[half];
+  }
+  stored.read_error = false;
+}
+
 void MemModel::apply_beat(Write& w, const WBeat& beat, uint64_t cycle) {
-  Golden::BaseLine& stored = store_.line(w.line);
   int half = w.beats;
   if (half > 1) {
     Log::get().error("mem %d: more than two W beats for line %010llx", slice_, static_cast<unsigned long long>(w.line));
@@ -48,9 +59,6 @@ void MemModel::apply_beat(Write& w, const WBeat& beat, uint64_t cycle) {
     Log::get().error("mem %d: WLAST %d on beat %d of line %010llx", slice_, beat.last, half,
                      static_cast<unsigned long long>(w.line));
   }
-  for (int lane = 0; lane < kBeatBytes; lane++) {
-    if ((beat.strb >> lane) & 1U) stored.data[32 * half + lane] = beat.data[lane];
-  }
   if (beat.poison) {
     cover_.hit("mem.wuser_poison");
     uint64_t last = golden_.last_unclean(w.line, half);
@@ -59,11 +67,18 @@ void MemModel::apply_beat(Write& w, const WBeat& beat, uint64_t cycle) {
                        static_cast<unsigned long long>(w.line));
     }
   }
-  if (beat.strb != 0) stored.poison[half] = beat.poison;
-  stored.read_error = false;
+  std::copy(beat.data.begin(), beat.data.end(), w.data.begin() + 32 * half);
+  w.strb |= static_cast<uint64_t>(beat.strb) << (32 * half);
+  w.poison[half] = beat.poison;
+  if (!commit_at_b) {
+    std::array<uint8_t, kLineBytes> data{};
+    std::copy(beat.data.begin(), beat.data.end(), data.begin() + 32 * half);
+    bool poison[2] = {beat.poison, beat.poison};
+    commit(w.line, data, static_cast<uint64_t>(beat.strb) << (32 * half), poison);
+  }
   w.beats++;
   if (w.beats == 2) {
-    stored.writes++;
+    if (!commit_at_b) store_.line(w.line).writes++;
     w.data_done = true;
     writes++;
     bool error = rng_.chance(p_write_error);
@@ -71,8 +86,10 @@ void MemModel::apply_beat(Write& w, const WBeat& beat, uint64_t cycle) {
       cover_.hit("mem.bresp_error");
       write_errors++;
     }
-    uint64_t ready = cycle + static_cast<uint64_t>(latency / 2 + (jitter ? rng_.range(0, jitter) : 0));
-    bresps_.push_back({w.id, w.line, ready, error});
+    int wait = write_latency >= 0 ? write_latency : latency / 2;
+    uint64_t ready = cycle + static_cast<uint64_t>(wait + (jitter ? rng_.range(0, jitter) : 0));
+    BResp b{w.id, w.line, ready, error, w.data, w.strb, {w.poison[0], w.poison[1]}};
+    bresps_.push_back(b);
   }
 }
 
@@ -106,6 +123,10 @@ void MemModel::sample(const MemPinsIn& in, uint64_t cycle) {
   if (out_.b_valid && in.b_ready) {
     BResp done = bresps_[static_cast<size_t>(b_current_)];
     out_.b_valid = false;
+    if (commit_at_b) {
+      commit(done.line, done.data, done.strb, done.poison);
+      store_.line(done.line).writes++;
+    }
     bresps_.erase(bresps_.begin() + b_current_);
     b_current_ = -1;
     for (auto it = writes_.begin(); it != writes_.end(); ++it) {
@@ -141,6 +162,7 @@ void MemModel::sample(const MemPinsIn& in, uint64_t cycle) {
     r.ready = cycle + static_cast<uint64_t>(latency + (jitter ? rng_.range(0, jitter) : 0));
     r.beat = 0;
     Golden::BaseLine& stored = store_.line(line);
+    stored.reads++;
     r.data = stored.data;
     r.error = stored.read_error;
     r.poison[0] = stored.poison[0];
@@ -185,7 +207,7 @@ void MemModel::sample(const MemPinsIn& in, uint64_t cycle) {
         }
       }
     }
-    writes_.push_back({in.aw_id, line, 0, false});
+    writes_.push_back({in.aw_id, line, 0, false, {}, 0, {false, false}});
     while (!early_w_.empty()) {
       Write* target = nullptr;
       for (auto& w : writes_) {

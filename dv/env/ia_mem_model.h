@@ -51,7 +51,9 @@ class MemModel {
 
   // knobs
   int latency = 45;
+  int write_latency = -1;      // cycles from the last W beat to B, latency / 2 when negative
   int jitter = 0;
+  bool commit_at_b = false;    // write data reaches the store with the B response, not with the W beat
   double p_ar_ready = 1.0;
   double p_aw_ready = 1.0;
   double p_w_ready = 1.0;
@@ -90,6 +92,9 @@ class MemModel {
     uint64_t line;
     int beats;
     bool data_done;
+    std::array<uint8_t, kLineBytes> data;
+    uint64_t strb;
+    bool poison[2];
   };
   struct WBeat {
     std::array<uint8_t, kBeatBytes> data;
@@ -102,10 +107,14 @@ class MemModel {
     uint64_t line;
     uint64_t ready;
     bool error;
+    std::array<uint8_t, kLineBytes> data;  // held back until B when commit_at_b is set
+    uint64_t strb;
+    bool poison[2];
   };
 
   bool check_ax(const char* channel, uint64_t addr, int len, int size, int burst, uint64_t* line);
   void apply_beat(Write& w, const WBeat& beat, uint64_t cycle);
+  void commit(uint64_t line, const std::array<uint8_t, kLineBytes>& data, uint64_t strb, const bool poison[2]);
   int pick_read(uint64_t cycle);
 
   int slice_;
