@@ -1270,7 +1270,7 @@ Performance targets
 -------------------
 
 The block must meet the following targets. ``make test`` measures the first
-two and fails when one is missed.
+three and fails when one is missed.
 
 .. list-table::
    :header-rows: 1
@@ -1305,9 +1305,11 @@ maximum keeps its number of lines in each set, so a stash to a set that holds
 none of its lines writes through. At a 2 MiB maximum (about four lines per
 set) such write-throughs stay near 2%.
 
-The stash and victim partition targets are not measured in this version.
-The stash test needs the stash set-up in the testbench, and the victim
-partition test needs the quota unit.
+Of the stash target, ``make test`` measures the rate and prints the share of
+core reads that hit. The fallback condition and the 2 MiB maximum need the
+quota unit and the stash counters, which are not built, so the hit share is
+not yet judged. The victim partition target needs the quota unit and is not
+measured in this version.
 
 Not built in this version
 -------------------------
