@@ -330,6 +330,18 @@ simulator, and Verilator serves the coverage run.
        service bound of the specification. ErrTagCorr counts twelve, the
        error status holds only ErrTagCorr, and no memory read is made while
        the load runs
+   * - scrub_saturated
+     - reduced
+     - 32
+     - All eight ports keep 48 single-line hit reads pending on 128 lines of
+       one slice, and no memory read is made. Sixteen single-bit tag flips in
+       other sets of that slice and four in an idle slice must be restored, and
+       counted once each by ErrTagCorr, within SetsPerSlice x (SCRUB_INTERVAL +
+       64) cycles of the CTRL write that enables the scrub. Interval 16, then
+       interval 4 on a second slice. The AR handshakes are rebuilt from the
+       read latencies, and the run is invalid unless a read waited on the AR
+       channel in 95% of the cycles. Prints the reads per cycle the slice
+       accepted
    * - rand_mix
      - full, reduced
      - 29, 30

@@ -1613,6 +1613,357 @@ void test_scrub_under_load(Tb& tb) {
   tb.drain(20000);
 }
 
+// Patrol scrub of one slice that all eight ports keep busy with hits.
+struct SaturatedRound {
+  int slice;
+  int control_slice;
+  uint32_t interval;
+};
+
+struct FlipTarget {
+  uint64_t line;
+  int slice;
+  uint64_t set;
+  int way;
+  uint64_t word;
+  uint64_t seen;         // last word read while it differed
+  uint64_t restored_at;  // cycles after the CTRL write, 0 while the entry differs
+};
+
+bool scrub_saturated_round(Tb& tb, int round, const SaturatedRound& cfg) {
+  const int kHotSetStep = 4;
+  const int kHotPerSet = 2;
+  const int kFlips = 16;
+  const int kControlFlips = 4;
+  const size_t kDepth = 48;
+  const uint64_t kRamp = 256;
+  const uint64_t kPoll = 8;
+  const double kMinWaiting = 0.95;
+  const uint64_t tag_base = 0x500 + static_cast<uint64_t>(round) * 0x400;
+  const uint64_t sets = static_cast<uint64_t>(tb.build.sets_per_slice);
+  const uint64_t bound = sets * (cfg.interval + 64);
+
+  set_scrub(tb, false, 1024);
+
+  // hot lines in sets 1, 5, 9 and so on, flipped entries in sets 3, 7, 11 and so on
+  std::vector<uint64_t> hot;
+  for (uint64_t set = 1; set < sets; set += kHotSetStep) {
+    auto l = set_lines(tb, cfg.slice, set, kHotPerSet, tag_base + set);
+    hot.insert(hot.end(), l.begin(), l.end());
+  }
+  std::vector<FlipTarget> targets;
+  for (int i = 0; i < kFlips + kControlFlips; i++) {
+    bool control = i >= kFlips;
+    int slice = control ? cfg.control_slice : cfg.slice;
+    int groups = control ? kControlFlips : kFlips;
+    int group = control ? i - kFlips : i;
+    uint64_t span = sets / static_cast<uint64_t>(groups);
+    uint64_t set = static_cast<uint64_t>(group) * span + 3 + kHotSetStep * tb.rng.below(span / kHotSetStep);
+    FlipTarget t{};
+    t.line = set_lines(tb, slice, set, 1, tag_base + 0x300 + static_cast<uint64_t>(i))[0];
+    t.slice = slice;
+    t.set = set;
+    targets.push_back(t);
+  }
+
+  // FILL
+  for (size_t i = 0; i < hot.size(); i++) {
+    tb.client[i % kNumPorts]->push(tb.traffic.full_line(i % 3 == 0, hot[i], static_cast<int>(i % 4)));
+  }
+  for (size_t i = 0; i < targets.size(); i++) {
+    tb.client[i % kNumPorts]->push(tb.traffic.full_line(i % 2 == 0, targets[i].line, 1));
+  }
+  tb.drain(50000);
+  // a hit sets the re-reference value to 0, so a corrected entry equals its snapshot
+  for (size_t i = 0; i < targets.size(); i++) {
+    tb.client[(i + 3) % kNumPorts]->push(tb.traffic.full_line(false, targets[i].line, 2));
+  }
+  tb.drain(20000);
+  tb.steps(400);
+  if (tb.stop) return false;
+  for (auto& t : targets) {
+    t.way = tb.find_way(t.line, &t.word);
+    if (t.way < 0) {
+      Log::get().error("line %010llx is not resident after its fill", static_cast<unsigned long long>(line_addr(tb, t.line)));
+      return false;
+    }
+  }
+  for (uint64_t l : hot) {
+    if (tb.find_way(l) < 0) {
+      Log::get().error("hot line %010llx is not resident after its fill", static_cast<unsigned long long>(line_addr(tb, l)));
+      return false;
+    }
+  }
+  clear_error_log(tb);
+  tb.steps(20);
+  if (tb.stop || !tb.idle()) return false;
+
+  // SATURATING LOAD
+  // Every port is given far more reads than the slice can take, and the client's own limit is lifted, so
+  // its read queue never runs dry and ARVALID stays high. The harness cannot see ARVALID or ARREADY, so
+  // both are rebuilt afterwards from the cycles reads were pushed and the latency of every first beat.
+  std::array<int, kNumPorts> max_reads{};
+  std::array<uint64_t, kNumPorts> pushed{}, issued{};
+  std::array<std::vector<uint64_t>, kNumPorts> issue_cycles, handshakes;
+  std::array<size_t, kNumPorts> latency_seen{};
+  for (int p = 0; p < kNumPorts; p++) {
+    max_reads[p] = tb.client[p]->max_reads;
+    tb.client[p]->max_reads = 1 << 20;
+    tb.client[p]->p_a_valid = 1.0;
+    tb.client[p]->p_r_ready = 1.0;
+    latency_seen[p] = tb.client[p]->read_latency.size();
+  }
+  uint64_t mem_reads = 0;
+  for (auto& m : tb.mem) mem_reads += m->reads;
+
+  auto refill = [&]() {
+    for (int p = 0; p < kNumPorts; p++) {
+      while (tb.client[p]->pending() < kDepth) {
+        uint64_t line = hot[tb.rng.below(hot.size())];
+        tb.client[p]->push(tb.traffic.full_line(false, line, static_cast<int>(tb.rng.below(4)) * 8 + p));
+        pushed[p]++;
+      }
+    }
+  };
+  // the next drive moves one read per port from its queue to the AR channel; its first beat gives the AR cycle
+  auto advance = [&]() {
+    for (int p = 0; p < kNumPorts; p++) {
+      if (pushed[p] > issued[p]) {
+        issued[p]++;
+        issue_cycles[p].push_back(tb.cycle + 1);
+      }
+    }
+    tb.step();
+    for (int p = 0; p < kNumPorts; p++) {
+      const auto& latency = tb.client[p]->read_latency;
+      for (; latency_seen[p] < latency.size(); latency_seen[p]++) {
+        handshakes[p].push_back(tb.cycle - 1 - latency[latency_seen[p]]);
+      }
+    }
+  };
+
+  for (uint64_t i = 0; i < kRamp && !tb.stop; i++) {
+    refill();
+    advance();
+  }
+  for (auto& t : targets) {
+    int bit = static_cast<int>(tb.rng.below(kTagWordBits));
+    tb.tag_flip(t.slice, t.set, t.way, bit);
+    if (tb.tag_row(t.slice, t.set)[t.way] != (t.word ^ (1ULL << bit))) {
+      Log::get().error("backdoor flip of tag bit %d did not reach the RAM", bit);
+      return false;
+    }
+  }
+
+  // ENABLE AND WAIT FOR THE BOUND
+  // The bound is counted from the clock edge that completes the CTRL write, so CTRL holds the enable from
+  // the first counted cycle. The write's setup and access cycles before that edge are not counted.
+  uint64_t write_start = tb.cycle;
+  size_t handle = tb.apb_driver.push(true, IA_LLC_CTRL_OFFSET, (cfg.interval << IA_LLC_CTRL_SCRUB_INTERVAL_SHIFT) | 1U);
+  for (;;) {
+    refill();
+    advance();
+    const ApbDriver::Op* op = tb.apb_driver.result(handle);
+    if (tb.stop) return false;
+    if (op && op->done) {
+      if (op->slverr) Log::get().error("APB write of CTRL answered PSLVERR");
+      break;
+    }
+    if (tb.cycle - write_start > 64) {
+      Log::get().error("APB write of CTRL did not complete in 64 cycles");
+      return false;
+    }
+  }
+  const uint64_t enabled = tb.cycle;
+  const uint64_t deadline = enabled + bound;
+  uint64_t beats_at_enable = 0;
+  for (auto& c : tb.client) beats_at_enable += c->r_beats;
+
+  auto poll_entries = [&]() {
+    for (auto& t : targets) {
+      if (t.restored_at != 0) continue;
+      t.seen = tb.tag_row(t.slice, t.set)[t.way];
+      if (t.seen == t.word) t.restored_at = tb.cycle - enabled;
+    }
+  };
+  // ERR_COUNT is read back to back. A read pushed at or before the deadline still counts, which adds the two
+  // cycles of its own transfer to the bound.
+  size_t count_handle = 0;
+  bool count_pending = false;
+  uint32_t count_in_bound = 0;
+  uint64_t count_complete_at = 0;
+  auto poll_count = [&](bool may_push) {
+    if (count_pending) {
+      const ApbDriver::Op* op = tb.apb_driver.result(count_handle);
+      if (op && op->done) {
+        count_pending = false;
+        if (op->slverr) Log::get().error("APB read of ERR_COUNT answered PSLVERR");
+        count_in_bound = op->rdata & IA_LLC_ERR_COUNT_MASK;
+        if (count_complete_at == 0 && count_in_bound >= static_cast<uint32_t>(targets.size())) {
+          count_complete_at = tb.cycle - enabled;
+        }
+      }
+    }
+    if (!count_pending && may_push && tb.apb_driver.idle()) {
+      count_handle = tb.apb_driver.push(false, static_cast<uint16_t>(IA_LLC_ERR_COUNT_OFFSET(IA_LLC_ERR_TAG_CORR)));
+      count_pending = true;
+    }
+  };
+
+  while (!tb.stop && tb.cycle < deadline) {
+    poll_count(true);
+    refill();
+    advance();
+    if ((tb.cycle - enabled) % kPoll == 0 || tb.cycle == deadline) poll_entries();
+  }
+  if (tb.stop) return false;
+  uint64_t beats_at_deadline = 0;
+  for (auto& c : tb.client) beats_at_deadline += c->r_beats;
+  poll_entries();
+  poll_count(false);
+  while (!tb.stop && count_pending) {
+    advance();
+    poll_count(false);
+  }
+
+  // DRAIN
+  uint64_t drain_start = tb.cycle;
+  while (!tb.stop && !tb.idle()) {
+    advance();
+    if (tb.cycle - drain_start > 20000) {
+      Log::get().error("scrub_saturated: reads still outstanding 20000 cycles after the load stopped");
+      tb.stop = true;
+    }
+  }
+  for (int p = 0; p < kNumPorts; p++) tb.client[p]->max_reads = max_reads[p];
+  if (tb.stop) return false;
+  uint64_t mem_after = 0;
+  for (auto& m : tb.mem) mem_after += m->reads;
+
+  // REBUILT AR CHANNEL
+  // ARVALID is high in cycle c when more reads were moved to the channel by the drive of c than were
+  // accepted before c. Every AR handshake must fall in such a cycle, which checks the rebuild itself.
+  uint64_t window = deadline - enabled;
+  std::vector<uint8_t> valid_ports(window, 0), accepted(window, 0);
+  for (int p = 0; p < kNumPorts; p++) {
+    auto& hs = handshakes[p];
+    std::sort(hs.begin(), hs.end());
+    if (hs.size() != issued[p]) {
+      Log::get().error("scrub_saturated: port %d issued %llu reads and %llu first beats came back", p,
+                       static_cast<unsigned long long>(issued[p]), static_cast<unsigned long long>(hs.size()));
+    }
+    size_t issue_index = 0;
+    for (size_t k = 0; k < hs.size(); k++) {
+      if (k > 0 && hs[k] == hs[k - 1]) {
+        Log::get().error("scrub_saturated: port %d rebuilt two AR handshakes in cycle %llu", p,
+                         static_cast<unsigned long long>(hs[k]));
+        break;
+      }
+      while (issue_index < issue_cycles[p].size() && issue_cycles[p][issue_index] <= hs[k]) issue_index++;
+      if (issue_index <= k) {
+        Log::get().error("scrub_saturated: port %d AR handshake %zu in cycle %llu with no read on the channel", p, k,
+                         static_cast<unsigned long long>(hs[k]));
+        break;
+      }
+    }
+    size_t issued_by = 0, accepted_before = 0;
+    for (uint64_t c = enabled; c < deadline; c++) {
+      while (issued_by < issue_cycles[p].size() && issue_cycles[p][issued_by] <= c) issued_by++;
+      while (accepted_before < hs.size() && hs[accepted_before] < c) accepted_before++;
+      if (issued_by > accepted_before) valid_ports[c - enabled]++;
+      if (accepted_before < hs.size() && hs[accepted_before] == c) accepted[c - enabled]++;
+    }
+  }
+  uint64_t waiting = 0, offered_none = 0, accepted_window = 0;
+  for (uint64_t i = 0; i < window; i++) {
+    if (valid_ports[i] > accepted[i]) waiting++;
+    if (valid_ports[i] == 0) offered_none++;
+    accepted_window += accepted[i];
+  }
+  double accept_rate = static_cast<double>(accepted_window) / static_cast<double>(window);
+  double beat_rate = static_cast<double>(beats_at_deadline - beats_at_enable) / static_cast<double>(window);
+  double waiting_share = static_cast<double>(waiting) / static_cast<double>(window);
+  std::printf("scrub_saturated: round %d slice %d: %.3f reads accepted and %.3f read beats per cycle over %llu "
+              "cycles, a read held on the AR channel in %.1f%% of cycles, none offered in %llu\n",
+              round, cfg.slice, accept_rate, beat_rate, static_cast<unsigned long long>(window), 100.0 * waiting_share,
+              static_cast<unsigned long long>(offered_none));
+  if (waiting_share < kMinWaiting) {
+    Log::get().error("scrub_saturated: invalid load, a read waited on the AR channel in only %.1f%% of cycles",
+                     100.0 * waiting_share);
+  }
+  if (mem_after != mem_reads) {
+    Log::get().error("scrub_saturated: %llu memory reads during the all-hit load",
+                     static_cast<unsigned long long>(mem_after - mem_reads));
+  }
+
+  // RESULTS WITHIN THE BOUND
+  int missing = 0;
+  uint64_t last_loaded = 0, last_control = 0;
+  for (size_t i = 0; i < targets.size(); i++) {
+    const auto& t = targets[i];
+    bool control = static_cast<int>(i) >= kFlips;
+    if (t.restored_at == 0) {
+      missing++;
+      Log::get().error("scrub_saturated: slice %d set %llu way %d still differed %llu cycles after the CTRL write "
+                       "(word %012llx, expected %012llx)",
+                       t.slice, static_cast<unsigned long long>(t.set), t.way, static_cast<unsigned long long>(bound),
+                       static_cast<unsigned long long>(t.seen), static_cast<unsigned long long>(t.word));
+      continue;
+    }
+    std::printf("scrub_saturated: round %d %s slice %d set %3llu way %2d restored by cycle %llu\n", round,
+                control ? "idle" : "loaded", t.slice, static_cast<unsigned long long>(t.set), t.way,
+                static_cast<unsigned long long>(t.restored_at));
+    uint64_t& last = control ? last_control : last_loaded;
+    last = std::max(last, t.restored_at);
+  }
+  std::printf("scrub_saturated: round %d interval %u bound %llu cycles (CTRL write took %llu more): last entry "
+              "restored by cycle %llu in slice %d and %llu in idle slice %d, %d not restored, ErrTagCorr %u of %zu "
+              "within the bound (all counted by cycle %llu)\n",
+              round, cfg.interval, static_cast<unsigned long long>(bound),
+              static_cast<unsigned long long>(enabled - write_start), static_cast<unsigned long long>(last_loaded),
+              cfg.slice, static_cast<unsigned long long>(last_control), cfg.control_slice, missing, count_in_bound,
+              targets.size(), static_cast<unsigned long long>(count_complete_at));
+  if (count_in_bound != static_cast<uint32_t>(targets.size())) {
+    Log::get().error("scrub_saturated: ErrTagCorr reads %u at the bound after %zu flips", count_in_bound, targets.size());
+  }
+
+  // AFTER THE BOUND
+  // the next clock stops the test on any error above, and APB accesses would then only add timeouts
+  if (tb.stop || (Log::get().errors > 0 && !tb.keep_going)) return false;
+  set_scrub(tb, false, 1024);
+  uint32_t count = err_count(tb, IA_LLC_ERR_TAG_CORR);
+  if (count != static_cast<uint32_t>(targets.size())) {
+    Log::get().error("scrub_saturated: ErrTagCorr reads %u after the scrub was stopped, %zu flips", count, targets.size());
+  }
+  uint32_t status = tb.apb_read(IA_LLC_ERR_STATUS_OFFSET);
+  if (status != (1U << IA_LLC_ERR_TAG_CORR)) Log::get().error("ERR_STATUS %08x after correctable tag errors", status);
+  for (size_t i = 0; i < targets.size(); i++) {
+    tb.client[i % kNumPorts]->push(tb.traffic.full_line(false, targets[i].line, 3));
+  }
+  tb.drain(20000);
+  uint64_t mem_final = 0;
+  for (auto& m : tb.mem) mem_final += m->reads;
+  if (mem_final != mem_after) {
+    Log::get().error("scrub_saturated: %llu of the corrected lines missed", static_cast<unsigned long long>(mem_final - mem_after));
+  }
+  return !tb.stop;
+}
+
+void test_scrub_saturated(Tb& tb) {
+  if (!bring_up(tb)) return;
+  int first = static_cast<int>(tb.rng.below(kNumSlices));
+  int second = (first + 1 + static_cast<int>(tb.rng.below(kNumSlices - 1))) % kNumSlices;
+  const SaturatedRound rounds[] = {
+      {first, (first + 2) % kNumSlices, 16},
+      {second, (second + 2) % kNumSlices, 4},
+  };
+  int round = 0;
+  for (const auto& cfg : rounds) {
+    if (!scrub_saturated_round(tb, round, cfg)) return;
+    round++;
+  }
+}
+
 // TESTS OF MIXED TRAFFIC, EVICTION ORDER AND STASH RATE
 // Hits on a resident region and misses on lines crowding a few sets, with slow, reordering memory.
 void test_rand_mix(Tb& tb) {
@@ -1936,6 +2287,7 @@ int main(int argc, char** argv) {
       {"pool_bandwidth", test_pool_bandwidth},
       {"wrap_poison", test_wrap_poison},
       {"scrub_under_load", test_scrub_under_load},
+      {"scrub_saturated", test_scrub_saturated},
       {"rand_mix", test_rand_mix},
       {"wb_then_read", test_wb_then_read},
       {"stash_rate", test_stash_rate},
