@@ -48,6 +48,7 @@ module ia_fe_wr
   localparam int unsigned BIdxBits = $clog2(BDepth);
   localparam int unsigned WriteSlots = 1 << TidBits;
   localparam logic StashPort = (PortId < NumStashPorts);
+  localparam int unsigned BeatOffsetBits = $clog2(BeatBytes);
 
   typedef logic [TidBits:0] wptr_t;  // write slot ring pointer with wrap bit
 
@@ -88,6 +89,7 @@ module ia_fe_wr
   la_t asm_line_q;
   logic asm_half_q;
   logic asm_second_q;  // second half of its line
+  logic asm_revisit_q;  // rest of the first half, merged into its pool row
   logic asm_end_q;  // holds the last beat of its burst
   part_t asm_part_q;
   logic asm_stash_q;
@@ -97,10 +99,13 @@ module ia_fe_wr
   part_t open_part_q;
   logic open_stash_q;
   logic open_full_q;  // first half had every strobe set
+  logic open_top_q;  // first half strobes run from open_low_q to the top
+  logic [BeatOffsetBits-1:0] open_low_q;  // lowest strobe of the first half
   logic open_end_q;
   logic open_half_q;  // half sent first
   pool_idx_t open_entry_q;
   logic await_second_q;  // first half sent, second still to come
+  logic await_revisit_q;  // second half sent, first half to be finished
   logic zero_owed_q;  // untouched second half still to send
 
   // LINE REQUEST REGISTER
@@ -121,6 +126,9 @@ module ia_fe_wr
 
   logic merge_next;
   logic continue_next;
+  logic revisit_next;
+  logic asm_first;
+  logic asm_last;
   logic asm_sendable;
   logic line_close;  // the beat sent ends a line
   logic wd_take;
@@ -134,6 +142,9 @@ module ia_fe_wr
   logic wreq_full;
   logic wreq_end;
   logic [BeatBytes-1:0] w_strb;
+  logic [BeatOffsetBits-1:0] asm_low;
+  logic asm_top;
+  logic [BeatBytes-1:0] revisit_strb;
   logic b_take;
   logic bq_full;
   logic head_end_reached;
@@ -205,14 +216,34 @@ module ia_fe_wr
   end
 
   // ASSEMBLY
-  // A line goes out as at most one visit per half. A beat that returns to a
-  // half already closed starts a new line request for the same line.
+  // Each half of a line goes out as one beat. A wrap container of one line
+  // that starts inside a half comes back to that half after the other one, so
+  // the other half goes out as a middle beat and the rest of the first half
+  // follows as a third and last beat, which the pool merges into the row it
+  // already holds. A beat that returns to a line already closed starts a new
+  // line request for the same line.
   assign merge_next = asm_valid_q && !asm_end_q && ws_valid_q && (ws_burst_q != AxiBurstFixed) &&
                       (ws_line == asm_line_q) && (ws_half == asm_half_q);
   assign continue_next = asm_valid_q && !asm_second_q && !asm_end_q && ws_valid_q &&
                          (ws_burst_q != AxiBurstFixed) && (ws_line == asm_line_q) &&
                          (ws_half != asm_half_q);
+  assign revisit_next = asm_valid_q && asm_second_q && !asm_end_q && ws_valid_q &&
+                        (ws_burst_q != AxiBurstFixed) && (ws_line == asm_line_q) &&
+                        (ws_half != asm_half_q);
+  assign asm_first = !asm_second_q && !asm_revisit_q;
+  assign asm_last = (asm_second_q && !revisit_next) || asm_revisit_q;
   assign asm_sendable = asm_valid_q && !merge_next;
+
+  // lowest strobe of the assembled half and whether every strobe above it is set
+  always_comb begin
+    asm_low = '0;
+    for (int unsigned byte_index = BeatBytes; byte_index > 0; byte_index--) begin
+      if (asm_strb_q[byte_index-1]) asm_low = BeatOffsetBits'(byte_index - 1);
+    end
+  end
+
+  assign asm_top = (asm_strb_q != '0) && (asm_strb_q == ({BeatBytes{1'b1}} << asm_low));
+  assign revisit_strb = ~({BeatBytes{1'b1}} << open_low_q);
 
   assign slots_free = (walloc_q[TidBits-1:0] != wretire_q[TidBits-1:0]) ||
                       (walloc_q[TidBits] == wretire_q[TidBits]);
@@ -220,7 +251,7 @@ module ia_fe_wr
   // The untouched half of a closed line goes before anything of the next line.
   // A last beat waits for an empty request register, which only fills on a
   // last beat, so an offered beat never drops.
-  assign line_close = zero_owed_q || asm_second_q;
+  assign line_close = zero_owed_q || asm_last;
   always_comb begin
     wd_o       = '0;
     wd_valid_o = 1'b0;
@@ -230,12 +261,12 @@ module ia_fe_wr
       wd_o.half  = !open_half_q;
       wd_o.last  = 1'b1;
     end else if (asm_sendable) begin
-      wd_valid_o = !asm_second_q || (!wreq_valid_q && slots_free);
+      wd_valid_o = !asm_last || (!wreq_valid_q && slots_free);
       wd_slice_o = slice_of(asm_line_q);
       wd_o.data  = asm_data_q;
       wd_o.strb  = asm_strb_q;
       wd_o.half  = asm_half_q;
-      wd_o.last  = asm_second_q;
+      wd_o.last  = asm_last;
     end
   end
 
@@ -249,30 +280,36 @@ module ia_fe_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      asm_valid_q    <= 1'b0;
-      asm_line_q     <= '0;
-      asm_half_q     <= 1'b0;
-      asm_second_q   <= 1'b0;
-      asm_end_q      <= 1'b0;
-      asm_part_q     <= '0;
-      asm_stash_q    <= 1'b0;
-      asm_strb_q     <= '0;
-      await_second_q <= 1'b0;
-      zero_owed_q    <= 1'b0;
-      open_line_q    <= '0;
-      open_part_q    <= '0;
-      open_stash_q   <= 1'b0;
-      open_full_q    <= 1'b0;
-      open_end_q     <= 1'b0;
-      open_half_q    <= 1'b0;
-      open_entry_q   <= '0;
+      asm_valid_q     <= 1'b0;
+      asm_line_q      <= '0;
+      asm_half_q      <= 1'b0;
+      asm_second_q    <= 1'b0;
+      asm_revisit_q   <= 1'b0;
+      asm_end_q       <= 1'b0;
+      asm_part_q      <= '0;
+      asm_stash_q     <= 1'b0;
+      asm_strb_q      <= '0;
+      await_second_q  <= 1'b0;
+      await_revisit_q <= 1'b0;
+      zero_owed_q     <= 1'b0;
+      open_line_q     <= '0;
+      open_part_q     <= '0;
+      open_stash_q    <= 1'b0;
+      open_full_q     <= 1'b0;
+      open_top_q      <= 1'b0;
+      open_low_q      <= '0;
+      open_end_q      <= 1'b0;
+      open_half_q     <= 1'b0;
+      open_entry_q    <= '0;
     end else begin
       // first beat of a line has left
-      if (asm_sent && !asm_second_q) begin
+      if (asm_sent && asm_first) begin
         open_line_q  <= asm_line_q;
         open_part_q  <= asm_part_q;
         open_stash_q <= asm_stash_q;
         open_full_q  <= (asm_strb_q == '1);
+        open_top_q   <= asm_top;
+        open_low_q   <= asm_low;
         open_end_q   <= asm_end_q;
         open_half_q  <= asm_half_q;
         open_entry_q <= wd_entry_i;
@@ -284,6 +321,12 @@ module ia_fe_wr
       end
       if (zero_sent) zero_owed_q <= 1'b0;
 
+      // second half left as a middle beat
+      if (asm_sent && asm_second_q && revisit_next) begin
+        open_full_q     <= open_top_q && (asm_strb_q == '1);
+        await_revisit_q <= 1'b1;
+      end
+
       if (asm_sent && !w_take) asm_valid_q <= 1'b0;
 
       if (w_take) begin
@@ -292,13 +335,15 @@ module ia_fe_wr
         if (merge_next) begin
           asm_strb_q <= asm_strb_q | w_strb;
         end else begin
-          asm_strb_q     <= w_strb;
-          asm_line_q     <= ws_line;
-          asm_half_q     <= ws_half;
-          asm_part_q     <= ws_part_q;
-          asm_stash_q    <= ws_stash_q;
-          asm_second_q   <= await_second_q || (asm_sent && !asm_second_q && continue_next);
-          await_second_q <= 1'b0;
+          asm_strb_q      <= w_strb;
+          asm_line_q      <= ws_line;
+          asm_half_q      <= ws_half;
+          asm_part_q      <= ws_part_q;
+          asm_stash_q     <= ws_stash_q;
+          asm_second_q    <= await_second_q || (asm_sent && asm_first && continue_next);
+          asm_revisit_q   <= await_revisit_q || (asm_sent && asm_second_q && revisit_next);
+          await_second_q  <= 1'b0;
+          await_revisit_q <= 1'b0;
         end
       end
     end
@@ -319,8 +364,9 @@ module ia_fe_wr
 
   // LINE REQUEST
   assign wreq_load = wd_take && line_close;
-  assign wreq_full = !zero_owed_q && open_full_q && (asm_strb_q == '1);
-  assign wreq_end  = zero_owed_q ? open_end_q : asm_end_q;
+  assign wreq_full = !zero_owed_q && open_full_q &&
+                     (asm_strb_q == (asm_revisit_q ? revisit_strb : {BeatBytes{1'b1}}));
+  assign wreq_end = zero_owed_q ? open_end_q : asm_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -418,7 +464,15 @@ module ia_fe_wr
   `IA_ASSERT(AwPopOfValid, aw_pop |-> aw_head_valid)
   `IA_ASSERT_KNOWN(WdValidKnown, wd_valid_o)
   `IA_ASSERT_KNOWN(BValidKnown, b_valid_o)
+  `IA_ASSERT(
+      RevisitOfOpenLine,
+      w_take && await_revisit_q && !merge_next |-> ws_line == open_line_q && ws_half == open_half_q)
+  `IA_ASSERT(RevisitEndsBurst, asm_valid_q && asm_revisit_q |-> !continue_next)
+  `IA_ASSERT(RevisitOnlyInWrap, revisit_next |-> ws_burst_q == AxiBurstWrap)
+  `IA_ASSERT(OneAwaitAtATime, !(await_second_q && await_revisit_q))
   `IA_COVER(SecondHalfMerged, asm_sent && asm_second_q)
+  `IA_COVER(MiddleBeatSent, asm_sent && asm_second_q && revisit_next)
+  `IA_COVER(RevisitSent, asm_sent && asm_revisit_q)
   `IA_COVER(ZeroHalfSent, zero_sent)
   `IA_COVER(StashLine, wreq_load && open_stash_q && wreq_full)
 

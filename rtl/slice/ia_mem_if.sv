@@ -187,6 +187,12 @@ module ia_mem_if (
   trk_idx_t  vh1_idx_q;
   pool_row_t vh1_row_q;
 
+  // ROW MERGE STATE
+  logic      mg_write_q;  // row read last cycle, merged and written now
+  logic      mg_lane_q;
+  pool_idx_t mg_entry_q;
+  logic      mg_half_q;
+
   // FILL STAGE
   logic      rs_valid_q;
   trk_idx_t  rs_idx_q;
@@ -207,7 +213,8 @@ module ia_mem_if (
   // tracker's entry mux off the bank select. It is fixed while the fill runs.
   assign rs_entry = rs_entry_q;
   assign rs_go    = rs_valid_q &&
-                    !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(rs_entry)));
+                    !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(rs_entry))) &&
+                    !(mg_write_q && (bank_of_entry(mg_entry_q) == bank_of_entry(rs_entry)));
 
   ia_data_beat_enc u_rs_enc (
     .data_i  (rs_data_q),
@@ -282,30 +289,112 @@ module ia_mem_if (
 
   // CLIENT LANES
   // The two lanes always point at different banks, so they never meet each other.
-  pool_row_t [Lanes-1:0] lane_row;
-  logic [Banks-1:0]      lane_busy;
+  // Bytes without a strobe are stored as zero, which the row merge relies on.
+  // A beat for a half that its line already wrote is a merge, taken only by
+  // the merge below.
+  logic [Lanes-1:0][BeatBits-1:0]          lane_data;
+  pool_row_t [Lanes-1:0]                   lane_row;
+  logic [Banks-1:0]                        lane_busy;
+  logic [Lanes-1:0]                        lane_write;
+  logic [Lanes-1:0][BeatsPerLine-1:0]      lane_seen_q;  // halves written by the open line
+  logic [Lanes-1:0]                        mg_want;
+  logic [Lanes-1:0]                        mg_go;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    for (genvar byte_index = 0; byte_index < BeatBytes; byte_index++) begin : gen_byte
+      assign lane_data[lane][byte_index*8+:8] = wd_i[lane].data[byte_index*8+:8] &
+                                                {8{wd_i[lane].strb[byte_index]}};
+    end
+
     ia_data_beat_enc u_enc (
-      .data_i  (wd_i[lane].data),
+      .data_i  (lane_data[lane]),
       .poison_i(1'b0),
       .check_o (lane_row[lane].check)
     );
-    assign lane_row[lane].data   = wd_i[lane].data;
+    assign lane_row[lane].data   = lane_data[lane];
     assign lane_row[lane].poison = 1'b0;
     assign lane_row[lane].strb   = wd_i[lane].strb;
-    assign wd_ready_o[lane] = lane_entry_ok[lane] && !top_busy[bank_of_entry(lane_entry[lane])];
+    assign mg_want[lane]    = wd_valid_i[lane] && lane_seen_q[lane][wd_i[lane].half];
+    assign wd_ready_o[lane] = mg_want[lane] ? (mg_write_q && (mg_lane_q == 1'(lane))) :
+                              (lane_entry_ok[lane] && !top_busy[bank_of_entry(lane_entry[lane])]);
     assign lane_fire[lane]  = wd_valid_i[lane] && wd_ready_o[lane];
+    assign lane_write[lane] = lane_fire[lane] && !mg_want[lane];
     assign lane_last[lane]  = wd_i[lane].last;
     assign wd_entry_o[lane] = lane_entry[lane];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_seen_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (lane_fire[lane]) begin
+          if (wd_i[lane].last) begin
+            lane_seen_q[lane] <= '0;
+          end else begin
+            lane_seen_q[lane][wd_i[lane].half] <= 1'b1;
+          end
+        end
+      end
+    end
   end
 
   always_comb begin
     lane_busy = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (lane_fire[lane]) lane_busy[bank_of_entry(lane_entry[lane])] = 1'b1;
+      if (lane_write[lane]) lane_busy[bank_of_entry(lane_entry[lane])] = 1'b1;
     end
   end
+
+  // ROW MERGE
+  // A merge beat only adds bytes that the row holds as zero, and the check
+  // bits are linear in the data, so the merged row is the stored row XOR the
+  // coded beat, with the strobes ORed. The row is read in one cycle and
+  // written in the next, when the lane's beat is taken. A bit error in the
+  // stored row passes through unchanged and is corrected when the row is read
+  // out. The bank is kept from readers and victim rows in both cycles and
+  // from the fill stage in the write cycle, so the write never waits.
+  logic [Banks-1:0] mg_busy;
+  pool_row_t        mg_beat_row;
+
+  function automatic pool_row_t merge_row(pool_row_t stored, pool_row_t beat);
+    pool_row_t merged;
+    merged.strb   = stored.strb | beat.strb;
+    merged.poison = stored.poison ^ beat.poison;
+    merged.check  = stored.check ^ beat.check;
+    merged.data   = stored.data ^ beat.data;
+    return merged;
+  endfunction
+
+  assign mg_go[0] = !mg_write_q && mg_want[0] && !top_busy[bank_of_entry(lane_entry[0])];
+  assign mg_go[1] = !mg_write_q && mg_want[1] && !mg_want[0] &&
+                    !top_busy[bank_of_entry(lane_entry[1])];
+
+  always_comb begin
+    mg_busy = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (mg_go[lane]) mg_busy[bank_of_entry(lane_entry[lane])] = 1'b1;
+    end
+    if (mg_write_q) mg_busy[bank_of_entry(mg_entry_q)] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mg_write_q <= 1'b0;
+      mg_lane_q  <= 1'b0;
+      mg_entry_q <= '0;
+      mg_half_q  <= 1'b0;
+    end else begin
+      mg_write_q <= (mg_go != '0);
+      if (mg_go != '0) begin
+        mg_lane_q  <= mg_go[1];
+        mg_entry_q <= lane_entry[mg_go[1]];
+        mg_half_q  <= wd_i[mg_go[1]].half;
+      end
+    end
+  end
+
+  assign mg_beat_row = lane_row[mg_lane_q];
 
   // VICTIM DATA FROM PORT B
   trk_idx_t  b_idx;
@@ -329,7 +418,7 @@ module ia_mem_if (
 
   logic [Banks-1:0] b_blocked;
 
-  assign b_blocked         = top_busy | lane_busy;
+  assign b_blocked         = top_busy | lane_busy | mg_busy;
   // The entry lookup is only meaningful under valid, so ready is held high
   // otherwise and never carries an unknown tag into the data array.
   assign dat_b_rsp_ready_o = !(dat_b_rsp_valid_i && b_blocked[bank_of_entry(b_entry)]);
@@ -375,7 +464,8 @@ module ia_mem_if (
   logic                    mwr_req;
   logic                    mwr_half;
 
-  assign reader_free = ~(top_busy | lane_busy | (b_fire ? (Banks'(1) << bank_of_entry(b_entry)) : '0));
+  assign reader_free = ~(top_busy | lane_busy | mg_busy |
+                         (b_fire ? (Banks'(1) << bank_of_entry(b_entry)) : '0));
 
   // place of each reader in this cycle's order
   logic [Readers-1:0][1:0] reader_rank;
@@ -430,12 +520,17 @@ module ia_mem_if (
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(rs_entry, rs_last_q);
         bank_wdata[bank] = rs_row;
-      end else if (lane_fire[0] && (bank_of_entry(lane_entry[0]) == bank_t'(bank))) begin
+      end else if (mg_write_q && (bank_of_entry(mg_entry_q) == bank_t'(bank))) begin
+        bank_ce[bank]    = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_addr[bank]  = row_of(mg_entry_q, mg_half_q);
+        bank_wdata[bank] = merge_row(bank_rdata[bank], mg_beat_row);
+      end else if (lane_write[0] && (bank_of_entry(lane_entry[0]) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(lane_entry[0], wd_i[0].half);
         bank_wdata[bank] = lane_row[0];
-      end else if (lane_fire[1] && (bank_of_entry(lane_entry[1]) == bank_t'(bank))) begin
+      end else if (lane_write[1] && (bank_of_entry(lane_entry[1]) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(lane_entry[1], wd_i[1].half);
@@ -445,6 +540,9 @@ module ia_mem_if (
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(b_entry, 1'b0);
         bank_wdata[bank] = b_row[0];
+      end else if ((mg_go != '0) && (bank_of_entry(lane_entry[mg_go[1]]) == bank_t'(bank))) begin
+        bank_ce[bank]   = 1'b1;
+        bank_addr[bank] = row_of(lane_entry[mg_go[1]], wd_i[mg_go[1]].half);
       end else begin
         for (int unsigned reader = 0; reader < Readers; reader++) begin
           if (rd_gnt[reader] && (bank_of_entry(rd_entry[reader]) == bank_t'(bank))) begin
@@ -727,6 +825,18 @@ module ia_mem_if (
 `endif
 
   `IA_ASSERT(WriteFifoNeverFull, rd_land_q[MemReader] |-> wfifo_in_ready)
+  `IA_ASSERT(MergeHeldByLane, mg_write_q |->
+             wd_valid_i[mg_lane_q] && mg_want[mg_lane_q] && (wd_i[mg_lane_q].half == mg_half_q) &&
+             (lane_entry[mg_lane_q] == mg_entry_q))
+  `IA_ASSERT(MergeWriteOwnsBank, mg_write_q |->
+             !top_busy[bank_of_entry(mg_entry_q)] && !lane_busy[bank_of_entry(mg_entry_q)])
+  `IA_ASSERT(MergeReadOwnsBank, (mg_go != '0) |->
+             !lane_busy[bank_of_entry(lane_entry[mg_go[1]])])
+  `IA_ASSERT(MergeTakenOnlyAtWrite, (lane_fire & mg_want) != '0 |-> mg_write_q)
+  `IA_ASSERT(MergeAddsNewBytes,
+             mg_write_q |-> (bank_rdata[bank_of_entry(mg_entry_q)].strb & mg_beat_row.strb) == '0)
+  `IA_ASSERT(MergeInsideLine, (mg_want != '0) |-> (mg_want & ~lane_entry_ok) == '0)
+  `IA_COVER(RowMerged, mg_write_q)
   `IA_ASSERT(LanesInDifferentBanks, &lane_fire |->
              bank_of_entry(lane_entry[0]) != bank_of_entry(lane_entry[1]))
   `IA_ASSERT(ReadIdInRange, mem_r_valid_i |-> (mem_r_i.id >> TrackerBits) == '0)
