@@ -42,12 +42,13 @@ module fe_slice_model
   logic [LineBits-1:0]  pool_data[PoolEntries];
   logic [LineBytes-1:0] pool_strb[PoolEntries];
   bit                   pool_done[PoolEntries];
+  bit                   pool_merged[PoolEntries];
   pool_idx_t            free_list[$];
 
   bit                   lane_open[WdLanes];
   bit                   lane1_waiting;
   pool_idx_t            lane_entry[WdLanes];
-  bit                   lane_half[WdLanes];
+  logic [1:0]           lane_seen[WdLanes];  // halves the open line has written
 
   rsp_item_t            rsp_list[$];
   ack_item_t            ack_list[$];
@@ -124,7 +125,10 @@ module fe_slice_model
       for (int lane = 0; lane < WdLanes; lane++) lane_open[lane] = 1'b0;
       for (int port = 0; port < NumPorts; port++) begin
         for (int slot = 0; slot < RobLines; slot++) read_busy[port][slot] = 1'b0;
-        for (int slot = 0; slot < (1 << TidBits); slot++) write_busy[port][slot] = 1'b0;
+        for (int slot = 0; slot < (1 << TidBits); slot++) begin
+          write_busy[port][slot] = 1'b0;
+          if (SliceId == 0) wslot_lines[port][slot].delete();
+        end
       end
     end else begin
       cycle <= cycle + 1;
@@ -206,20 +210,53 @@ module fe_slice_model
       free_list.delete(0);
       lane_open[lane]  = 1'b1;
       lane_entry[lane] = entry;
-      lane_half[lane]  = beat.half;
+      lane_seen[lane]  = 2'b00;
       pool_strb[entry] = '0;
       pool_done[entry] = 1'b0;
+      pool_merged[entry] = 1'b0;
     end else begin
       entry = lane_entry[lane];
-      if (!beat.last) tb_error($sformatf("slice %0d lane %0d: second beat lacks last", SliceId, lane));
-      if (beat.half == lane_half[lane]) begin
-        tb_error($sformatf("slice %0d lane %0d: both beats fill half %0d", SliceId, lane, beat.half));
+    end
+
+    // A beat for a half the line has written already finishes a wrap that
+    // came back to its first half: it follows the other half, closes the line
+    // and adds bytes the first visit left alone.
+    if (lane_seen[lane][beat.half]) begin
+      logic [BeatBytes-1:0] held;
+      held = pool_strb[entry][beat.half*BeatBytes+:BeatBytes];
+      if (lane_seen[lane] != 2'b11) begin
+        tb_error($sformatf("slice %0d lane %0d: half %0d written twice before the other half",
+                           SliceId, lane, beat.half));
       end
-      lane_open[lane] = 1'b0;
+      if (!beat.last) begin
+        tb_error($sformatf("slice %0d lane %0d: revisit of half %0d lacks last", SliceId, lane,
+                           beat.half));
+      end
+      if ((held & beat.strb) != '0) begin
+        tb_error($sformatf("slice %0d lane %0d: revisit of half %0d rewrites bytes %h", SliceId,
+                           lane, beat.half, held & beat.strb));
+      end
+      for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+        if (beat.strb[byte_index]) begin
+          pool_data[entry][(beat.half*BeatBytes+byte_index)*8+:8] = beat.data[byte_index*8+:8];
+        end
+      end
+      pool_strb[entry][beat.half*BeatBytes+:BeatBytes] = held | beat.strb;
+      pool_merged[entry] = 1'b1;
+      revisit_beats++;
+    end else begin
+      lane_seen[lane][beat.half] = 1'b1;
+      pool_data[entry][beat.half*BeatBits+:BeatBits] = beat.data;
+      pool_strb[entry][beat.half*BeatBytes+:BeatBytes] = beat.strb;
+    end
+
+    if (beat.last) begin
+      if (lane_seen[lane] != 2'b11) begin
+        tb_error($sformatf("slice %0d lane %0d: line closed with one half", SliceId, lane));
+      end
+      lane_open[lane]  = 1'b0;
       pool_done[entry] = 1'b1;
     end
-    pool_data[entry][beat.half*BeatBits+:BeatBits] = beat.data;
-    pool_strb[entry][beat.half*BeatBytes+:BeatBytes] = beat.strb;
   endtask
 
   task automatic accept_request(slice_req_t req);
@@ -258,6 +295,7 @@ module fe_slice_model
           tb_error($sformatf("port %0d write slot %0d reused", req.port, req.tid));
         end
         write_busy[req.port][req.tid] = 1'b1;
+        wslot_lines[req.port][req.tid].push_back(req.line);
         if (!pool_done[req.pool]) begin
           tb_error($sformatf("slice %0d write of line %h names entry %0d without both beats",
                              SliceId, req.line, req.pool));
@@ -275,6 +313,7 @@ module fe_slice_model
                              req.line, req.op.name(), stash_on[req.port], req.full));
         end
         if (req.op == OpStash) stash_lines++;
+        if (pool_merged[req.pool] && req.full) revisit_full++;
         write_lines++;
         pool_done[req.pool] = 1'b0;
         free_list.push_back(req.pool);

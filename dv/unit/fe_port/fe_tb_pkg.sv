@@ -55,6 +55,14 @@ package fe_tb_pkg;
   int    write_lines;
   int    read_lines;
   int    poisoned_halves;
+  int    revisit_beats;  // beats merged into a half their line had already written
+  int    revisit_full;   // full line accesses among the lines with a merged beat
+  int    split_wraps;    // multi-line WRAP bursts whose first line took two accesses
+
+  // Lines of the write requests of each slot, oldest first. A slot can be
+  // used again before the B of its burst, so the client takes the oldest
+  // line of each slot when it checks the burst at B.
+  la_t   wslot_lines[NumPorts][1 << TidBits][$];
 
   function automatic line_t initial_line(la_t line);
     line_t value;

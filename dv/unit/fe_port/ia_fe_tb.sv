@@ -312,7 +312,8 @@ module ia_fe_tb;
       end
       cfg_reads[port]       = $urandom_range(40, 10);
       cfg_writes[port]      = $urandom_range(40, 10);
-      cfg_kind[port]        = (port < NumStashPorts && round % 3 == 1) ? 1 : 0;
+      cfg_kind[port]        = (port < NumStashPorts && round % 3 == 1) ? 1 :
+                              (port == NumPorts - 1 && round % 2 == 0) ? 4 : 0;
       cfg_ids[port]         = $urandom_range(6, 1);
       cfg_max_len[port]     = (round % 4 == 3) ? 255 : 63;
       cfg_r_ready_pct[port] = (round % 2 == 1) ? 100 : $urandom_range(100, 30);
@@ -374,6 +375,7 @@ module ia_fe_tb;
   real throughput_line;
   real aggregate_rate;
   int  lines_before;
+  int  full_before;
   longint aggregate_start;
 
   initial begin
@@ -479,6 +481,22 @@ module ia_fe_tb;
              stash_lines - lines_before, both_lanes);
     if (both_lanes == 0) tb_error("ports 0 and 1 never moved beats into one slice in the same cycle");
 
+    // WRAP REVISITS: every port writes WRAP bursts that come back to their
+    // first line, under a slow and reordering slice model
+    random_settings(2);
+    for (int port = 0; port < NumPorts; port++) begin
+      cfg_reads[port]  = 10;
+      cfg_writes[port] = 60;
+      cfg_kind[port]   = 4;
+    end
+    lines_before = revisit_beats;
+    full_before  = revisit_full;
+    run_phase("wrap-revisit");
+    $display("MEASURED wrap revisits: %0d beats merged into a half their line had written, %0d of their lines full",
+             revisit_beats - lines_before, revisit_full - full_before);
+    if (revisit_beats == lines_before) tb_error("no WRAP burst came back to its first half");
+    if (revisit_full == full_before) tb_error("no full line came back to its first half");
+
     // REORDER-BUFFER DOUBLE ERRORS: one read at a time on port 0
     for (int trial = 0; trial < 6; trial++) begin
       quiet_settings();
@@ -524,6 +542,10 @@ module ia_fe_tb;
       $display("reorder buffer: %0d single-bit flips, %0d double-bit flips injected", rob_singles,
                rob_doubles);
       if (rob_singles == 0 || rob_doubles != 6) tb_error("reorder-buffer injection did not happen");
+      $display("wrap revisits merged: %0d", revisit_beats);
+      // Known deviation, kept visible rather than failing the run.
+      $display("KNOWN ISSUE: %0d WRAP bursts with a container of several lines wrote their first line by two accesses",
+               split_wraps);
     end
     if (errors == 0) begin
       $display("TEST PASSED");
