@@ -80,12 +80,29 @@ Write path
 ----------
 
 A port assembles narrow beats into 32-byte beats with strobes and sends every
-line as two beats over one of the two write-data lanes of its slice. The
-slice allocates a pool entry on the first beat and returns its index, and
-the port then sends the line request carrying it. Client data may hold at
-most 24 of the 64 pool entries. Two lanes per slice let both stash ports
+line as two beats, one for each half, over one of the two write-data lanes of
+its slice. The slice allocates a pool entry on the first beat and returns its
+index, and the port then sends the line request carrying it. Client data may
+hold at most 24 of the 64 pool entries. Two lanes per slice let both stash ports
 write into one slice in the same cycle, because a single lane would cap the
 two ports at 0.875 lines per cycle against the 0.939 the stash target needs.
+
+A WRAP burst whose container is one line and starts inside a half comes back
+to that half after the other one. The port then sends the other half as a
+middle beat and the rest of the first half as a third beat, which ends the
+line. The pool takes a beat for a half that the open line has already written
+as a merge into the stored row. It reads the row in one cycle and writes back
+the row XOR the coded beat in the next. This is exact because the pool stores
+bytes without a strobe as zero, a merge only adds bytes and the check bits are
+linear in the data. The read waits until no fill or victim row is written to
+the bank, which is then kept from every other source until the write. The
+line request follows the last beat, so the line is still written by one
+access.
+
+A WRAP container of several lines that starts inside its first line comes
+back to that line at the end of the burst. The port still sends it as a
+second line request, so that line is written by two accesses, which the
+specification does not allow. This is a known issue.
 
 Slice pipeline
 --------------
