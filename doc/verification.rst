@@ -321,6 +321,17 @@ simulator, and Verilator serves the coverage run.
        halves with the new data. Fourteen cases in two rounds over the slices
        and ports, each on a line of its own, so every case runs after a
        failure
+   * - wrap_poison_multi
+     - reduced
+     - 33
+     - WRAP writes of 128, 256 and 512 bytes (4, 8 and 16 beats of 8, 16
+       and 32 bytes) to containers aligned to their size, with starts in the
+       first, middle and last lines and inside halves, so the start line is
+       visited again at the end. 26 cases in three variants: every line
+       filled with RUSER poison first, every line resident and clean, and
+       no line resident. Each line is then read from another port and must
+       be OKAY with the burst's data. The first slice of each container
+       rotates over the slices
    * - scrub_under_load
      - reduced
      - 26
@@ -489,13 +500,14 @@ These tests fail against the current design and are listed in
 - pool_bandwidth: each slice keeps about 12 read misses outstanding at
   memory and reaches 0.25 lines per cycle, with no backpressure from the
   memory model. The tracker is sized for 0.5 lines per cycle at 45 cycles.
-- wrap_poison (seed 25): a WRAP burst that rewrites a whole poisoned line
-  from a start inside a half leaves a half poisoned, so the read that follows
-  gets SLVERR on a beat whose bytes were all rewritten. The specification
-  treats the bytes a burst writes in one line as one line access. 18 of the
-  20 WRAP cases fail, the two that start at offset 0x20 pass, and so do all
-  eight INCR controls. The same fault was first seen in a run of rand_err
-  (seed 11).
+- wrap_poison_multi (seed 33): a WRAP write of 128 bytes or more that
+  starts inside a half leaves that half poisoned, although the burst writes
+  all 32 of its bytes. The bytes below the start address are written last,
+  when the burst comes back to its start line. The read that follows gets
+  SLVERR on that beat and OKAY with the written data elsewhere. 13 of the
+  26 poisoned cases fail, which are all the cases with 8 and 16-byte beats
+  that start inside a half. Starts on a half or line boundary pass, and so
+  do all 52 clean cases, so the data of both visits is written.
 - stash_rate (seed 27) and stash_rate_loaded (seed 28): each stash port
   takes about one full-line write per three cycles while WVALID is high in
   every cycle. Ports 0 and 1 together reach 0.645 lines per cycle, and 0.618

@@ -1467,6 +1467,123 @@ void test_wrap_poison(Tb& tb) {
   std::printf("wrap_poison: %d of %d line writes cleared the poison of both halves\n", total - failed, total);
 }
 
+// First line of a container aligned to 16 lines, placed in the given slice. Needs at least 16 sets per slice.
+uint64_t container_base(const Tb& tb, int first_slice, uint64_t group, uint64_t tag) {
+  int bits = tb.build.set_bits();
+  uint64_t la = (tag << (2 + bits)) | (group << 6);
+  la |= static_cast<uint64_t>((first_slice ^ slice_of(la)) & 3) << 4;
+  return la;
+}
+
+void test_wrap_poison_multi(Tb& tb) {
+  if (!bring_up(tb)) return;
+  // Every case uses lines of its own, so all cases run and are listed even after a failure.
+  tb.keep_going = true;
+  Log::get().max_print = 40;
+
+  // offsets from the container base
+  static const LineWrite kCases[] = {
+      {3, 15, kWrap, 0x008}, {3, 15, kWrap, 0x038}, {3, 15, kWrap, 0x048}, {3, 15, kWrap, 0x068},
+      {3, 15, kWrap, 0x000}, {4, 7, kWrap, 0x010},  {4, 7, kWrap, 0x030},  {4, 7, kWrap, 0x050},
+      {4, 7, kWrap, 0x070},  {5, 3, kWrap, 0x020},  {5, 3, kWrap, 0x060},  {4, 15, kWrap, 0x010},
+      {4, 15, kWrap, 0x030}, {4, 15, kWrap, 0x050}, {4, 15, kWrap, 0x0B0}, {4, 15, kWrap, 0x0D0},
+      {4, 15, kWrap, 0x040}, {5, 7, kWrap, 0x020},  {5, 7, kWrap, 0x060},  {5, 7, kWrap, 0x0A0},
+      {5, 7, kWrap, 0x0E0},  {5, 15, kWrap, 0x020}, {5, 15, kWrap, 0x0E0}, {5, 15, kWrap, 0x1A0},
+      {5, 15, kWrap, 0x1E0}, {5, 15, kWrap, 0x100},
+  };
+  static const char* const kVariants[] = {"poisoned", "clean hit", "clean miss"};
+  const uint64_t groups = static_cast<uint64_t>(tb.build.sets_per_slice) >> 4;
+  int total = 0, passed = 0, kept = 0, wrong = 0;
+
+  for (int variant = 0; variant < 3 && !tb.stop; variant++) {
+    int index = 0;
+    for (const LineWrite& c : kCases) {
+      if (tb.stop) break;
+      int lines = ((1 << c.size) * (c.len + 1)) >> 6;
+      int slice = (index + variant) % kNumSlices;
+      uint64_t group = static_cast<uint64_t>(5 * index + 3 * variant) % groups;
+      uint64_t first = container_base(tb, slice, group, static_cast<uint64_t>(0x300 + 0x40 * variant + index));
+      int fill_port = (index + 3 * variant) % kNumPorts;
+      int write_port = (fill_port + 1) % kNumPorts;
+      int read_port = (fill_port + 5) % kNumPorts;
+      index++;
+      total++;
+      char name[96];
+      std::snprintf(name, sizeof(name), "%-10s size %d len %2d offset 0x%03x (line %d of %d, half %d) slice %d port %d",
+                    kVariants[variant], c.size, c.len, c.offset, c.offset >> 6, lines, (c.offset >> 5) & 1, slice,
+                    write_port);
+
+      // poison or warm every line of the container
+      bool ready = true;
+      for (int k = 0; k < lines; k++) {
+        int port = (fill_port + k) % kNumPorts;
+        uint64_t line = first + static_cast<uint64_t>(k);
+        if (variant == 0) {
+          ready = fill_poisoned(tb, port, line) && ready;
+        } else if (variant == 1) {
+          read_line(tb, port, line);
+        }
+      }
+      if (!ready) {
+        std::printf("wrap_poison_multi: %s: poisoned fill failed\n", name);
+        continue;
+      }
+
+      AxiBurst w;
+      w.write = true;
+      w.id = write_port;
+      w.size = c.size;
+      w.len = c.len;
+      w.burst = c.burst;
+      w.addr = (first << 6) + static_cast<uint64_t>(c.offset);
+      tb.traffic.fill_write(w, 0.0);
+      tb.client[write_port]->push(w);
+      tb.drain(20000);
+
+      // The golden memory logs one error for each SLVERR beat after the write closed and one for each beat
+      // with a wrong byte, so the beats with wrong data are the errors left after the SLVERR beats.
+      std::string faults;
+      int slverr_total = 0, wrong_total = 0;
+      for (int k = 0; k < lines; k++) {
+        uint64_t line = first + static_cast<uint64_t>(k);
+        int errors_before = Log::get().errors;
+        uint64_t slverr_before = slverr_beats(tb);
+        read_line(tb, (read_port + k) % kNumPorts, line);
+        int slverr = static_cast<int>(slverr_beats(tb) - slverr_before);
+        int bad = std::max(0, Log::get().errors - errors_before - slverr);
+        slverr_total += slverr;
+        wrong_total += bad;
+        if (slverr == 0 && bad == 0) continue;
+        char text[64];
+        std::snprintf(text, sizeof(text), "%sline %d %d SLVERR %d wrong", faults.empty() ? "" : ", ", k, slverr, bad);
+        faults += text;
+      }
+
+      if (slverr_total != 0 || wrong_total != 0) {
+        Log::get().error("WRAP %s over container %010llx: %d SLVERR beats and %d beats with wrong data on the reads "
+                         "that follow (%s)",
+                         name, static_cast<unsigned long long>(line_addr(tb, first)), slverr_total, wrong_total,
+                         faults.c_str());
+      }
+      const char* verdict = "passed";
+      if (slverr_total != 0 && wrong_total != 0) {
+        verdict = "poison kept, data wrong";
+      } else if (slverr_total != 0) {
+        verdict = "poison kept";
+      } else if (wrong_total != 0) {
+        verdict = "data wrong";
+      }
+      if (slverr_total != 0) kept++;
+      if (wrong_total != 0) wrong++;
+      if (slverr_total == 0 && wrong_total == 0) passed++;
+      std::printf("wrap_poison_multi: %s: %s%s%s%s\n", name, verdict, faults.empty() ? "" : " (", faults.c_str(),
+                  faults.empty() ? "" : ")");
+    }
+  }
+  std::printf("wrap_poison_multi: %d of %d cases passed, %d kept poison, %d read wrong data\n", passed, total, kept,
+              wrong);
+}
+
 void test_scrub_under_load(Tb& tb) {
   if (!bring_up(tb)) return;
   set_scrub(tb, false, 1024);
@@ -2286,6 +2403,7 @@ int main(int argc, char** argv) {
       {"dr2_write_aggressor", test_dr2_write_aggressor},
       {"pool_bandwidth", test_pool_bandwidth},
       {"wrap_poison", test_wrap_poison},
+      {"wrap_poison_multi", test_wrap_poison_multi},
       {"scrub_under_load", test_scrub_under_load},
       {"scrub_saturated", test_scrub_saturated},
       {"rand_mix", test_rand_mix},
