@@ -15,7 +15,7 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab mutants model clean
+.PHONY: all ci lint test elab mutants model coverage clean
 
 all: lint elab mutants test
 
@@ -64,12 +64,16 @@ test: | $(BUILD)
 # MUTANTS
 # Each mutant of the table runs against its catching test on a copy of the tree.
 mutants: | $(BUILD)
-	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
+	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
 	  bash dv/mutants/run_all.sh $(BUILD)/mutants
 
 # MODEL CHECK (outside CI)
 model:
 	@bash dv/model/run.sh -o $(BUILD)/model
+
+# COVERAGE (outside CI)
+coverage: | $(BUILD)
+	@bash dv/coverage.sh $(BUILD)/coverage
 
 clean:
 	rm -rf $(BUILD)

@@ -58,7 +58,19 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   LINE_TEXT="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["LINE_TEXT"]; next } { print }' \
     "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 
-  command=$(suite_command "$test")
+  # A test named top.NAME.SEED is a top-level test of the reduced build.
+  if [[ $test == top.* ]]; then
+    IFS=. read -r _ top_test top_seed <<<"$test"
+    printf '# build test seed\nreduced %s %s\n' "$top_test" "$top_seed" >"$copy/mutant.list"
+    # The harness's own verdict decides; a build failure or a run that the
+    # wall clock ended is reported in the compiler's error form, not as a kill.
+    command="BUILD_DIR=\$PWD/build/top TESTS=mutant.list TEST_TIMEOUT=$time_limit bash dv/top/run.sh | tee top.out; \
+      grep -q '^build .* failed' top.out && echo 'mutant.list:1: error: the top level did not build'; \
+      grep -qE '^TEST .*: PASS cycles' build/top/logs/*.log && echo 'TEST PASSED'; \
+      grep -qE '^TEST .*: FAIL cycles' build/top/logs/*.log && echo 'TEST FAILED'; true"
+  else
+    command=$(suite_command "$test")
+  fi
   if [[ -z $command ]]; then
     echo "$id undecided  no suite entry named $test"
     undecided=$((undecided + 1))
