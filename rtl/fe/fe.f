@@ -2,6 +2,7 @@
 rtl/pkg/ia_llc_pkg.sv
 rtl/fe/ia_fe_pkg.sv
 -f rtl/macros/macros.f
+rtl/common/ia_fifo.sv
 rtl/common/ia_rr_arb.sv
 rtl/common/ia_ram.sv
 rtl/common/ia_secded_enc.sv

@@ -50,10 +50,16 @@ module ia_fe_port
 
   `include "ia_assert.svh"
 
+  localparam int unsigned LineQueueDepth = (PortId < NumStashPorts) ? 4 : 0;
+
   logic                       rd_push_valid;
   logic                       rd_push_ready;
   slice_t                     rd_push_slice;
   slice_req_t                 rd_push_req;
+  logic                       wr_line_valid;
+  logic                       wr_line_ready;
+  slice_t                     wr_line_slice;
+  slice_req_t                 wr_line_req;
   logic                       wr_push_valid;
   logic                       wr_push_ready;
   slice_t                     wr_push_slice;
@@ -111,13 +117,49 @@ module ia_fe_port
     .wd_slice_o  (wd_slice_o),
     .wd_o        (wd_o),
     .wd_entry_i  (wd_entry_i),
-    .push_valid_o(wr_push_valid),
-    .push_ready_i(wr_push_ready),
-    .push_slice_o(wr_push_slice),
-    .push_req_o  (wr_push_req),
+    .push_valid_o(wr_line_valid),
+    .push_ready_i(wr_line_ready),
+    .push_slice_o(wr_line_slice),
+    .push_req_o  (wr_line_req),
     .ack_valid_i (ack_valid_i),
     .ack_i       (ack_i)
   );
+
+  // WRITE LINE QUEUE
+  // A stash port queues closed lines, so a slice that turns requests away for
+  // a few cycles does not stop its W channel. The pool entries of queued lines
+  // are already written and count against the slice's client share.
+  if (LineQueueDepth > 0) begin : gen_line_queue
+    logic [$clog2(LineQueueDepth+1)-1:0] queued;
+    logic                                unused_slice;
+
+    ia_fifo #(
+      .Depth(LineQueueDepth),
+      .T    (slice_req_t)
+    ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (wr_line_valid),
+      .in_ready_o (wr_line_ready),
+      .in_data_i  (wr_line_req),
+      .out_valid_o(wr_push_valid),
+      .out_ready_i(wr_push_ready),
+      .out_data_o (wr_push_req),
+      .count_o    (queued)
+    );
+
+    // the slice is worked out again at the queue head rather than stored
+    assign wr_push_slice = slice_of(wr_push_req.line);
+    assign unused_slice  = ^{wr_line_slice, queued};
+
+    `IA_COVER(LineQueueFull, wr_line_valid && !wr_line_ready)
+  end else begin : gen_no_line_queue
+    assign wr_push_valid = wr_line_valid;
+    assign wr_line_ready = wr_push_ready;
+    assign wr_push_slice = wr_line_slice;
+    assign wr_push_req   = wr_line_req;
+  end
 
   // QUEUE WRITE ARBITRATION
   // Reads and writes push in the same cycle unless they meet on one queue,

@@ -44,7 +44,7 @@ module ia_fe_wr
 
   localparam int unsigned LaBits = PaWidth - LineOffsetBits;
   localparam la_t LaMask = la_t'((64'(1) << LaBits) - 64'(1));
-  localparam int unsigned BDepth = 4;
+  localparam int unsigned BDepth = (PortId < NumStashPorts) ? 16 : 4;  // bursts awaiting B
   localparam int unsigned BIdxBits = $clog2(BDepth);
   localparam int unsigned WriteSlots = 1 << TidBits;
   localparam logic StashPort = (PortId < NumStashPorts);
