@@ -87,6 +87,14 @@ hold at most 24 of the 64 pool entries. Two lanes per slice let both stash ports
 write into one slice in the same cycle, because a single lane would cap the
 two ports at 0.875 lines per cycle against the 0.939 the stash target needs.
 
+A burst stays in the port's B queue from AW acceptance until its B is sent.
+AW to B takes about 15 to 25 cycles for a full-line write, while such a burst
+streams in two cycles, so the two stash ports keep 16 bursts in that queue and
+the other ports 4. The stash ports also queue up to four line requests ahead
+of the crossbar, so a slice that turns a request away while its pipeline is
+busy does not stop the W channel. A port other than 0 and 1 therefore takes a
+full-line write about every three cycles at most.
+
 A WRAP burst whose container is one line and starts inside a half comes back
 to that half after the other one. The port then sends the other half as a
 middle beat and the rest of the first half as a third beat, which ends the

@@ -237,11 +237,12 @@ the case stays open until that test exists and passes.
      - Every slice has two write-data lanes, so it accepts beats from both
        stash ports in the same cycle, and the pool entries of the two lanes
        are steered to different banks.
-     - Top-level test ``stash_rate`` not yet written (needs the stash target
-       set-up). Unit test ``miss_path`` (lane bank steering). The unit test
-       ``fe_port`` measures 0.93 to 0.96 stash lines per cycle from the two
-       ports with ideal slices, so the front end alone is near the target
-       and falls below it on some seeds.
+     - Top-level tests ``stash_rate`` and ``stash_rate_loaded`` in ``make
+       test``, which first failed at 0.645 lines per cycle because each port
+       held only four bursts awaiting B. With 16 on the stash ports and a
+       queue of four line requests they measure 0.988 lines per cycle, and
+       0.959 with cores reading the headers on ports 4 to 7. Unit test
+       ``miss_path`` (lane bank steering).
    * - R2-4, F4
      - high
      - Host credits granted just after reset are lost, because the block's
