@@ -380,14 +380,23 @@ simulator, and Verilator serves the coverage run.
      - Ports 0 and 1 stash full lines to random addresses over all slices,
        queue 77 mapped to partition 21, WVALID high in every cycle, 45-cycle
        memory, the other six ports idle. Fails below 0.939 lines per cycle
-       over 20,000 cycles after 2,000 of warm-up
+       over 20,000 cycles after 2,000 of warm-up. The reduced build's cache
+       of 16,384 lines fills at about cycle 17,000, so most of the window
+       allocates without evicting. A variant run outside the list, measured
+       from cycle 20,000 to 40,000 when every stash evicts a dirty line, gave
+       0.906 (seed 27)
    * - stash_rate_loaded
      - reduced
      - 28
-     - The same stash traffic while ports 4 to 7 read each stashed line once,
-       at a random point within 2,000 packets of its B. Fails on the stash
-       rate as above and prints the fraction of core reads that hit, counted
-       from the memory reads
+     - The same stash traffic while ports 4 to 7 read each stashed line once.
+       Each read is handed to the least loaded core port (32 reads, 16 IDs)
+       at a random point up to 1,900 packets after its header's B, and
+       stashing goes on until the last read is done. Fails on the stash rate
+       as above, and fails as not valid when any read has its AR handshake
+       more than 2,000 packets after the B. A read hits when its line had no
+       memory read between its hand-over to the port and its last R beat.
+       Prints the hit share, ARREADY stalls and read latency per port, and
+       stashes and core reads accepted per 2,000 cycles
    * - apb
      - reduced
      - 17
@@ -459,7 +468,8 @@ and the third is a part of the stash target that is not enforced yet.
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
-     - 98.2% of 13,689 reads (seed 28)
+     - Not measured. 92.3% of 21,162 reads hit, but 5,669 reads were
+       accepted later than 2,000 packets (up to 5,451, seed 28)
      - stash_rate_loaded
 
 Cover points

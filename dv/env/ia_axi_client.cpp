@@ -204,6 +204,7 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
       auto& q = reads_by_id_[b->id];
       if (!q.empty() && q.front() == b) q.pop_front();
       r_current_.reset();
+      if (record_reads) completed_reads.push_back({b->addr, b->handshake_cycle, cycle});
       reads_out_--;
       reads_done++;
     } else {
@@ -261,6 +262,8 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
   if (out_.w_valid) w_valid_cycles++;
   if (out_.w_valid && !in.w_ready) w_stall_cycles++;
   if (out_.aw_valid && !in.aw_ready) aw_stall_cycles++;
+  if (out_.ar_valid) ar_valid_cycles++;
+  if (out_.ar_valid && !in.ar_ready) ar_stall_cycles++;
   if (out_.w_valid && in.w_ready) {
     w_beats++;
     auto b = w_queue_.front();

@@ -77,6 +77,7 @@ class AxiClient {
   int max_reads = 8;
   int max_writes = 8;
   bool record_writes = false;  // keep the address and B cycle of every completed write
+  bool record_reads = false;   // keep the address, AR cycle and last R cycle of every completed read
 
   void push(const AxiBurst& burst);
   void sample(const ClientPinsIn& in, uint64_t cycle);
@@ -95,8 +96,16 @@ class AxiClient {
   uint64_t w_valid_cycles = 0;
   uint64_t w_stall_cycles = 0;   // WVALID high and WREADY low
   uint64_t aw_stall_cycles = 0;  // AWVALID high and AWREADY low
+  uint64_t ar_valid_cycles = 0;
+  uint64_t ar_stall_cycles = 0;  // ARVALID high and ARREADY low
   uint64_t b_wait_sum = 0;       // cycles from AW handshake to B, summed over writes
   std::deque<std::pair<uint64_t, uint64_t>> completed_writes;
+  struct ReadRecord {
+    uint64_t addr;
+    uint64_t ar_cycle;
+    uint64_t last_cycle;
+  };
+  std::deque<ReadRecord> completed_reads;
   uint64_t last_progress = 0;
   std::vector<uint64_t> read_latency;
 

@@ -5,6 +5,8 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <unordered_map>
+#include <unordered_set>
 
 #include "ia_llc_regs.h"
 #include "ia_tb.h"
@@ -2235,6 +2237,11 @@ void run_stash_rate(Tb& tb, bool loaded) {
   const uint64_t kWarm = 2000;
   const uint64_t kWindow = 20000;
   const uint64_t kPacketWindow = 2000;
+  const uint64_t kReadSpread = 1900;  // leaves 100 packets for ARREADY
+  const int kCoreReads = 32;
+  const int kCoreIds = 16;
+  const uint64_t kTailLimit = 100000;
+  const uint64_t kInterval = 2000;
   const double kTarget = 0.939;
   const uint64_t base = 0x40000000 >> 6;
   const uint64_t kRegion = 1ULL << 24;
@@ -2244,7 +2251,10 @@ void run_stash_rate(Tb& tb, bool loaded) {
     tb.client[p]->max_writes = 64;
     tb.client[p]->record_writes = loaded;
   }
-  for (int p = 4; p < kNumPorts; p++) tb.client[p]->max_reads = 32;
+  for (int p = 4; p < kNumPorts; p++) {
+    tb.client[p]->max_reads = kCoreReads;
+    tb.client[p]->record_reads = loaded;
+  }
 
   uint64_t start = tb.cycle;
   uint64_t window_start = start + kWarm;
@@ -2252,9 +2262,6 @@ void run_stash_rate(Tb& tb, bool loaded) {
   uint64_t done_start = 0, done_end = 0, valid_start = 0, valid_end = 0, beats_start = 0, beats_end = 0;
   uint64_t aw_stall_start = 0, aw_stall_end = 0, b_wait_start = 0, b_wait_end = 0;
   uint64_t mem_writes_start = 0, mem_writes_end = 0;
-  uint64_t arrived = 0, core_reads = 0, late = 0, max_lag = 0;
-  std::multimap<uint64_t, std::pair<uint64_t, uint64_t>> due;  // packet count, then line and arrival
-  int core = 4;
   auto sum = [&](uint64_t AxiClient::*field) {
     return tb.client[0].get()->*field + tb.client[1].get()->*field;
   };
@@ -2263,32 +2270,95 @@ void run_stash_rate(Tb& tb, bool loaded) {
     for (auto& m : tb.mem) n += m->writes;
     return n;
   };
-  auto issue_due = [&](bool all) {
-    while (!due.empty() && (all || due.begin()->first <= arrived)) {
-      int port = -1;
-      for (int k = 0; k < 4; k++) {
-        int p = 4 + (core - 4 + k) % 4;
-        if (tb.client[p]->pending() < 24) {
-          port = p;
-          break;
-        }
+
+  // core reads, each header read once
+  struct CoreRead {
+    uint64_t arrival;        // packet count at the header's B
+    uint32_t memory_reads;   // memory reads of the line when the read was handed to its port
+  };
+  std::unordered_set<uint64_t> stashed;
+  std::multimap<uint64_t, std::pair<uint64_t, uint64_t>> due;  // packet count, then line and arrival
+  std::array<std::unordered_map<uint64_t, CoreRead>, kNumPorts> in_flight;  // by address
+  std::vector<uint64_t> packets_at;  // packets arrived by each cycle from the start
+  std::array<int, kNumPorts> next_id{};
+  uint64_t arrived = 0, scheduled = 0, core_reads = 0, core_hits = 0, late = 0, max_lag = 0, lag_sum = 0;
+  uint64_t outstanding_sum = 0, loaded_cycles = 0;
+  std::vector<uint64_t> interval_stashes, interval_reads;
+  size_t reads_in_flight = 0;
+  std::array<uint64_t, kNumPorts> ar_valid_start{}, ar_stall_start{}, ar_to_last_sum{};
+  for (int p = 4; p < kNumPorts; p++) {
+    ar_valid_start[p] = tb.client[p]->ar_valid_cycles;
+    ar_stall_start[p] = tb.client[p]->ar_stall_cycles;
+  }
+
+  // the least loaded core port takes the next read
+  auto issue_due = [&]() {
+    while (!due.empty() && due.begin()->first <= arrived) {
+      int port = 4;
+      for (int p = 5; p < kNumPorts; p++) {
+        if (tb.client[p]->pending() < tb.client[port]->pending()) port = p;
       }
-      if (port < 0) break;
-      core = 4 + (port - 4 + 1) % 4;
+      if (tb.client[port]->pending() >= static_cast<size_t>(kCoreReads)) break;
       auto [line, when] = due.begin()->second;
       due.erase(due.begin());
-      uint64_t lag = arrived - when;
-      max_lag = std::max(max_lag, lag);
-      if (lag > kPacketWindow) late++;
-      tb.client[port]->push(tb.traffic.full_line(false, line, static_cast<int>(tb.rng.below(4))));
-      core_reads++;
+      int id = next_id[port];
+      next_id[port] = (next_id[port] + 1) % kCoreIds;
+      AxiBurst read = tb.traffic.full_line(false, line, id);
+      in_flight[port][read.addr] = {when, tb.store.line(line_addr(tb, line)).reads};
+      reads_in_flight++;
+      tb.client[port]->push(read);
     }
   };
 
-  while (!tb.stop && tb.cycle < window_end + 100) {
+  // a read hits when no memory read of its line came between its hand-over and its last R beat
+  auto retire_reads = [&]() {
+    for (int p = 4; p < kNumPorts; p++) {
+      auto& done = tb.client[p]->completed_reads;
+      while (!done.empty()) {
+        AxiClient::ReadRecord record = done.front();
+        done.pop_front();
+        auto it = in_flight[p].find(record.addr);
+        if (it == in_flight[p].end()) {
+          Log::get().error("stash_rate: port %d completed a read of %010llx that was not issued", p,
+                           static_cast<unsigned long long>(record.addr));
+          continue;
+        }
+        uint64_t issued = packets_at[std::min(record.ar_cycle - start, packets_at.size() - 1)];
+        uint64_t lag = issued - it->second.arrival;
+        max_lag = std::max(max_lag, lag);
+        lag_sum += lag;
+        if (lag > kPacketWindow) late++;
+        if (tb.store.line(line_addr(tb, record.addr >> 6)).reads == it->second.memory_reads) core_hits++;
+        ar_to_last_sum[p] += record.last_cycle - record.ar_cycle;
+        core_reads++;
+        in_flight[p].erase(it);
+        reads_in_flight--;
+      }
+    }
+  };
+
+  // stashes and core AR handshakes at each interval
+  auto sample_interval = [&]() {
+    uint64_t accepted = 0;
+    for (int p = 4; p < kNumPorts; p++) accepted += tb.client[p]->ar_valid_cycles - tb.client[p]->ar_stall_cycles;
+    interval_stashes.push_back(sum(&AxiClient::writes_done));
+    interval_reads.push_back(accepted);
+  };
+  sample_interval();
+
+  // headers arriving after the window are not read, and stashing goes on until every scheduled read is done
+  // so that late reads still meet eviction pressure
+  while (!tb.stop && (tb.cycle < window_end + 100 || (loaded && (!due.empty() || reads_in_flight > 0)))) {
+    if (tb.cycle > window_end + kTailLimit) {
+      Log::get().error("stash_rate: %llu core reads still waiting %llu cycles after the window",
+                       static_cast<unsigned long long>(due.size() + reads_in_flight),
+                       static_cast<unsigned long long>(kTailLimit));
+      break;
+    }
     for (int p = 0; p < 2; p++) {
       while (tb.client[p]->pending() < 48) {
         uint64_t line = base + tb.rng.below(kRegion);
+        if (!stashed.insert(line).second) continue;
         tb.client[p]->push(tb.traffic.full_line(true, line, static_cast<int>(tb.rng.below(4)), kStash));
       }
     }
@@ -2314,17 +2384,20 @@ void run_stash_rate(Tb& tb, bool loaded) {
         auto& done = tb.client[p]->completed_writes;
         while (!done.empty()) {
           arrived++;
-          due.insert({arrived + tb.rng.below(kPacketWindow), {done.front().first >> 6, arrived}});
+          if (tb.cycle < window_end) {
+            due.insert({arrived + tb.rng.below(kReadSpread), {done.front().first >> 6, arrived}});
+            scheduled++;
+          }
           done.pop_front();
         }
       }
-      issue_due(false);
+      while (packets_at.size() <= tb.cycle - start) packets_at.push_back(arrived);
+      retire_reads();
+      issue_due();
+      for (int p = 4; p < kNumPorts; p++) outstanding_sum += tb.client[p]->pending();
+      loaded_cycles++;
+      if ((tb.cycle - start) % kInterval == 0) sample_interval();
     }
-  }
-  // stashing has stopped, so the remaining reads fall within their window however late they go
-  while (!tb.stop && loaded && !due.empty()) {
-    issue_due(true);
-    tb.step();
   }
   tb.drain(100000);
   if (tb.stop) return;
@@ -2344,15 +2417,59 @@ void run_stash_rate(Tb& tb, bool loaded) {
               100.0 * static_cast<double>(aw_stall_end - aw_stall_start) / (2.0 * window),
               done_end > done_start ? static_cast<double>(b_wait_end - b_wait_start) / static_cast<double>(done_end - done_start)
                                     : 0.0);
-  if (loaded) {
-    uint64_t mem_reads = 0;
-    for (auto& m : tb.mem) mem_reads += m->reads;
-    double hits = core_reads ? 1.0 - static_cast<double>(mem_reads) / static_cast<double>(core_reads) : 0.0;
-    std::printf("stash_rate: %.1f%% of %llu core reads hit (%llu memory reads), each read issued within %llu packets of "
-                "its header's B (%llu later), the 95%% target is not enforced in this build\n",
-                100.0 * hits, static_cast<unsigned long long>(core_reads), static_cast<unsigned long long>(mem_reads),
-                static_cast<unsigned long long>(max_lag), static_cast<unsigned long long>(late));
-    if (core_reads == 0) Log::get().error("stash_rate: no core read was issued");
+  if (!loaded) {
+    if (rate < kTarget) Log::get().error("stash rate %.3f lines per cycle is below the target of %.3f", rate, kTarget);
+    return;
+  }
+
+  retire_reads();
+  uint64_t mem_reads = 0;
+  for (auto& m : tb.mem) mem_reads += m->reads;
+  for (int p = 4; p < kNumPorts; p++) {
+    const AxiClient& client = *tb.client[p];
+    uint64_t first_sum = 0, first_max = 0;
+    for (uint64_t latency : client.read_latency) {
+      first_sum += latency;
+      first_max = std::max(first_max, latency);
+    }
+    double n = std::max<double>(1.0, static_cast<double>(client.read_latency.size()));
+    uint64_t valid = client.ar_valid_cycles - ar_valid_start[p];
+    uint64_t stall = client.ar_stall_cycles - ar_stall_start[p];
+    std::printf("stash_rate: port %d %llu reads, ARVALID waiting for ARREADY in %llu of %llu cycles, first R beat "
+                "%.1f cycles after AR on average (max %llu), last beat %.1f\n",
+                p, static_cast<unsigned long long>(client.read_latency.size()), static_cast<unsigned long long>(stall),
+                static_cast<unsigned long long>(valid), static_cast<double>(first_sum) / n,
+                static_cast<unsigned long long>(first_max), static_cast<double>(ar_to_last_sum[p]) / n);
+  }
+  std::string stashes_text, reads_text;
+  for (size_t i = 1; i < interval_reads.size(); i++) {
+    stashes_text += " " + std::to_string(interval_stashes[i] - interval_stashes[i - 1]);
+    reads_text += " " + std::to_string(interval_reads[i] - interval_reads[i - 1]);
+  }
+  std::printf("stash_rate: per %llu cycles from the start, stashes completed%s\n",
+              static_cast<unsigned long long>(kInterval), stashes_text.c_str());
+  std::printf("stash_rate: per %llu cycles from the start, core reads accepted%s\n",
+              static_cast<unsigned long long>(kInterval), reads_text.c_str());
+  std::printf("stash_rate: %.1f reads pending per core port on average (limit %d, %d IDs)\n",
+              static_cast<double>(outstanding_sum) / (4.0 * std::max<double>(1.0, static_cast<double>(loaded_cycles))),
+              kCoreReads, kCoreIds);
+  double hits = core_reads ? static_cast<double>(core_hits) / static_cast<double>(core_reads) : 0.0;
+  std::printf("stash_rate: %.1f%% of %llu core reads hit (%llu missed, %llu memory reads in all), AR within %llu packets "
+              "of the header's B (%.0f on average, %llu later than %llu), the 95%% target is not enforced in this build\n",
+              100.0 * hits, static_cast<unsigned long long>(core_reads),
+              static_cast<unsigned long long>(core_reads - core_hits), static_cast<unsigned long long>(mem_reads),
+              static_cast<unsigned long long>(max_lag),
+              core_reads ? static_cast<double>(lag_sum) / static_cast<double>(core_reads) : 0.0,
+              static_cast<unsigned long long>(late), static_cast<unsigned long long>(kPacketWindow));
+  if (core_reads == 0) Log::get().error("stash_rate: no core read was issued");
+  if (core_reads != scheduled) {
+    Log::get().error("stash_rate: %llu headers arrived before the end of the window and %llu were read",
+                     static_cast<unsigned long long>(scheduled), static_cast<unsigned long long>(core_reads));
+  }
+  if (late > 0) {
+    Log::get().error("stash_rate: %llu core reads issued more than %llu packets after their header's B, so the hit "
+                     "share is not measured under the stated condition",
+                     static_cast<unsigned long long>(late), static_cast<unsigned long long>(kPacketWindow));
   }
   if (rate < kTarget) Log::get().error("stash rate %.3f lines per cycle is below the target of %.3f", rate, kTarget);
 }
