@@ -181,8 +181,11 @@ module ia_tracker #(
       ar_req[e]   = valid_q[e] && !ar_sent_q[e];
       vrd_req[e]  = valid_q[e] && !vrd_sent_q[e];
       mw_req[e]   = valid_q[e] && !mw_sent_q[e] && vrd_done_q[e];
-      rsp_part[e] = valid_q[e] && !ans_sent_q[e] && fill_done_q[e];
-      wr_part[e]  = valid_q[e] && !wr_sent_q[e] && fill_done_q[e] && vrd_done_q[e];
+      // A fill is dispatched in the cycle its last row is written, which is
+      // why coalescing closes on the same event.
+      rsp_part[e] = valid_q[e] && !ans_sent_q[e] && (fill_done_q[e] || fill_ev[e]);
+      wr_part[e]  = valid_q[e] && !wr_sent_q[e] && (fill_done_q[e] || fill_ev[e]) &&
+                    vrd_done_q[e];
       job_req[e]  = rsp_part[e] || wr_part[e];
       wr_match[e] = dat_w_done_i && valid_q[e] && wr_sent_q[e] && !wr_done_q[e] &&
                     ((info_q[e].set & SetMask) == (dat_w_done_info_i.set & SetMask)) &&
@@ -231,11 +234,13 @@ module ia_tracker #(
     end
   end
 
-  // Coalescing closes when the fill completes, one cycle before the first
-  // answer can be dispatched, so the waiter snapshot taken there is complete.
+  // Coalescing closes in the cycle the fill completes, which is the first
+  // cycle its answer can be dispatched, so the waiter snapshot taken there is
+  // complete.
   assign coal_accept_o = coal_valid_i && valid_q[coal_idx_i] && wt_found &&
                          (info_q[coal_idx_i].kind == TrkReadMiss) &&
-                         !fill_done_q[coal_idx_i] && !ans_sent_q[coal_idx_i];
+                         !fill_done_q[coal_idx_i] && !fill_ev[coal_idx_i] &&
+                         !ans_sent_q[coal_idx_i];
 
   // CAM
   trk_cam_rsp_t cam_rsp_d;
