@@ -145,9 +145,14 @@ the case stays open until that test exists and passes.
        misses at 0.5 lines per cycle need the whole port as well.
      - The pool is stored a beat per row and interleaved by entry over four
        banks, and allocation steers to a free bank.
-     - Unit test ``miss_path`` (pool bank steering). Top-level test
-       ``pool_bandwidth``, which fails: a slice sustains 0.25 read misses per
-       cycle against 0.5 (listed as a known issue).
+     - Unit tests ``miss_path`` (pool bank steering) and ``miss_throughput``
+       (0.500 read misses per cycle per slice). Top-level test
+       ``pool_bandwidth``, which fails at 0.255 per slice against 0.5 and is
+       listed as a known issue. The limit is not the pool. Each client port
+       holds eight read bursts, which live about 66 cycles, so single-line
+       reads reach 0.125 lines per cycle per port. A copy with 32 bursts per
+       port reached 0.485 per slice, which passes the test's 5% margin, but
+       its burst table in flops exceeds the front end's budget.
    * - DR11
      - high
      - Quotas checked per slice against a quarter of the quota make stashes
