@@ -13,7 +13,7 @@ const
 type
   Agent: scalarset(2);
   Line: scalarset(2);
-  Val: 0..1;           -- line version mod 2
+  Val: 0..1;           -- writes behind the newest, mod 2
   Cnt: 0..CAP;
 
   MType: enum {
@@ -119,7 +119,6 @@ var
   hdd: array [Agent] of array [Line] of Val;
   nic: array [Line] of NicOp;
   mem: array [Line] of Val;
-  ghost: array [Line] of Val;                      -- last written version
 
 -- QUEUES
 
@@ -150,6 +149,56 @@ begin
   endfor;
   undefine q.m[CAP - 1];
   q.n := q.n - 1;
+end;
+
+-- VERSIONS
+
+procedure Age(var v: Val);
+begin
+  if !isundefined(v) then
+    v := (v + 1) % 2;
+  endif;
+end;
+
+procedure AgeQueue(var q: Queue; l: Line);
+begin
+  for i := 0 to CAP - 1 do
+    if i < q.n then
+      if q.m[i].ln = l then
+        Age(q.m[i].v);
+      endif;
+    endif;
+  endfor;
+end;
+
+-- A version counts the writes since the copy was taken, so a write ages every
+-- copy of its line and leaves the writer at 0. States that differ only in how
+-- many writes a line has seen are then one state.
+procedure Write(l: Line);
+begin
+  Age(mem[l]);
+  for a: Agent do
+    Age(ag[a][l].v);
+    Age(ag[a][l].dv);
+    Age(hdd[a][l]);
+  endfor;
+  if way.st != WI then
+    if way.tag = l then
+      Age(way.v);
+    endif;
+  endif;
+  if vic.valid then
+    if vic.ln = l then
+      Age(vic.v);
+    endif;
+  endif;
+  AgeQueue(hreq, l);
+  AgeQueue(hwb, l);
+  AgeQueue(hrsp, l);
+  AgeQueue(hdat, l);
+  AgeQueue(dbi, l);
+  AgeQueue(drsp, l);
+  AgeQueue(ddat, l);
 end;
 
 -- send on an outbound channel with a block credit
@@ -370,7 +419,6 @@ begin
     ClearTrk(l);
     nic[l] := NNone;
     mem[l] := 0;
-    ghost[l] := 0;
   endfor;
 end;
 
@@ -501,8 +549,8 @@ ruleset a: Agent; l: Line do
   ==>
   begin
     ag[a][l].st := CM;
-    ag[a][l].v := (ag[a][l].v + 1) % 2;
-    ghost[l] := ag[a][l].v;
+    Write(l);
+    ag[a][l].v := 0;
   end;
 
   rule "agent installs grant"
@@ -702,7 +750,7 @@ ruleset l: Line; op: NicOp do
           endfor;
         else
           CheckNoHostOwner(l);
-          assert way.v = ghost[l] "NIC read hit returns stale data";
+          assert way.v = 0 "NIC read hit returns stale data";
           nic[l] := NNone;
         endif;
       elsif Sharers() > 0 then
@@ -722,10 +770,10 @@ ruleset l: Line; op: NicOp do
       else
         CheckNoHostCopy(l);
         if nic[l] = NWr then
-          assert way.v = ghost[l] "NIC write merges into stale data";
+          assert way.v = 0 "NIC write merges into stale data";
         endif;
-        ghost[l] := (ghost[l] + 1) % 2;
-        way.v := ghost[l];
+        Write(l);
+        way.v := 0;
         way.st := WD;
         nic[l] := NNone;
       endif;
@@ -734,8 +782,8 @@ ruleset l: Line; op: NicOp do
       if nic[l] = NStash then
         -- full line, no fill
         CheckNoHostCopy(l);
-        ghost[l] := (ghost[l] + 1) % 2;
-        way.v := ghost[l];
+        Write(l);
+        way.v := 0;
         way.st := WD;
         nic[l] := NNone;
       else
@@ -752,14 +800,14 @@ ruleset l: Line; op: NicOp do
       -- no eligible way, served without allocation
       if nic[l] = NRd then
         CheckNoHostOwner(l);
-        assert mem[l] = ghost[l] "uncached NIC read returns stale data";
+        assert mem[l] = 0 "uncached NIC read returns stale data";
       else
         CheckNoHostCopy(l);
         if nic[l] = NWr then
-          assert mem[l] = ghost[l] "write-through merges into stale data";
+          assert mem[l] = 0 "write-through merges into stale data";
         endif;
-        ghost[l] := (ghost[l] + 1) % 2;
-        mem[l] := ghost[l];
+        Write(l);
+        mem[l] := 0;
       endif;
       nic[l] := NNone;
     endif;
@@ -774,7 +822,7 @@ ruleset l: Line do
   ==>
   begin
     assert way.st = WP & way.tag = l "fill without a pending way";
-    assert mem[l] = ghost[l] "fill reads stale memory";
+    assert mem[l] = 0 "fill reads stale memory";
     way.v := mem[l];
     way.st := WC;
     tr[l].fill := false;
@@ -808,21 +856,21 @@ ruleset l: Line do
       tr[l].grant := true;
     case TNicRd:
       CheckNoHostOwner(l);
-      assert way.v = ghost[l] "NIC read returns stale data";
+      assert way.v = 0 "NIC read returns stale data";
       ClearTrk(l);
       nic[l] := NNone;
     case TNicWr:
       CheckNoHostCopy(l);
-      assert way.v = ghost[l] "NIC write merges into stale data";
-      ghost[l] := (ghost[l] + 1) % 2;
-      way.v := ghost[l];
+      assert way.v = 0 "NIC write merges into stale data";
+      Write(l);
+      way.v := 0;
       way.st := WD;
       ClearTrk(l);
       nic[l] := NNone;
     case TStash:
       CheckNoHostCopy(l);
-      ghost[l] := (ghost[l] + 1) % 2;
-      way.v := ghost[l];
+      Write(l);
+      way.v := 0;
       way.st := WD;
       ClearTrk(l);
       nic[l] := NNone;
@@ -961,7 +1009,7 @@ invariant "single writer or many readers"
 invariant "host copies hold the last write"
   forall l: Line do
     forall a: Agent do
-      ag[a][l].st != CI -> ag[a][l].v = ghost[l]
+      ag[a][l].st != CI -> ag[a][l].v = 0
     end
   end;
 
@@ -983,7 +1031,7 @@ invariant "owner recorded"
 
 invariant "memory holds the last write of an uncached line"
   forall l: Line do
-    (!Resident(l) & !HeldVic(l)) -> mem[l] = ghost[l]
+    (!Resident(l) & !HeldVic(l)) -> mem[l] = 0
   end;
 
 liveness "quiescent state reachable"

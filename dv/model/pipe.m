@@ -1,18 +1,19 @@
 -- CONFIGURATION
 
 const
-  NA: 1;                -- host agents
+  NA: 2;                -- host agents
   RQ: 2;                -- retry queue entries
   FIX_VICTIM: true;     -- victim choice skips ways used by older passes
   FIX_MERGE: true;      -- victim choice skips ways with a merge in flight
   FIX_WB: true;         -- a writeback behind an older pass waits for its allocation
+  SET_GAP: true;        -- S0 admits no pass to the set of the pass in S1
   MAX_OUT: 2;           -- host requests, writebacks and the NIC request outstanding at once
   CHECK_LIVE: false;    -- also prove that a quiescent state stays reachable
 
 type
   Agent: scalarset(NA);
   Line: scalarset(2);
-  Val: 0..1;            -- line version mod 2
+  Val: 0..1;            -- writes behind the newest, mod 2
   Slot: 0..RQ-1;
   Count: 0..RQ;
 
@@ -20,6 +21,7 @@ type
   CState: enum { CI, CS, CE, CM };
   ReqKind: enum { RqNone, RqShared, RqOwn };
   SnpKind: enum { SkNone, SkInv, SkData };
+  Act: enum { AsHeld, Dropped, Stored };  -- what the agent did before it answers
 
   AgentLine: record
     st: CState;
@@ -30,7 +32,6 @@ type
   end;
 
   -- channels, one slot per agent and line
-  WbKind: enum { WbNone, WbDirty, WbClean };
   RspKind: enum { RNone, RI, RS, RIF, RSF, RAck };
   GoKind: enum { DNone, DGoS, DGoE, DWbCmp };
 
@@ -45,7 +46,7 @@ type
   end;
 
   Kind: enum { TNone, THost, TNicRd, TNicWr, TStash, TVic };
-  FillState: enum { FNone, FWait, FReady, FInPipe };
+  FillState: enum { FNone, FWait, FInPipe };
 
   Trk: record
     kind: Kind;
@@ -77,11 +78,8 @@ type
     rt: RspKind;
     v: Val;
     slot: Slot;
-    cam: boolean;       -- tracker or merge table hit on the line in S0
-    lockw: boolean;     -- the way's line locked in the tracker in S0
-    mgw: boolean;       -- the way's line in the merge table in S0
-    used: boolean;      -- an older pass used the way
-    older: boolean;     -- line matched an older pass or an older waiting entry
+    stall: boolean;     -- line hit in the CAMs, an older pass or an older waiting entry
+    keep: boolean;      -- the way is excluded from victim choice
   end;
 
   QEntry: record
@@ -95,9 +93,6 @@ type
 var
   -- host agents and channels
   ag: array [Agent] of array [Line] of AgentLine;
-  hreq: array [Agent] of array [Line] of ReqKind;
-  hwb: array [Agent] of array [Line] of WbKind;
-  hwbv: array [Agent] of array [Line] of Val;
   hrsp: array [Agent] of array [Line] of RspKind;
   hrspv: array [Agent] of array [Line] of Val;
   dbi: array [Agent] of array [Line] of SnpKind;
@@ -118,7 +113,6 @@ var
   s1: Pass;
   s2: Pass;
   mem: array [Line] of Val;
-  ghost: array [Line] of Val;
 
 -- HELPERS
 
@@ -216,6 +210,92 @@ begin
   endif;
 end;
 
+-- VERSIONS
+
+procedure Age(var v: Val);
+begin
+  if !isundefined(v) then
+    v := (v + 1) % 2;
+  endif;
+end;
+
+procedure AgePass(var p: Pass; l: Line);
+begin
+  if p.k != PNone then
+    if p.ln = l then
+      Age(p.v);
+    endif;
+  endif;
+end;
+
+-- A version counts the writes since the copy was taken, so a write ages every
+-- copy of its line and leaves the writer at 0. States that differ only in how
+-- many writes a line has seen are then one state.
+procedure Write(l: Line);
+begin
+  Age(mem[l]);
+  for a: Agent do
+    Age(ag[a][l].v);
+    Age(hrspv[a][l]);
+    Age(drspv[a][l]);
+  endfor;
+  if row.st != WI then
+    if row.tag = l then
+      Age(dat);
+    endif;
+  endif;
+  Age(tr[l].fv);
+  Age(tr[l].vv);
+  Age(mg[l].base);
+  AgePass(nx, l);
+  AgePass(s0, l);
+  AgePass(s1, l);
+  AgePass(s2, l);
+end;
+
+-- memory is dead while the line is dirty in the way or the victim record
+procedure SetDirty();
+begin
+  row.st := WD;
+  undefine mem[row.tag];
+end;
+
+procedure SetVictimDirty(l: Line; v: Val);
+begin
+  tr[l].vdirty := true;
+  tr[l].vv := v;
+  undefine mem[l];
+end;
+
+-- An agent drops an S or E copy, or stores to an E copy, only where the
+-- slice can see it: when it answers a back-invalidate, sends a request or
+-- evicts. Until then an agent that has dropped or stored acts exactly as one
+-- that has not. One store per ownership keeps the version counter small.
+procedure Drop(a: Agent; l: Line);
+begin
+  ag[a][l].st := CI;
+  undefine ag[a][l].v;
+end;
+
+procedure Store(a: Agent; l: Line);
+begin
+  ag[a][l].st := CM;
+  Write(l);
+  ag[a][l].v := 0;
+end;
+
+function CanAct(a: Agent; l: Line; s: SnpKind; act: Act): boolean;
+begin
+  switch act
+  case AsHeld:
+    return true;
+  case Dropped:
+    return (ag[a][l].st = CS | ag[a][l].st = CE) & s = SkData;
+  case Stored:
+    return ag[a][l].st = CE;
+  endswitch;
+end;
+
 -- RETRY QUEUE
 
 -- remove a finished entry and close the gap, keeping age order
@@ -278,24 +358,26 @@ begin
       SendDrsp(a, l, DGoS);
     endif;
     tr[l].grant := true;
+    undefine tr[l].excl;
+    undefine tr[l].inv;
   case TNicRd:
     CheckNoHostOwner(l);
-    assert dat = ghost[l] "NIC read returns stale data";
+    assert dat = 0 "NIC read returns stale data";
     Release(l);
     nic_busy := false;
   case TNicWr:
     CheckNoHostCopy(l);
-    assert dat = ghost[l] "NIC write merges into stale data";
-    ghost[l] := (ghost[l] + 1) % 2;
-    dat := ghost[l];
-    row.st := WD;
+    assert dat = 0 "NIC write merges into stale data";
+    Write(l);
+    dat := 0;
+    SetDirty();
     Release(l);
     nic_busy := false;
   case TStash:
     CheckNoHostCopy(l);
-    ghost[l] := (ghost[l] + 1) % 2;
-    dat := ghost[l];
-    row.st := WD;
+    Write(l);
+    dat := 0;
+    SetDirty();
     Release(l);
     nic_busy := false;
   case TVic:
@@ -325,7 +407,7 @@ begin
   if row.st = WP then
     return false;
   endif;
-  return !p.lockw & !(FIX_VICTIM & p.used) & !(FIX_MERGE & p.mgw);
+  return !p.keep;
 end;
 
 -- evict the way and reserve it for l in P
@@ -340,8 +422,9 @@ begin
       ClearTrk(m);
       tr[m].kind := TVic;
       tr[m].inv := true;
-      tr[m].vdirty := (row.st = WD);
-      tr[m].vv := dat;
+      if row.st = WD then
+        SetVictimDirty(m, dat);
+      endif;
       for a: Agent do
         if row.sh[a] then
           tr[m].vsh[a] := true;
@@ -376,7 +459,7 @@ var l: Line; a: Agent; excl: boolean; done: boolean; n: 0..2;
 begin
   l := p.ln;
   done := true;
-  if p.cam | p.older then
+  if p.stall then
     done := false;
   elsif Resident(l) then
     switch p.k
@@ -392,7 +475,7 @@ begin
         endfor;
       else
         CheckNoHostOwner(l);
-        assert dat = ghost[l] "NIC read hit returns stale data";
+        assert dat = 0 "NIC read hit returns stale data";
         nic_busy := false;
       endif;
     case PCWr, PCSt:
@@ -411,14 +494,14 @@ begin
         endfor;
       else
         CheckNoHostCopy(l);
-        ghost[l] := (ghost[l] + 1) % 2;
-        row.st := WD;
+        Write(l);
+        SetDirty();
         if p.k = PCWr then
           -- merged in the data path later
           mg[l].valid := true;
           mg[l].base := dat;
         else
-          dat := ghost[l];
+          dat := 0;
         endif;
         nic_busy := false;
       endif;
@@ -455,9 +538,9 @@ begin
       switch p.k
       case PCSt:
         CheckNoHostCopy(l);
-        ghost[l] := (ghost[l] + 1) % 2;
-        dat := ghost[l];
-        row.st := WD;
+        Write(l);
+        dat := 0;
+        SetDirty();
         nic_busy := false;
       case PCRd:
         NewTrk(l, TNicRd);
@@ -477,12 +560,12 @@ begin
       switch p.k
       case PCRd:
         CheckNoHostOwner(l);
-        assert mem[l] = ghost[l] "uncached NIC read returns stale data";
+        assert mem[l] = 0 "uncached NIC read returns stale data";
         nic_busy := false;
       case PCWr, PCSt:
         CheckNoHostCopy(l);
-        ghost[l] := (ghost[l] + 1) % 2;
-        mem[l] := ghost[l];
+        Write(l);
+        mem[l] := 0;
         nic_busy := false;
       case PRdS, PRdO:
         done := false;
@@ -513,7 +596,7 @@ begin
   if FIX_WB then
     held := HeldVic(l);
   else
-    held := p.cam & HeldVic(l);
+    held := p.stall & HeldVic(l);
   endif;
   if Resident(l) then
     if row.sh[a] then
@@ -522,13 +605,12 @@ begin
     row.sh[a] := false;
     if p.k = PWbD then
       dat := p.v;
-      row.st := WD;
+      SetDirty();
     endif;
   elsif held then
     tr[l].vsh[a] := false;
     if p.k = PWbD then
-      tr[l].vdirty := true;
-      tr[l].vv := p.v;
+      SetVictimDirty(l, p.v);
     endif;
   else
     error "host writeback found its line neither resident nor held";
@@ -551,8 +633,7 @@ begin
   if tr[l].kind = TVic then
     tr[l].vsh[a] := false;
     if p.rt = RIF then
-      tr[l].vdirty := true;
-      tr[l].vv := p.v;
+      SetVictimDirty(l, p.v);
     endif;
   else
     row.own := false;
@@ -561,7 +642,7 @@ begin
     endif;
     if p.rt = RIF | p.rt = RSF then
       dat := p.v;
-      row.st := WD;
+      SetDirty();
     endif;
   endif;
   if !Pending(l) & tr[l].fill = FNone then
@@ -608,10 +689,10 @@ begin
     return;
   endif;
   if o.ln = y.ln | vic[y.ln] then
-    y.older := true;
+    y.stall := true;
   endif;
-  if IsReq(y.k) & (IsReq(o.k) | o.k = PFill) then
-    y.used := true;
+  if FIX_VICTIM & (IsReq(o.k) | o.k = PFill) then
+    y.keep := true;
   endif;
 end;
 
@@ -624,13 +705,14 @@ begin
   endfor;
 
   -- S0 lookups see the tracker before this cycle's allocation
-  if s0.k != PNone & (IsReq(s0.k) | IsWb(s0.k)) then
-    s0.cam := tr[s0.ln].kind != TNone | mg[s0.ln].valid;
+  if s0.k != PNone & (IsReq(s0.k) | (!FIX_WB & IsWb(s0.k))) then
+    s0.stall := tr[s0.ln].kind != TNone | mg[s0.ln].valid;
   endif;
   if s0.k != PNone & IsReq(s0.k) then
-    s0.lockw := row.st != WI & tr[row.tag].kind != TNone;
-    s0.mgw := row.st != WI & mg[row.tag].valid;
-    s0.older := s0.older | QOlder(s0.ln, s0.slot);
+    s0.stall := s0.stall | QOlder(s0.ln, s0.slot);
+    if row.st != WI then
+      s0.keep := tr[row.tag].kind != TNone | (FIX_MERGE & mg[row.tag].valid);
+    endif;
   endif;
 
   ExecS2(vic);
@@ -642,6 +724,18 @@ begin
   endif;
   if s1.k != PNone & IsReq(s1.k) then
     Against(s1, s2, vic);
+  endif;
+
+  -- a pass that will retry has no use for its way
+  if s0.k != PNone & IsReq(s0.k) then
+    if s0.stall then
+      s0.keep := false;
+    endif;
+  endif;
+  if s1.k != PNone & IsReq(s1.k) then
+    if s1.stall then
+      s1.keep := false;
+    endif;
   endif;
 
   -- a replay leaves the waiting set only as it enters S0
@@ -660,24 +754,41 @@ begin
   undefine p;
   p.k := k;
   p.ln := l;
-  p.cam := false;
-  p.lockw := false;
-  p.mgw := false;
-  p.used := false;
-  p.older := false;
+  p.stall := false;
+  p.keep := false;
+end;
+
+-- a new request takes its retry queue entry on entry, so it keeps its age
+procedure HostRequest(a: Agent; l: Line; k: PKind);
+var s: Slot;
+begin
+  NewPass(nx, k, l);
+  nx.ag := a;
+  s := QCount();
+  nx.slot := s;
+  rq[s].valid := true;
+  rq[s].k := k;
+  rq[s].ln := l;
+  rq[s].ag := a;
+  rq[s].inflight := true;
 end;
 
 function SourceReady(): boolean;
 begin
-  return (exists l: Line do tr[l].fill = FReady end) |
-         (exists a: Agent do exists l: Line do
-            hrsp[a][l] != RNone | hwb[a][l] != WbNone | (hreq[a][l] != RqNone & QCount() < RQ)
-          end end);
+  return exists a: Agent do exists l: Line do
+           hrsp[a][l] != RNone
+         end end;
 end;
 
 function PipeBusy(): boolean;
 begin
   return s0.k != PNone | s1.k != PNone | s2.k != PNone;
+end;
+
+-- S0 admits no pass to the set of the pass in S1, and both lines share a set
+function CanEnter(): boolean;
+begin
+  return !SET_GAP | s0.k = PNone;
 end;
 
 function Outstanding(): 0..5;
@@ -708,9 +819,6 @@ begin
       ag[a][l].req := RqNone;
       ag[a][l].wb := false;
       ag[a][l].snp := SkNone;
-      hreq[a][l] := RqNone;
-      hwb[a][l] := WbNone;
-      undefine hwbv[a][l];
       hrsp[a][l] := RNone;
       undefine hrspv[a][l];
       dbi[a][l] := SkNone;
@@ -731,7 +839,6 @@ begin
     undefine mg[l];
     mg[l].valid := false;
     mem[l] := 0;
-    ghost[l] := 0;
   endfor;
   for i: Slot do
     undefine rq[i];
@@ -745,10 +852,10 @@ end;
 
 -- PIPELINE CYCLES
 
--- The arbiter idles only when no message or fill waits. Idling with one
--- waiting is the same state as that message arriving a cycle later.
+-- The arbiter idles only when no message waits or none may enter. Idling
+-- with one waiting is the same state as that message arriving a cycle later.
 rule "cycle, no new pass"
-  PipeBusy() & !SourceReady()
+  PipeBusy() & (!SourceReady() | !CanEnter())
 ==>
 begin
   Clock();
@@ -757,7 +864,7 @@ end;
 ruleset a: Agent; l: Line do
 
   rule "cycle, host response enters"
-    hrsp[a][l] != RNone
+    hrsp[a][l] != RNone & CanEnter()
   ==>
   begin
     if hrsp[a][l] = RAck then
@@ -775,42 +882,56 @@ ruleset a: Agent; l: Line do
     Clock();
   end;
 
-  rule "cycle, host writeback enters"
-    hwb[a][l] != WbNone
+  -- A request or writeback enters S0 in the step that sends it. A wait in
+  -- its channel adds no behaviour, because the agent could have sent it that
+  -- much later and a back-invalidate may wait untaken meanwhile.
+  rule "cycle, host RdShared enters"
+    ag[a][l].st != CM & ag[a][l].req = RqNone & !ag[a][l].wb & Outstanding() < MAX_OUT &
+    QCount() < RQ & CanEnter()
   ==>
   begin
-    if hwb[a][l] = WbDirty then
-      NewPass(nx, PWbD, l);
-      nx.v := hwbv[a][l];
-    else
-      NewPass(nx, PWbC, l);
-    endif;
-    nx.ag := a;
-    hwb[a][l] := WbNone;
-    undefine hwbv[a][l];
+    Drop(a, l);
+    ag[a][l].req := RqShared;
+    HostRequest(a, l, PRdS);
     Clock();
   end;
 
-  -- a new request takes its retry queue entry on entry, so it keeps its age
-  rule "cycle, new host request enters"
-    hreq[a][l] != RqNone & QCount() < RQ
+  rule "cycle, host RdOwn enters"
+    ag[a][l].st != CM & ag[a][l].req = RqNone & !ag[a][l].wb & Outstanding() < MAX_OUT &
+    QCount() < RQ & CanEnter()
   ==>
-  var s: Slot;
   begin
-    if hreq[a][l] = RqShared then
-      NewPass(nx, PRdS, l);
-    else
-      NewPass(nx, PRdO, l);
+    if ag[a][l].st = CE then
+      Drop(a, l);
     endif;
+    ag[a][l].req := RqOwn;
+    HostRequest(a, l, PRdO);
+    Clock();
+  end;
+
+  rule "cycle, host DirtyEvict enters"
+    ag[a][l].st = CE & ag[a][l].req = RqNone & !ag[a][l].wb & Outstanding() < MAX_OUT &
+    CanEnter()
+  ==>
+  begin
+    Store(a, l);
+    NewPass(nx, PWbD, l);
     nx.ag := a;
-    s := QCount();
-    nx.slot := s;
-    rq[s].valid := true;
-    rq[s].k := nx.k;
-    rq[s].ln := l;
-    rq[s].ag := a;
-    rq[s].inflight := true;
-    hreq[a][l] := RqNone;
+    nx.v := ag[a][l].v;
+    ag[a][l].wb := true;
+    Drop(a, l);
+    Clock();
+  end;
+
+  rule "cycle, host CleanEvict enters"
+    (ag[a][l].st = CS | ag[a][l].st = CE) & ag[a][l].req = RqNone & !ag[a][l].wb &
+    Outstanding() < MAX_OUT & CanEnter()
+  ==>
+  begin
+    NewPass(nx, PWbC, l);
+    nx.ag := a;
+    ag[a][l].wb := true;
+    Drop(a, l);
     Clock();
   end;
 
@@ -818,12 +939,16 @@ endruleset;
 
 ruleset l: Line do
 
+  -- Memory may return the fill at any time, and the install pass enters as it
+  -- does. Memory of a line with a fill in flight does not change, so the
+  -- cycles a returned fill waits at the arbiter add no state.
   rule "cycle, fill install enters"
-    tr[l].fill = FReady
+    tr[l].fill = FWait & CanEnter()
   ==>
   begin
     NewPass(nx, PFill, l);
     tr[l].fill := FInPipe;
+    tr[l].fv := mem[l];
     Clock();
   end;
 
@@ -832,7 +957,7 @@ endruleset;
 ruleset l: Line; k: PKind do
 
   rule "cycle, new NIC request enters"
-    (k = PCRd | k = PCWr | k = PCSt) & !nic_busy & Outstanding() < MAX_OUT & QCount() < RQ
+    (k = PCRd | k = PCWr | k = PCSt) & !nic_busy & Outstanding() < MAX_OUT & QCount() < RQ & CanEnter()
   ==>
   var s: Slot;
   begin
@@ -854,7 +979,7 @@ endruleset;
 ruleset i: Slot do
 
   rule "cycle, retry replays"
-    rq[i].valid & !rq[i].inflight
+    rq[i].valid & !rq[i].inflight & CanEnter()
   ==>
   begin
     NewPass(nx, rq[i].k, rq[i].ln);
@@ -871,14 +996,6 @@ endruleset;
 
 ruleset l: Line do
 
-  rule "memory returns fill"
-    tr[l].fill = FWait
-  ==>
-  begin
-    tr[l].fill := FReady;
-    tr[l].fv := mem[l];
-  end;
-
   rule "partial write merge completes"
     mg[l].valid
   ==>
@@ -892,8 +1009,13 @@ endruleset;
 
 -- HOST AGENTS
 
-procedure Answer(a: Agent; l: Line);
+procedure Answer(a: Agent; l: Line; act: Act);
 begin
+  if act = Dropped then
+    Drop(a, l);
+  elsif act = Stored then
+    Store(a, l);
+  endif;
   if ag[a][l].st = CM then
     if ag[a][l].snp = SkInv then
       hrsp[a][l] := RIF;
@@ -918,83 +1040,6 @@ end;
 
 ruleset a: Agent; l: Line do
 
-  rule "agent RdShared"
-    ag[a][l].st = CI & ag[a][l].req = RqNone & !ag[a][l].wb & Outstanding() < MAX_OUT
-  ==>
-  begin
-    ag[a][l].req := RqShared;
-    hreq[a][l] := RqShared;
-  end;
-
-  rule "agent RdOwn"
-    (ag[a][l].st = CI | ag[a][l].st = CS) & ag[a][l].req = RqNone & !ag[a][l].wb & Outstanding() < MAX_OUT
-  ==>
-  begin
-    ag[a][l].req := RqOwn;
-    hreq[a][l] := RqOwn;
-  end;
-
-  rule "agent DirtyEvict"
-    ag[a][l].st = CM & ag[a][l].req = RqNone & !ag[a][l].wb & Outstanding() < MAX_OUT
-  ==>
-  begin
-    ag[a][l].wb := true;
-    hwb[a][l] := WbDirty;
-    hwbv[a][l] := ag[a][l].v;
-    ag[a][l].st := CI;
-    undefine ag[a][l].v;
-  end;
-
-  rule "agent CleanEvict"
-    (ag[a][l].st = CS | ag[a][l].st = CE) & ag[a][l].req = RqNone & !ag[a][l].wb & Outstanding() < MAX_OUT
-  ==>
-  begin
-    ag[a][l].wb := true;
-    hwb[a][l] := WbClean;
-    ag[a][l].st := CI;
-    undefine ag[a][l].v;
-  end;
-
-  rule "agent silent drop"
-    ag[a][l].st = CS | ag[a][l].st = CE
-  ==>
-  begin
-    ag[a][l].st := CI;
-    undefine ag[a][l].v;
-  end;
-
-  -- one store per ownership keeps the version counter small
-  rule "agent store"
-    ag[a][l].st = CE
-  ==>
-  begin
-    ag[a][l].st := CM;
-    ag[a][l].v := (ag[a][l].v + 1) % 2;
-    ghost[l] := ag[a][l].v;
-  end;
-
-  -- a back-invalidate is held only while the agent's writeback is outstanding
-  rule "agent takes back-invalidate"
-    dbi[a][l] != SkNone & (ag[a][l].wb | hrsp[a][l] = RNone)
-  ==>
-  begin
-    if ag[a][l].snp != SkNone then
-      error "second back-invalidate for one line";
-    endif;
-    ag[a][l].snp := dbi[a][l];
-    dbi[a][l] := SkNone;
-    if !ag[a][l].wb then
-      Answer(a, l);
-    endif;
-  end;
-
-  rule "agent answers held back-invalidate"
-    ag[a][l].snp != SkNone & !ag[a][l].wb & hrsp[a][l] = RNone
-  ==>
-  begin
-    Answer(a, l);
-  end;
-
   rule "agent takes DRSP"
     drsp[a][l] != DNone & (drsp[a][l] = DWbCmp | hrsp[a][l] = RNone)
   ==>
@@ -1015,6 +1060,10 @@ ruleset a: Agent; l: Line do
         error "unexpected WbCmp";
       endif;
       ag[a][l].wb := false;
+      -- a held back-invalidate is answered at once
+      if ag[a][l].snp != SkNone & hrsp[a][l] = RNone then
+        Answer(a, l, AsHeld);
+      endif;
     endswitch;
     if drsp[a][l] != DWbCmp then
       ag[a][l].v := drspv[a][l];
@@ -1023,6 +1072,35 @@ ruleset a: Agent; l: Line do
     endif;
     drsp[a][l] := DNone;
     undefine drspv[a][l];
+  end;
+
+endruleset;
+
+ruleset a: Agent; l: Line; act: Act do
+
+  -- a back-invalidate is held only while the agent's writeback is outstanding
+  rule "agent takes back-invalidate"
+    dbi[a][l] != SkNone & (ag[a][l].wb | hrsp[a][l] = RNone) &
+    (act = AsHeld | (!ag[a][l].wb & CanAct(a, l, dbi[a][l], act)))
+  ==>
+  begin
+    if ag[a][l].snp != SkNone then
+      error "second back-invalidate for one line";
+    endif;
+    ag[a][l].snp := dbi[a][l];
+    dbi[a][l] := SkNone;
+    if !ag[a][l].wb then
+      Answer(a, l, act);
+    endif;
+  end;
+
+  -- only when the HRSP slot still held a GOAck at WbCmp
+  rule "agent answers held back-invalidate"
+    ag[a][l].snp != SkNone & !ag[a][l].wb & hrsp[a][l] = RNone &
+    CanAct(a, l, ag[a][l].snp, act)
+  ==>
+  begin
+    Answer(a, l, act);
   end;
 
 endruleset;
@@ -1040,7 +1118,7 @@ invariant "single writer or many readers"
 invariant "host copies hold the last write"
   forall l: Line do
     forall a: Agent do
-      ag[a][l].st != CI -> ag[a][l].v = ghost[l]
+      ag[a][l].st != CI -> ag[a][l].v = 0
     end
   end;
 
@@ -1062,7 +1140,7 @@ invariant "owner recorded"
 
 invariant "memory holds the last write of an uncached line"
   forall l: Line do
-    (!(row.st != WI & row.tag = l) & !HeldVic(l)) -> mem[l] = ghost[l]
+    (!(row.st != WI & row.tag = l) & !HeldVic(l)) -> mem[l] = 0
   end;
 
 liveness "quiescent state reachable"
@@ -1071,7 +1149,7 @@ liveness "quiescent state reachable"
   (forall i: Slot do !rq[i].valid end) &
   (forall l: Line do tr[l].kind = TNone & !mg[l].valid end) &
   (forall a: Agent do forall l: Line do
-     hreq[a][l] = RqNone & hwb[a][l] = WbNone & hrsp[a][l] = RNone &
+     hrsp[a][l] = RNone &
      dbi[a][l] = SkNone & drsp[a][l] = DNone &
      ag[a][l].req = RqNone & !ag[a][l].wb & ag[a][l].snp = SkNone
    end end);

@@ -53,7 +53,7 @@ for m in "${models[@]}"; do
     sed -i "s/^  $name: [^;]*;/  $name: $value;/" "$copy"
   done
 
-  opts=(--set-capacity 2000000000)
+  opts=(--set-capacity 2000000000 --pack-state off)
   [ "$threads" != 0 ] && opts+=(--threads "$threads")
   if ! rumur "${opts[@]}" --output "$build/$m.c" "$copy" > "$build/$m.gen.log" 2>&1; then
     echo "$m: FAIL (rumur could not translate the model, see $build/$m.gen.log)"
