@@ -209,6 +209,9 @@ directory engine, which is not built:
   the retry queue.
 - Each side of the host link drives a link-ready level, and neither side
   grants credits or sends a message before both levels are high.
+- Host passes take the same S0 set gate as every other source (no pass to
+  the set of the pass in S1), because the default run of ``pipe.m`` assumes
+  it.
 
 Miss path
 ---------
@@ -266,8 +269,10 @@ evicts the other line.
   leave reset in either order.
 - ``pipe.m`` steps S0, S1 and S2 one clock at a time with the tracker, the
   merge table, the retry queue in age order and the tag row, while agents,
-  fills and merges act between clocks in any order. It runs one host agent
-  unless ``NA=2`` is given.
+  fills and merges act between clocks in any order. It runs two host agents
+  by default. Like the RTL, S0 admits no pass to the set of the pass in S1,
+  and ``SET_GAP=false`` lifts that gate to exercise the full older-pass
+  check.
 
 Both check single writer or many readers across agents and NIC clients,
 that every read returns the last write, inclusion with the owner recorded,
@@ -277,11 +282,11 @@ off reproduces the counterexample. The findings are listed in the design
 review.
 
 ``make model`` runs both models through ``dv/model/run.sh`` and is not part
-of CI. Measured with that script on a shared eight-core machine, ``host.m``
-explores 10,068,547 states without error in 3 to 5 minutes, and ``pipe.m``
-10,103,123 states in 1.5 to 3 minutes, depending on the load and the number
-of threads. ``pipe.m`` with two agents did not finish in 10 minutes and was
-stopped with 37.9 million states explored and no error.
+of CI. Measured with that script on a shared eight-core machine with three
+threads, ``host.m`` explores 2,517,115 states without error in about 2
+minutes, and ``pipe.m`` at two agents 4,438,793 states in 2 to 3.5 minutes,
+depending on the load. ``pipe.m`` with ``SET_GAP=false`` explores 8,107,859
+states without error in 3.5 minutes.
 
 At most two operations are outstanding at once, ``host.m`` gives each
 inbound channel one credit, and ``pipe.m`` has two retry-queue entries, no
@@ -291,6 +296,8 @@ maintenance walks, reset in mid-traffic, buffer-pool limits and more than
 one way. With a single way they check that the victim exclusion is present,
 not that it is limited to the right ways, so RTL tests must cover a 16-way
 set in which the younger miss still finds another way. The row bypass is
-taken as exact. The proof that a quiescent state stays reachable from every
-state did not finish, so deadlock freedom rests on the checker's deadlock
-detection alone.
+taken as exact. With ``CHECK_LIVE=true`` both models also prove that a
+quiescent state stays reachable from every state, and ``host.m`` that an
+agent can still gain a line in M. These proofs passed (``pipe.m`` in 9
+minutes, ``host.m`` in 4) and are off by default because of their run
+time.

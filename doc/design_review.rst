@@ -21,12 +21,13 @@ and ``pipe.m``, see Model checking in the microarchitecture note) then found
 four counterexamples in the plan, F1 to F4. Three of them are second-review
 cases, which the models confirm, and their rows below name the model run.
 F2 is new. Each fix is a switch in its model, on by default. ``make model``
-runs both models with every fix on, and each explores about 10.1 million
-states without error. The run named in a row switches its fix off through
+runs both models with every fix on, and they explore 2.5 million
+(``host.m``) and 4.4 million (``pipe.m`` at two agents) states without
+error. The run named in a row switches its fix off through
 ``run.sh``, the script behind ``make model``, and stops at the first error.
 The number of states explored until then varies from run to run, because
 the checker explores in several threads, so the table gives the range over
-our runs. Each counterexample is also written as a case file for the
+our runs of the current models. Each counterexample is also written as a case file for the
 top-level testbench. Every one of them needs host traffic, so none of them
 runs before the directory engine is built.
 
@@ -197,7 +198,7 @@ the case stays open until that test exists and passes.
        without allocation.
      - Model ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
        FIX_VICTIM=false`` fails with "victim line has a tracker entry" after
-       773 to 12,333 states. Case file ``model_victim_older_pass``, not yet
+       1,197 to 2,605 states. Case file ``model_victim_older_pass``, not yet
        run (needs the directory engine).
    * - F2
      - high
@@ -212,8 +213,8 @@ the case stays open until that test exists and passes.
        write hit takes a tracker entry whose way is in the set CAM's busy
        ways until the merged line is written.
      - Model ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
-       FIX_MERGE=false`` fails with "memory holds a stale line" after 3,019
-       to 23,985 states. Case file ``model_victim_merge``, not yet run (needs
+       FIX_MERGE=false`` fails with "memory holds a stale line" after 3,591
+       to 7,609 states. Case file ``model_victim_merge``, not yet run (needs
        the directory engine).
    * - R2-2, F3
      - high
@@ -230,8 +231,8 @@ the case stays open until that test exists and passes.
        retry queue.
      - Not built yet (directory engine). Model ``pipe.m`` passes in
        ``make model``. ``run.sh pipe NA=2 FIX_WB=false`` fails with
-       "writeback finds its line neither resident nor held" after 22,684 to
-       205,866 states. Model ``host.m`` passes. Case file
+       "writeback finds its line neither resident nor held" after 3,865 to
+       13,775 states. Model ``host.m`` passes. Case file
        ``model_writeback_behind_victim``, not yet run.
    * - R2-3
      - high
@@ -259,7 +260,7 @@ the case stays open until that test exists and passes.
        messages until both levels are high, and the block raises its level
        after tag initialization.
      - Not built yet (host port). Model ``host.m`` passes in ``make
-       model``. ``run.sh host FIX_LINK=false`` deadlocks after 126 to 398
+       model``. ``run.sh host FIX_LINK=false`` deadlocks after 123 to 216
        states. Case file ``model_link_credits_reset``, not yet run.
    * - R2-5
      - medium
