@@ -174,8 +174,8 @@ the case stays open until that test exists and passes.
      - Write beats stream into the slice pools, read lines go straight into
        reorder buffers in RAM macros with one bypass beat register, and wide
        counters are central registers fed by narrow increments.
-     - ``make synth``, full build: 19,868 flops outside macros per slice and
-       18,783 for the front end, host port and configuration unit, against
+     - ``make synth``, full build: 19,916 flops outside macros per slice and
+       19,697 for the front end, host port and configuration unit, against
        20,000 each.
    * - DR13
      - medium
