@@ -382,9 +382,7 @@ simulator, and Verilator serves the coverage run.
        memory, the other six ports idle. Fails below 0.939 lines per cycle
        over 20,000 cycles after 2,000 of warm-up. The reduced build's cache
        of 16,384 lines fills at about cycle 17,000, so most of the window
-       allocates without evicting. A variant run outside the list, measured
-       from cycle 20,000 to 40,000 when every stash evicts a dirty line, gave
-       0.906 (seed 27)
+       allocates without evicting. stash_rate_steady measures the full cache.
    * - stash_rate_loaded
      - reduced
      - 28
@@ -397,6 +395,21 @@ simulator, and Verilator serves the coverage run.
        memory read between its hand-over to the port and its last R beat.
        Prints the hit share, ARREADY stalls and read latency per port, and
        stashes and core reads accepted per 2,000 cycles
+   * - stash_rate_steady
+     - reduced
+     - 34
+     - The stash traffic of stash_rate, with the window opened only when the
+       cache is full of stashed dirty lines. That is the first cycle in which
+       every set has had a B for 16 stashes (a stash takes an invalid way
+       while its set has one) and at least 1.25 times the 16,384 lines have
+       been stashed. Fails below 0.939 lines per cycle over the next 20,000
+       cycles, and fails as not valid when memory writes in the window fall
+       below 90% of the stashes. Afterwards OCC of the header partition must
+       equal the line count, and every stash must be accounted for by a
+       resident line or exactly one memory write. 64 evicted headers are read
+       back from memory and scored by the golden memory. Prints W beats per
+       cycle, the AWVALID waiting share, cycles from AW to B and memory
+       writes per cycle
    * - apb
      - reduced
      - 17
@@ -431,16 +444,31 @@ each test fails when its target is missed.
      - 3.0 lines per cycle
      - 3.04 lines per cycle (seed 15)
      - throughput
-   * - Stash rate, ports 0 and 1
+   * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
-     - 0.645 lines per cycle (seed 27), 0.618 with core reads (seed 28)
-     - stash_rate, stash_rate_loaded
+     - 0.990 lines per cycle (seed 27)
+     - stash_rate
+   * - Stash rate, ports 0 and 1, every stash evicting a dirty line
+     - 0.939 lines per cycle
+     - 0.885 lines per cycle (seed 34)
+     - stash_rate_steady
+   * - Stash rate, ports 0 and 1, with core reads
+     - 0.939 lines per cycle
+     - 0.963 lines per cycle (seed 28), but the run is not valid because
+       core reads fall behind (see Known failures)
+     - stash_rate_loaded
 
 The throughput figure is the sustained rate, from 64 cycles after the first
 beat until the first port has no read left. The whole run, ramp and tail
 included, gives 3.00. The margin is small, and other seeds give 3.00 to 3.04.
 
-The stash rate counts B responses on ports 0 and 1. The stash target is set
+The stash rate counts B responses on ports 0 and 1. The target concerns
+steady operation, in which stashed headers are dirty lines that get evicted.
+stash_rate measures mostly the filling phase, so only stash_rate_steady
+shows the rate against it. In seed 34 its window ran from cycle 31,644 to
+51,644 of the test, after 30,669 stashes (1.87 times the line count).
+
+The stash target is set
 with the header partition at a 2 MiB maximum and also asks that no stash
 write through for lack of resources and that 95% of the core reads hit.
 Partition maxima and the write-through counters come with the quota unit, so
@@ -468,8 +496,8 @@ and the third is a part of the stash target that is not enforced yet.
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
-     - Not measured. 92.3% of 21,162 reads hit, but 5,669 reads were
-       accepted later than 2,000 packets (up to 5,451, seed 28)
+     - Not measured. 92.3% of 21,219 reads hit, but 5,821 reads were
+       accepted later than 2,000 packets (up to 5,319, seed 28)
      - stash_rate_loaded
 
 Cover points
@@ -508,8 +536,10 @@ These tests fail against the current design and are listed in
 ``dv/top/known_issues.list``.
 
 - pool_bandwidth: each slice keeps about 12 read misses outstanding at
-  memory and reaches 0.25 lines per cycle, with no backpressure from the
+  memory and reaches 0.255 lines per cycle, with no backpressure from the
   memory model. The tracker is sized for 0.5 lines per cycle at 45 cycles.
+  Probes of the design found each client port's eight read bursts full,
+  with each burst living about 66 cycles, while the slices were idle.
 - wrap_poison_multi (seed 33): a WRAP write of 128 bytes or more that
   starts inside a half leaves that half poisoned, although the burst writes
   all 32 of its bytes. The bytes below the start address are written last,
@@ -518,13 +548,23 @@ These tests fail against the current design and are listed in
   26 poisoned cases fail, which are all the cases with 8 and 16-byte beats
   that start inside a half. Starts on a half or line boundary pass, and so
   do all 52 clean cases, so the data of both visits is written.
-- stash_rate (seed 27) and stash_rate_loaded (seed 28): each stash port
-  takes about one full-line write per three cycles while WVALID is high in
-  every cycle. Ports 0 and 1 together reach 0.645 lines per cycle, and 0.618
-  while the cores read the headers, against 0.939. In a short trace of port
-  0, WREADY and AWREADY were low together for one or three cycles between
-  bursts. Variants run outside the list gave 0.333 for port 0 alone, and
-  the same 0.645 for plain full-line writes without the stash bit.
+- stash_rate_loaded (seed 28): the stash rate is met at 0.963 lines per
+  cycle, but the core reads fall behind once the cache is full and every
+  stash evicts a dirty line. In the last six intervals of 2,000 cycles the
+  core ports got 1,154 to 1,630 reads accepted against 1,697 to 1,930
+  stashes, with ARVALID waiting for ARREADY in about 72% of its cycles. 5,821 of 21,219 reads had
+  their AR handshake more than 2,000 packets after their header's B (up to
+  5,319), so the hit share of 92.3% is not measured under the stated
+  condition.
+- stash_rate_steady (seed 34): with the cache full of stashed dirty lines,
+  ports 0 and 1 reach 0.885 lines per cycle against 0.939. Memory writes
+  keep pace with the stashes (0.884 per cycle), AWVALID waits for AWREADY
+  in 56% of port-cycles, and a stash takes 15.7 cycles from AW to B.
+  Variants run outside the list changed only the memory write response
+  time, 22 cycles in the test. B after 2 cycles gave 0.918 and B after 90
+  gave 0.656 (seed 34). This suggests that an eviction holds a resource
+  until its memory B, and that another limit remains with a fast memory.
+  Seed 35 gave 0.887.
 
 Not yet tested
 --------------

@@ -2478,6 +2478,179 @@ void test_stash_rate(Tb& tb) { run_stash_rate(tb, false); }
 
 void test_stash_rate_loaded(Tb& tb) { run_stash_rate(tb, true); }
 
+// Ports 0 and 1 stash header lines into a cache already full of stashed dirty lines, so every stash evicts one.
+void test_stash_rate_steady(Tb& tb) {
+  if (!bring_up(tb)) return;
+  const uint32_t kQueue = 77;
+  const uint32_t kHeaderPart = 21;
+  const int kStash = (1 << kUserStashBit) | static_cast<int>(kQueue);
+  const uint64_t kWindow = 20000;
+  const uint64_t kFillLimit = 120000;
+  const double kTarget = 0.939;
+  const double kMinWriteBacks = 0.9;  // memory writes per stash in the window
+  const int kReadBack = 64;
+  const uint64_t base = 0x40000000 >> 6;
+  const uint64_t kRegion = 1ULL << 24;
+  const uint64_t sets_per_slice = static_cast<uint64_t>(tb.build.sets_per_slice);
+  const uint64_t cache_lines = sets_per_slice * kNumSlices * kNumWays;
+  const uint64_t fill_stashes = cache_lines + cache_lines / 4;
+  tb.apb_write(static_cast<uint16_t>(IA_LLC_QUEUE_PART_OFFSET(kQueue)), kHeaderPart);
+  for (auto& m : tb.mem) m->latency = 45;
+  for (int p = 0; p < 2; p++) {
+    tb.client[p]->max_writes = 64;
+    tb.client[p]->record_writes = true;
+  }
+
+  auto sum = [&](uint64_t AxiClient::*field) {
+    return tb.client[0].get()->*field + tb.client[1].get()->*field;
+  };
+  auto mem_writes = [&]() {
+    uint64_t n = 0;
+    for (auto& m : tb.mem) n += m->writes;
+    return n;
+  };
+  struct Snapshot {
+    uint64_t cycle, done, beats, aw_stall, b_wait, mem_writes;
+  };
+  auto snapshot = [&]() {
+    return Snapshot{tb.cycle,
+                    sum(&AxiClient::writes_done),
+                    sum(&AxiClient::w_beats),
+                    sum(&AxiClient::aw_stall_cycles),
+                    sum(&AxiClient::b_wait_sum),
+                    mem_writes()};
+  };
+
+  // The window opens once every set has seen a B for as many stashes as it has ways, because a stash takes an
+  // invalid way whenever its set has one. From then on each stash replaces a dirty stashed line.
+  std::vector<uint64_t> order;  // stashed lines in issue order
+  std::unordered_set<uint64_t> stashed;
+  std::vector<int> set_stashes(sets_per_slice * kNumSlices, 0);
+  uint64_t sets_short = set_stashes.size();
+  uint64_t completed = 0;
+  uint64_t start = tb.cycle;
+  bool full = false;
+  Snapshot first{}, last{};
+  while (!tb.stop) {
+    for (int p = 0; p < 2; p++) {
+      while (tb.client[p]->pending() < 48) {
+        uint64_t line = base + tb.rng.below(kRegion);
+        if (!stashed.insert(line).second) continue;
+        order.push_back(line);
+        tb.client[p]->push(tb.traffic.full_line(true, line, static_cast<int>(tb.rng.below(4)), kStash));
+      }
+    }
+    tb.step();
+    for (int p = 0; p < 2; p++) {
+      auto& done = tb.client[p]->completed_writes;
+      while (!done.empty()) {
+        auto [slice, set] = slice_set(tb, done.front().first >> 6);
+        if (++set_stashes[static_cast<uint64_t>(slice) * sets_per_slice + set] == kNumWays) sets_short--;
+        completed++;
+        done.pop_front();
+      }
+    }
+    if (!full && sets_short == 0 && completed >= fill_stashes) {
+      full = true;
+      first = snapshot();
+    }
+    if (full && tb.cycle == first.cycle + kWindow) {
+      last = snapshot();
+      break;
+    }
+    if (!full && tb.cycle - start > kFillLimit) {
+      Log::get().error("stash_rate: %llu sets still short of %d stashes after %llu cycles (%llu stashes done)",
+                       static_cast<unsigned long long>(sets_short), kNumWays,
+                       static_cast<unsigned long long>(kFillLimit), static_cast<unsigned long long>(completed));
+      break;
+    }
+  }
+  tb.drain(100000);
+  if (tb.stop || !full) return;
+
+  // write-backs still in flight settle before the totals are compared
+  uint64_t settle = tb.cycle;
+  while (!tb.stop && tb.cycle - settle < 20000) {
+    bool quiet = true;
+    for (auto& m : tb.mem) quiet = quiet && m->idle();
+    if (quiet) break;
+    tb.step();
+  }
+
+  double window = static_cast<double>(kWindow);
+  uint64_t stashes = last.done - first.done;
+  uint64_t written = last.mem_writes - first.mem_writes;
+  double rate = static_cast<double>(stashes) / window;
+  std::printf("stash_rate: %.3f lines per cycle (target %.3f) on ports 0 and 1 over cycles %llu to %llu, cache full "
+              "of stashed dirty lines, six ports idle\n",
+              rate, kTarget, static_cast<unsigned long long>(first.cycle - start),
+              static_cast<unsigned long long>(last.cycle - start));
+  std::printf("stash_rate: the window opened after %llu stashes (%.2f times the %llu lines), with every set at %d or "
+              "more\n",
+              static_cast<unsigned long long>(first.done),
+              static_cast<double>(first.done) / static_cast<double>(cache_lines),
+              static_cast<unsigned long long>(cache_lines), kNumWays);
+  std::printf("stash_rate: %.3f W beats per cycle, AWVALID waiting for AWREADY in %.1f%% of port-cycles, %.1f cycles "
+              "from AW to B on average\n",
+              static_cast<double>(last.beats - first.beats) / window,
+              100.0 * static_cast<double>(last.aw_stall - first.aw_stall) / (2.0 * window),
+              stashes ? static_cast<double>(last.b_wait - first.b_wait) / static_cast<double>(stashes) : 0.0);
+  std::printf("stash_rate: %.3f memory writes per cycle in the window (%llu for %llu stashes)\n",
+              static_cast<double>(written) / window, static_cast<unsigned long long>(written),
+              static_cast<unsigned long long>(stashes));
+  if (static_cast<double>(written) < kMinWriteBacks * static_cast<double>(stashes)) {
+    Log::get().error("stash_rate: %llu memory writes for %llu stashes in the window, so it is not in steady state",
+                     static_cast<unsigned long long>(written), static_cast<unsigned long long>(stashes));
+  }
+
+  // Each line is stashed once, so it is either still in the cache or has been written to memory exactly once.
+  uint32_t resident = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(kHeaderPart))) & IA_LLC_OCC_MASK;
+  uint64_t total = sum(&AxiClient::writes_done);
+  uint64_t total_written = mem_writes();
+  std::printf("stash_rate: %llu stashes in all, %u lines of partition %u resident, %llu memory writes\n",
+              static_cast<unsigned long long>(total), resident, kHeaderPart,
+              static_cast<unsigned long long>(total_written));
+  if (resident != cache_lines) {
+    Log::get().error("stash_rate: partition %u holds %u lines at the end, expected the whole cache of %llu",
+                     kHeaderPart, resident, static_cast<unsigned long long>(cache_lines));
+  }
+  if (total_written + resident != total) {
+    Log::get().error("stash_rate: %llu memory writes and %u resident lines do not account for %llu stashes",
+                     static_cast<unsigned long long>(total_written), resident, static_cast<unsigned long long>(total));
+  }
+
+  uint64_t twice = 0;
+  for (uint64_t line : order) twice += tb.store.line(line_addr(tb, line)).writes > 1 ? 1 : 0;
+  if (twice > 0) {
+    Log::get().error("stash_rate: %llu stashed lines were written to memory more than once",
+                     static_cast<unsigned long long>(twice));
+  }
+
+  // evicted headers come back from memory with their stashed data
+  auto mem_reads = [&]() {
+    uint64_t n = 0;
+    for (auto& m : tb.mem) n += m->reads;
+    return n;
+  };
+  uint64_t reads_before = mem_reads();
+  int evicted = 0;
+  for (size_t i = 0; i < order.size() && evicted < kReadBack; i++) {
+    if (tb.store.line(line_addr(tb, order[i])).writes == 0) continue;
+    tb.client[4]->push(tb.traffic.full_line(false, order[i], evicted % 16));
+    evicted++;
+  }
+  tb.drain(100000);
+  uint64_t reads_back = mem_reads() - reads_before;
+  std::printf("stash_rate: %d evicted headers read back on port 4, %llu memory reads\n", evicted,
+              static_cast<unsigned long long>(reads_back));
+  if (evicted < kReadBack || reads_back != static_cast<uint64_t>(evicted)) {
+    Log::get().error("stash_rate: %d evicted headers read back with %llu memory reads, expected %d of each", evicted,
+                     static_cast<unsigned long long>(reads_back), kReadBack);
+  }
+
+  if (rate < kTarget) Log::get().error("stash rate %.3f lines per cycle is below the target of %.3f", rate, kTarget);
+}
+
 }  // namespace
 }  // namespace ia
 
@@ -2527,6 +2700,7 @@ int main(int argc, char** argv) {
       {"wb_then_read", test_wb_then_read},
       {"stash_rate", test_stash_rate},
       {"stash_rate_loaded", test_stash_rate_loaded},
+      {"stash_rate_steady", test_stash_rate_steady},
       {"apb", test_apb},
       {"full_smoke", test_full_smoke},
   };
