@@ -15,7 +15,7 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab mutants model coverage clean
+.PHONY: all ci lint test elab mutants mutant-proofs model coverage clean
 
 all: lint elab mutants test
 
@@ -66,6 +66,10 @@ test: | $(BUILD)
 mutants: | $(BUILD)
 	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
 	  bash dv/mutants/run_all.sh $(BUILD)/mutants
+
+# Equivalence proofs of the rows in proved.tsv (outside CI, up to 35 minutes each)
+mutant-proofs: | $(BUILD)
+	@bash dv/mutants/eqy/run.sh $(BUILD)/mutant-proofs $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/proved.tsv)
 
 # MODEL CHECK (outside CI)
 model:

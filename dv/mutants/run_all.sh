@@ -9,6 +9,7 @@ scratch=${1:?scratch folder}
 shift
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
+proved=$root/dv/mutants/proved.tsv
 known=$root/dv/mutants/known_survivors.tsv
 suite=$root/dv/suite.txt
 time_limit=${MUTANT_TIME_LIMIT:-600}
@@ -18,6 +19,7 @@ mkdir -p "$scratch"
 killed=0
 survived=0
 waived=0
+proved_equal=0
 known_survived=0
 not_built=0
 gone=0
@@ -81,7 +83,10 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   status=$?
 
   if [[ $status -eq 0 ]] && grep -q "TEST PASSED" "$log"; then
-    if [[ -f $waivers ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
+    if [[ -f $proved ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$proved"; then
+      result=proved-equal
+      proved_equal=$((proved_equal + 1))
+    elif [[ -f $waivers ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
       result=waived
       waived=$((waived + 1))
     elif [[ -f $known ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$known"; then
@@ -107,5 +112,5 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   printf '%s %-18s %-8s %s:%s by %s\n' "$id" "$result" "$class" "$file" "$line" "$test"
 done <"$table"
 
-echo "mutants: $killed killed, $survived survived, $known_survived known survivors (listed as known issues), $waived waived, $not_built not built, $gone line gone, $undecided undecided"
+echo "mutants: $killed killed, $survived survived, $known_survived known survivors (listed as known issues), $proved_equal proved equivalent, $waived waived, $not_built not built, $gone line gone, $undecided undecided"
 [[ $survived -eq 0 && $undecided -eq 0 && $gone -eq 0 ]]

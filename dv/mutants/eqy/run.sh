@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# Proves mutants of the table equivalent to the design with eqy.
+# Proves mutants of the table equivalent to the design with eqy, SymbiYosys
+# or a Yosys equivalence script.
 #   run.sh SCRATCH_DIR ID...
-# Each ID needs its script ID.eqy here. The script reads the design from
-# gold/ and the mutated copy from gate/, both relative to the proof folder.
+# Each ID needs its script here, ID.eqy, ID.sby or ID.ys. The script reads the
+# design from gold/ and the mutated copy from gate/, both relative to the
+# proof folder.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -12,6 +14,22 @@ table=$root/dv/mutants/mutants.tsv
 proved=0
 failed=0
 
+shells=$root/dv/mutants/eqy/cut_modules.sv
+
+# module headers without comments or blank lines
+header() {
+  sed -n "/^module $1\\b/,/^);/p" "$2" | sed 's#//.*##; s/[ \t]*$//' | grep -v '^$'
+}
+
+shells_match() {
+  local design=$1 module source
+  for module in $(sed -n 's/^module \([a-z_0-9]*\).*/\1/p' "$shells"); do
+    source=$(grep -rl "^module $module\b" "$design/rtl")
+    [[ -n $source ]] && diff -q <(header "$module" "$source") <(header "$module" "$shells") >/dev/null ||
+      return 1
+  done
+}
+
 trim() {
   local text=$1
   text=${text#"${text%%[! ]*}"}
@@ -20,8 +38,11 @@ trim() {
 
 for id in "$@"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  script=$root/dv/mutants/eqy/$id.eqy
-  if [[ -z $row || ! -f $script ]]; then
+  script=
+  for kind in eqy sby ys; do
+    [[ -f $root/dv/mutants/eqy/$id.$kind ]] && script=$root/dv/mutants/eqy/$id.$kind
+  done
+  if [[ -z $row || -z $script ]]; then
     echo "$id not-proved  no table row or no script"
     failed=$((failed + 1))
     continue
@@ -56,13 +77,33 @@ for id in "$@"; do
     continue
   fi
 
-  (cd "$work" && eqy -f -d proof "$script") >"$work/eqy.log" 2>&1
-  status=$?
-  if [[ $status -eq 0 ]] && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
-    echo "$id proved-equivalent  $file:$line"
+  # the port shells of the cut modules must still match the design
+  if [[ $script != *.eqy ]] && ! shells_match "$work/gold"; then
+    echo "$id not-proved  a cut module's ports differ from $(basename "$shells")"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  start=$SECONDS
+  if [[ $script == *.sby ]]; then
+    (cd "$work" && sby -f -d proof "$script") >"$work/proof.log" 2>&1
+    status=$?
+    verdict="DONE (PASS, rc=0)"
+  elif [[ $script == *.ys ]]; then
+    (cd "$work" && yosys -q -l proof.log "$script") >/dev/null 2>&1
+    status=$?
+    verdict="Equivalence successfully proven!"
+  else
+    (cd "$work" && eqy -f -d proof "$script") >"$work/proof.log" 2>&1
+    status=$?
+    verdict="Successfully proved designs equivalent"
+  fi
+  took=$((SECONDS - start))
+  if [[ $status -eq 0 ]] && grep -qF "$verdict" "$work/proof.log"; then
+    echo "$id proved-equivalent  $file:$line  ${took}s"
     proved=$((proved + 1))
   else
-    echo "$id not-proved  $file:$line (see $work/eqy.log)"
+    echo "$id not-proved  $file:$line  ${took}s (see $work/proof.log)"
     failed=$((failed + 1))
   fi
 done

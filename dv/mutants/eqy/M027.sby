@@ -1,0 +1,66 @@
+# The mutant resets rs_last_q to one instead of zero. The flag is written
+# with every beat captured into the fill stage, in the cycle that sets
+# rs_valid_q, and cleared only under rs_go. Every read of it (memory R ready,
+# fill_done_o and the pool row address) is qualified by rs_valid_q, directly
+# or through rs_go. The two designs should therefore agree from reset on
+# every input sequence.
+#
+# The module has no parameters. Both copies are reset together at the start.
+# The storage without a reset (the pool bank RAMs, the write FIFO entries and
+# every register with no reset) is cut in both copies: its output becomes one
+# free input shared by the two copies and its inputs (next value, or enable,
+# write enable, address and write data) become outputs that the miter
+# compares with the module outputs. The SECDED beat encoders and decoders,
+# the pool allocator and the outward line engines are cut the same way at
+# their ports. Each of these is the same module in both copies and starts
+# from the same reset state, so while its inputs agree, which the proof
+# asserts in every cycle, its outputs agree too, and one shared free value
+# covers every value it can produce. The cut therefore proves equivalence of
+# the uncut designs. The registers with a reset left in ia_mem_if and its
+# FIFO stay in both copies, and abc pdr proves the miter for an unbounded
+# number of cycles.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_fifo.sv gold/rtl/slice/ia_pool_alloc.sv gold/rtl/slice/ia_pool_out.sv gold/rtl/slice/ia_mem_if.sv --top ia_mem_if
+hierarchy -top ia_mem_if
+proc
+flatten
+memory -nordff
+opt_clean
+dffunmap
+expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out
+expose -evert-dff t:$dff
+rename ia_mem_if gold_top
+design -stash gold
+
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_fifo.sv gate/rtl/slice/ia_pool_alloc.sv gate/rtl/slice/ia_pool_out.sv gate/rtl/slice/ia_mem_if.sv --top ia_mem_if
+hierarchy -top ia_mem_if
+proc
+flatten
+memory -nordff
+opt_clean
+dffunmap
+expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out
+expose -evert-dff t:$dff
+rename ia_mem_if gate_top
+design -stash gate
+
+design -copy-from gold gold_top
+design -copy-from gate gate_top
+miter -equiv -flatten -make_assert gold_top gate_top miter
+read_verilog -formal reset_miter.v
+hierarchy -top reset_miter
+proc
+flatten
+setundef -undriven -anyseq
+
+[files]
+gold gold
+gate gate
+cut_modules.sv dv/mutants/eqy/cut_modules.sv
+reset_miter.v dv/mutants/eqy/reset_miter.v
