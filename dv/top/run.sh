@@ -16,12 +16,31 @@ TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 
 mkdir -p "$BUILD_DIR"
 
+# The harness does not write the coverage file, so a module bound into the testbench does it from its final block.
+if [ "$COVERAGE" = 1 ]; then
+  cat > "$BUILD_DIR/ia_coverage_save.sv" <<'EOF'
+// verilator coverage_off
+module ia_coverage_save;
+  import "DPI-C" context function void ia_coverage_save();
+  final ia_coverage_save();
+endmodule
+bind tb_top ia_coverage_save u_coverage_save ();
+EOF
+  cat > "$BUILD_DIR/ia_coverage_save.cpp" <<'EOF'
+#include "verilated.h"
+#include "verilated_cov.h"
+extern "C" void ia_coverage_save() { Verilated::threadContextp()->coveragep()->write(); }
+EOF
+fi
+
 build() {
   local name=$1 sets=$2 pa=$3
   local out=$BUILD_DIR/$name
   local extra=()
   if [ "$COVERAGE" = 1 ]; then
-    extra+=(--coverage-line --coverage-user)
+    # Inlined, every instance of the SECDED encoder carries its own points, which gave 200 MB of
+    # constructor code, so modules stay separate and points are counted per module.
+    extra+=(--coverage-line --coverage-user -fno-inline "$BUILD_DIR/ia_coverage_save.sv" "$BUILD_DIR/ia_coverage_save.cpp")
   fi
   local lists=(-f "$RTL_LIST")
   if [ -f "$RTL_ROOT/rtl/macros/macros.f" ]; then
@@ -80,7 +99,7 @@ fi
 
 if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   mkdir -p "$BUILD_DIR/logs"
-  rm -f "$BUILD_DIR"/logs/*.log
+  rm -f "$BUILD_DIR"/logs/*.log "$BUILD_DIR"/logs/*.dat
   grep -vE '^\s*(#|$)' "$TESTS" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2"'
 
   passed=0
