@@ -529,6 +529,62 @@ another line, and the younger B has always come second (none of 8 pairs, in
 both builds). The logs still count the event as
 ``client.write_reordered_across_ids``.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` builds the top-level testbench with Verilator's line and
+user coverage, runs the whole test list, merges the results and reports
+them per unit folder of ``rtl/``, counting each point once per source
+position. It is not part of CI and takes about 40 minutes on a loaded
+eight-core machine, most of it compiling the full build. The last run gave
+the figures below. No exclusion is made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line points
+     - Branch points
+     - SV cover properties
+   * - rtl/fe
+     - 81 of 81
+     - 166 of 168
+     - 9 of 11
+   * - rtl/slice
+     - 304 of 306
+     - 623 of 626
+     - 14 of 16
+   * - rtl/cfg
+     - 40 of 40
+     - 50 of 56
+     - 2 of 5
+   * - rtl/common
+     - 23 of 72
+     - 34 of 72
+     - none
+   * - rtl/top
+     - 3 of 3
+     - 7 of 12
+     - none
+   * - All of rtl/
+     - 457 of 508 (90.0%)
+     - 904 of 958 (94.4%)
+     - 25 of 32
+
+Most misses in ``rtl/common`` are the macro tiling functions of the RAM
+wrapper and the matrix function of the SECDED encoder, which run only at
+elaboration. Verilator 5.052 never counts the taken branch of an early
+``return`` inside a function (seen on a small module), which accounts for
+four branch misses in the crossbar, the data array and the RAM wrapper's
+backdoor. The real gaps are unexpected host messages (``ErrHostProto``),
+a saturating error counter, ``ERR_IRQ_EN`` writes and partial ``CTRL``
+writes, a correctable error on a write-back read-out, a client pass that
+finds its line pending, RRPV saturation, a victim from a partition over its
+maximum (needs the quota unit), the FIFO clear and the reset synchronizer's
+test mode (both tied off), and the cover properties of the data array's read
+and write waits, the reorder buffer's corrected beat and parity starvation,
+and the configuration unit's clear-meets-event cases.
+
 Known failures
 --------------
 
