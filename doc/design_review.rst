@@ -247,7 +247,9 @@ the case stays open until that test exists and passes.
        test``, which first failed at 0.645 lines per cycle because each port
        held only four bursts awaiting B. With 16 on the stash ports and a
        queue of four line requests they measure 0.988 lines per cycle, and
-       0.959 with cores reading the headers on ports 4 to 7. Unit test
+       0.959 with cores reading the headers on ports 4 to 7. In steady
+       state, with every stash evicting a dirty line, ``stash_rate_steady``
+       fails at 0.885 and is listed as a known issue. Unit test
        ``miss_path`` (lane bank steering).
    * - R2-4, F4
      - high

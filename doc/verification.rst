@@ -620,7 +620,16 @@ These tests fail against the current design and are listed in
   time, 22 cycles in the test. B after 2 cycles gave 0.918 and B after 90
   gave 0.656 (seed 34). This suggests that an eviction holds a resource
   until its memory B, and that another limit remains with a fast memory.
-  Seed 35 gave 0.887.
+  Seed 35 gave 0.887. Probes bound into the slices of a copy found two
+  causes. The client data entry of a stash is freed only when its tracker
+  entry releases, after the victim's memory B, so the client pool share of
+  24 fills. Freeing it once the array write completes gave 0.929. The
+  single reader that moves victims from the pool to the memory W channel
+  ranks first for the pool banks in one cycle of three. Ranking it first
+  always gave 0.950 alone and 0.981 with the early free, and first in four
+  of six cycles gave 0.922. Neither change is in the design yet, because
+  the early free needs the miss path testbench's pool bookkeeping updated
+  and the ranking needs a bounded wait for the other readers.
 
 Not yet tested
 --------------
