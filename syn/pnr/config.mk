@@ -1,0 +1,39 @@
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME     = ia_llc_pnr_top
+export DESIGN_NICKNAME = ia_llc_pnr
+export PLATFORM        = asap7
+
+export SDC_FILE = $(PNR_DIR)../ia_llc.sdc
+
+# MACROS
+# Data and tag arrays, the memory interface buffers and the reorder buffers
+# of the eight client ports.
+PNR_MACROS = fakeram7_256x256 \
+             fakeram7_256x32 \
+             fakeram7_256x34 \
+             fakeram7_64x256 \
+             fakeram7_64x25 \
+             fakeram_64x20
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+# The 200 macros take about 195,000 um2 and the standard cells about 38,000.
+export DIE_AREA      = 0 0 640 640
+export CORE_AREA     = 5 5 635 635
+export PLACE_DENSITY = 0.60
+
+# RESET TIMING
+# The reset tree is built by the first repair after global placement, so the
+# stages before it time data pins only.
+export PRE_FLOORPLAN_TCL    = $(PNR_DIR)data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)data_pins_only.tcl
