@@ -4,6 +4,7 @@ JOBS  ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 RTL_F    := rtl/ia_llc.f
 MACROS_F := rtl/macros/macros.f
