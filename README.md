@@ -85,8 +85,8 @@ counters, the maintenance walkers and the hit and miss counters.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | First read-data beat of a hit, cycles after the AR handshake, no contention | 9 | within 14 | `make test` (hit_latency) |
-| All-hit random reads on all eight ports, lines per cycle | 3.05 sustained, 2.99 over the whole run | at least 3.0 | `make test` (throughput) |
-| Stash lines per cycle on ports 0 and 1, while the cache fills | 0.988 | at least 0.939 | `make test` (stash_rate) |
+| All-hit random reads on all eight ports, lines per cycle | 3.06 sustained, 2.99 over the whole run | at least 3.0 | `make test` (throughput) |
+| Stash lines per cycle on ports 0 and 1, while the cache fills | 0.990 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.885 | at least 0.939 | `make test` (stash_rate_steady) |
 | Read misses per cycle per slice, 45-cycle memory, through the whole block | 0.255 | 0.5 | `make test` (pool_bandwidth) |
 | Read misses per cycle per slice, miss path alone with a modelled pipeline | 0.500 | 0.5 | `make test` (miss_throughput) |
@@ -173,3 +173,6 @@ as a known issue without failing the run.
   are corrected or poisoned but not logged.
 - The top-level checker compares bytes one by one and does not check the
   order of same-ID reads of one line against each other.
+
+`make ci` took 8 minutes 47 seconds on an idle eight-core machine, and
+closed with "51 passed, 0 failed" and four known issues failing.
