@@ -109,6 +109,9 @@ constraints as synthesis; the figures above come from one run of its steps
 through `tools/pnr.sh`. The liveness proofs of the models are run with
 `CHECK_LIVE=true` (see `dv/model/README.rst`).
 
+`make ci` took 8 minutes 47 seconds on an idle eight-core machine, and
+closed with "51 passed, 0 failed" and four known issues failing.
+
 ## Known issues
 
 Each failing test below stays in the test list and is reported by `make test`
@@ -173,6 +176,3 @@ as a known issue without failing the run.
   are corrected or poisoned but not logged.
 - The top-level checker compares bytes one by one and does not check the
   order of same-ID reads of one line against each other.
-
-`make ci` took 8 minutes 47 seconds on an idle eight-core machine, and
-closed with "51 passed, 0 failed" and four known issues failing.
