@@ -11,3 +11,12 @@ ELAB_CHECK   ?= gatesyn lint --rules chip --no-latches
 
 # versions, for the logs
 TOOL_VERSIONS = poppy --version; gatesyn --version
+
+# presence of the team tools, checked by CI before anything runs
+TEAM_TOOLS = poppy gatesyn
+
+.PHONY: tools-check
+tools-check:
+	@missing=0; for tool in $(TEAM_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "required tool '$$tool' is not installed"; missing=1; }; \
+	done; exit $$missing
