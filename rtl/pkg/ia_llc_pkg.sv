@@ -268,8 +268,8 @@ package ia_llc_pkg;
   } slice_cfg_t;
 
   typedef struct packed {
-    logic [NumParts-1:0] at_max;     // total at or above maximum
-    logic [NumParts-1:0] at_min;  // total at or below minimum plus guard band
+    logic [NumParts-1:0] at_max;   // total at or above maximum
+    logic [NumParts-1:0] protect;  // total at or below minimum plus guard band
   } quota_flags_t;
 
   // SLICE EVENTS TO CONFIGURATION
@@ -283,7 +283,9 @@ package ia_llc_pkg;
     ErrMemWrite    = 4'd6,
     ErrOrphanWb    = 4'd7,
     ErrHostProto   = 4'd8,
-    ErrErrsetFull  = 4'd9
+    ErrErrsetFull  = 4'd9,
+    ErrBufCorr     = 4'd10,  // line buffer pool or reorder buffer
+    ErrBufUncorr   = 4'd11
   } err_kind_e;
 
   typedef struct packed {
@@ -298,6 +300,22 @@ package ia_llc_pkg;
   localparam int unsigned SliceErrSources = 4;
 
   localparam int unsigned NumErrKinds = 10;
+
+  // SLICE EVENTS TO COUNTERS
+  typedef enum logic [1:0] {
+    WtNone  = 2'd0,
+    WtAtMax = 2'd1,  // partition at its maximum and none of its lines in the set
+    WtNoWay = 2'd2   // no eligible way in the set
+  } stash_wt_e;
+
+  // One lookup outcome per slice and cycle, counted centrally.
+  typedef struct packed {
+    logic      hit;       // client or host request that hit
+    logic      miss;      // client or host request that missed
+    part_t     part;      // partition of the request
+    stash_wt_e stash_wt;  // a stash written through, with its reason
+    logic      quota_override;  // host request took a protected way
+  } slice_stat_t;
 
   typedef logic [15:0] occ_count_t;
 

@@ -45,7 +45,7 @@ module ia_part_repl
       invalid[w]   = (row_i[w].state == StI);
       own[w]       = (row_i[w].part == part_i);
       over_max[w]  = quota_i.at_max[row_i[w].part];
-      above_min[w] = !quota_i.at_min[row_i[w].part];
+      above_min[w] = !quota_i.protect[row_i[w].part];
       not_held[w]  = (row_i[w].sharers == '0);
       if (invalid[w]) begin
         eligible[w] = base_ok[w] && below_max;
