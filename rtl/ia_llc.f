@@ -1,6 +1,7 @@
 rtl/pkg/ia_llc_pkg.sv
 rtl/pkg/ia_host_pkg.sv
 rtl/pkg/ia_slice_pkg.sv
+rtl/slice/ia_dir_pkg.sv
 rtl/fe/ia_fe_pkg.sv
 rtl/common/ia_fifo.sv
 rtl/common/ia_rr_arb.sv
@@ -28,6 +29,9 @@ rtl/slice/ia_part_repl.sv
 rtl/slice/ia_retry_queue.sv
 rtl/slice/ia_slice_pipe_rsp.sv
 rtl/slice/ia_slice_pipe_err.sv
+rtl/slice/ia_dir_engine.sv
+rtl/slice/ia_dir_hold.sv
+rtl/slice/ia_slice_pipe_host.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv
 rtl/top/ia_host_port.sv

@@ -40,7 +40,8 @@ package ia_slice_pkg;
     TrkWriteMiss    = 3'd2,  // fill, merge client data, install dirty
     TrkWriteAlloc   = 3'd3,  // full line or stash, install dirty without fill
     TrkWriteHit     = 3'd4,  // merge client data into the resident line
-    TrkWriteThrough = 3'd5   // client data to memory, no allocation
+    TrkWriteThrough = 3'd5,  // client data to memory, no allocation
+    TrkHostFill     = 3'd6   // fill and install clean for a host request, nobody answered
   } trk_kind_e;
 
   typedef struct packed {

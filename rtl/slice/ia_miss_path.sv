@@ -317,7 +317,7 @@ module ia_miss_path #(
   `IA_ASSERT(AllocLineOwned, alloc_valid_i |->
              slice_of(alloc_i.line) == slice_t'(SliceId))
   `IA_ASSERT(AllocSetMatches, alloc_valid_i &&
-             (alloc_i.kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit}) |->
+             (alloc_i.kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkHostFill}) |->
              set_of(alloc_i.line, SetBits) == alloc_i.set)
   `IA_ASSERT(PoolTakenByAlloc, (pool_take_i != '0) |-> alloc_valid_i)
 

@@ -2,6 +2,7 @@
 module ia_slice
   import ia_llc_pkg::*;
   import ia_slice_pkg::*;
+  import ia_host_pkg::*;
 #(
   parameter int unsigned SliceId      = 0,
   parameter int unsigned SetsPerSlice = FullSetsPerSlice,
@@ -19,6 +20,30 @@ module ia_slice
   output logic         [WdLanes-1:0]           wd_ready_o,
   input  wd_beat_t     [WdLanes-1:0]           wd_i,
   output pool_idx_t    [WdLanes-1:0]           wd_entry_o,
+
+  // host coherence
+  input  logic                                 hreq_valid_i,
+  output logic                                 hreq_ready_o,
+  input  hreq_msg_t                            hreq_i,
+  input  logic                                 hwb_valid_i,
+  output logic                                 hwb_ready_o,
+  input  hwb_msg_t                             hwb_i,
+  input  logic                                 hrsp_valid_i,
+  output logic                                 hrsp_ready_o,
+  input  hrsp_msg_t                            hrsp_i,
+  input  logic                                 hdat_valid_i,
+  input  hdat_msg_t                            hdat_i,
+  output logic                                 hdat_free_o,
+  output logic                                 dbi_valid_o,
+  input  logic                                 dbi_ready_i,
+  output dbi_msg_t                             dbi_o,
+  output logic                                 drsp_valid_o,
+  input  logic                                 drsp_ready_i,
+  output drsp_msg_t                            drsp_o,
+  output logic                                 ddat_valid_o,
+  input  logic                                 ddat_ready_i,
+  output ddat_msg_t                            ddat_o,
+  input  logic [NumAgents-1:0][PartBits-1:0]   agent_part_i,
 
   // read responses and write acks
   output logic                                 rsp_valid_o,
@@ -50,6 +75,7 @@ module ia_slice
   input  quota_flags_t                         quota_i,
   output occ_count_t   [NumParts-1:0]          occ_o,
   output logic                                 occ_approx_o,
+  output slice_stat_t                          stat_o,
   output err_event_t   [SliceErrSources-1:0]   err_o
 );
 
@@ -245,6 +271,25 @@ module ia_slice
     .req_valid_i      (req_valid_i),
     .req_ready_o      (req_ready_o),
     .req_i            (req_i),
+    .hreq_valid_i     (hreq_valid_i),
+    .hreq_ready_o     (hreq_ready_o),
+    .hreq_i           (hreq_i),
+    .hwb_valid_i      (hwb_valid_i),
+    .hwb_ready_o      (hwb_ready_o),
+    .hwb_i            (hwb_i),
+    .hrsp_valid_i     (hrsp_valid_i),
+    .hrsp_ready_o     (hrsp_ready_o),
+    .hrsp_i           (hrsp_i),
+    .dbi_valid_o      (dbi_valid_o),
+    .dbi_ready_i      (dbi_ready_i),
+    .dbi_o            (dbi_o),
+    .drsp_valid_o     (drsp_valid_o),
+    .drsp_ready_i     (drsp_ready_i),
+    .drsp_o           (drsp_o),
+    .ddat_valid_o     (ddat_valid_o),
+    .ddat_ready_i     (ddat_ready_i),
+    .ddat_o           (ddat_o),
+    .agent_part_i     (agent_part_i),
     .rsp_valid_o      (rsp_valid_o),
     .rsp_ready_i      (rsp_ready_i),
     .rsp_o            (rsp_o),
@@ -297,11 +342,18 @@ module ia_slice
     .quota_i          (quota_i),
     .occ_o            (occ_o),
     .occ_approx_o     (occ_approx_o),
-    .err_o            (err_o[ErrTag])
+    .stat_o           (stat_o),
+    .err_o            (err_o[ErrTag]),
+    .err_host_o       (err_o[ErrHost])
   );
 
-  assign init_done_o    = tag_init_done;
-  assign err_o[ErrHost] = '0;
+  assign init_done_o = tag_init_done;
+
+  // Host data beats are not stored yet, so no HDAT space is ever freed.
+  assign hdat_free_o = 1'b0;
+
+  logic unused_hdat;
+  assign unused_hdat = ^{hdat_valid_i, hdat_i};
 
   // ASSERTIONS
   `IA_ASSERT(NoRequestBeforeInit, !init_done_o |-> !req_ready_o && (wd_ready_o == '0))

@@ -2,6 +2,8 @@
 module ia_slice_pipe
   import ia_llc_pkg::*;
   import ia_slice_pkg::*;
+  import ia_host_pkg::*;
+  import ia_dir_pkg::*;
 #(
   parameter int unsigned SliceId      = 0,
   parameter int unsigned SetsPerSlice = FullSetsPerSlice,
@@ -18,6 +20,27 @@ module ia_slice_pipe
   input  logic                                  req_valid_i,
   output logic                                  req_ready_o,
   input  slice_req_t                            req_i,
+
+  // host messages, taken when their pass completes
+  input  logic                                  hreq_valid_i,
+  output logic                                  hreq_ready_o,
+  input  hreq_msg_t                             hreq_i,
+  input  logic                                  hwb_valid_i,
+  output logic                                  hwb_ready_o,
+  input  hwb_msg_t                              hwb_i,
+  input  logic                                  hrsp_valid_i,
+  output logic                                  hrsp_ready_o,
+  input  hrsp_msg_t                             hrsp_i,
+  output logic                                  dbi_valid_o,
+  input  logic                                  dbi_ready_i,
+  output dbi_msg_t                              dbi_o,
+  output logic                                  drsp_valid_o,
+  input  logic                                  drsp_ready_i,
+  output drsp_msg_t                             drsp_o,
+  output logic                                  ddat_valid_o,
+  input  logic                                  ddat_ready_i,
+  output ddat_msg_t                             ddat_o,
+  input  logic [NumAgents-1:0][PartBits-1:0]    agent_part_i,
 
   // read responses and write acks
   output logic                                  rsp_valid_o,
@@ -80,21 +103,29 @@ module ia_slice_pipe
   input  quota_flags_t                          quota_i,
   output occ_count_t    [NumParts-1:0]          occ_o,
   output logic                                  occ_approx_o,
-  output err_event_t                            err_o
+  output slice_stat_t                           stat_o,
+  output err_event_t                            err_o,
+  output err_event_t                            err_host_o
 );
 
   `include "ia_assert.svh"
 
-  typedef enum logic [1:0] {
-    SrcClient = 2'd0,
-    SrcInst   = 2'd1,
-    SrcScrub  = 2'd2
+  typedef enum logic [2:0] {
+    SrcClient = 3'd0,
+    SrcInst   = 3'd1,
+    SrcScrub  = 3'd2,
+    SrcHreq   = 3'd3,
+    SrcHwb    = 3'd4,
+    SrcHrsp   = 3'd5
   } src_e;
 
   localparam int unsigned LineBitsUsed = PaWidth - LineOffsetBits;
   localparam la_t         LineMask     = la_t'((64'(1) << LineBitsUsed) - 1);
   localparam int unsigned ScrubWaitMax = 63;
   localparam int unsigned ClientWaitMax = 3;
+  localparam int unsigned HoldEntries = 8;
+  localparam int unsigned HoldBits = $clog2(HoldEntries);
+  localparam int unsigned HostNapCycles = 15;
 
   // Insertion values of a new line. A stash is read by a core soon after it
   // arrives, so it starts one step nearer to the head than other fills.
@@ -133,6 +164,13 @@ module ia_slice_pipe
   // ===========================================================================
   logic       p1_valid_q;
   src_e       p1_src_q;
+  logic       p2_valid_q;
+  src_e       p2_src_q;
+  agent_t     p2_agent_q;
+  logic [2:0] p2_hop_q;
+  agent_t     p1_agent_q;
+  logic [2:0] p1_hop_q;
+  logic       host_nap;
   slice_req_t p1_req_q;
   logic [SlotBits-1:0] p1_slot_q;
   trk_install_t p1_inst_q;
@@ -145,7 +183,40 @@ module ia_slice_pipe
 
   set_t req_set;
   set_t head_set;
+  set_t hreq_set;
+  set_t hwb_set;
+  set_t hrsp_set;
+  la_t  hreq_line;
+  la_t  hwb_line;
+  la_t  hrsp_line;
+  logic want_hreq;
+  logic want_hwb;
+  logic want_hrsp;
+  logic want_higher;
+  logic sel_hreq;
+  logic sel_hwb;
+  logic sel_hrsp;
+  logic sel_host;
+  logic hreq_flight;
+  logic hwb_flight;
+  logic hrsp_flight;
+  logic [3:0] hreq_nap_q;
+  logic [3:0] hwb_nap_q;
+  logic [3:0] hrsp_nap_q;
+  logic host_wake;
   logic s0_ok;
+
+  // host holds and GO data
+  logic                    hold_rel_valid;
+  la_t                     hold_rel_line;
+  logic                    hold_rel_taken;
+  logic                    rq_release;
+  la_t                     rq_release_line;
+  logic                    go_head_valid;
+  tid_t                    go_head_tag;
+  logic [LineBits-1:0]     go_head_data;
+  logic [BeatsPerLine-1:0] go_head_poison;
+  logic                    go_head_pop;
   logic can_client;
   logic want_inst;
   logic want_retry;
@@ -168,6 +239,18 @@ module ia_slice_pipe
   assign req_set  = set_of(req_masked.line, SetBits);
   assign head_set = set_of(rq_head_req.line, SetBits);
 
+  // host messages stay at the port until their pass completes
+  assign hreq_line = hreq_i.line & LineMask;
+  assign hwb_line  = hwb_i.line & LineMask;
+  assign hrsp_line = hrsp_i.line & LineMask;
+  assign hreq_set  = set_of(hreq_line, SetBits);
+  assign hwb_set   = set_of(hwb_line, SetBits);
+  assign hrsp_set  = set_of(hrsp_line, SetBits);
+
+  assign hreq_flight = (p1_valid_q && (p1_src_q == SrcHreq)) || (p2_valid_q && (p2_src_q == SrcHreq));
+  assign hwb_flight  = (p1_valid_q && (p1_src_q == SrcHwb)) || (p2_valid_q && (p2_src_q == SrcHwb));
+  assign hrsp_flight = (p1_valid_q && (p1_src_q == SrcHrsp)) || (p2_valid_q && (p2_src_q == SrcHrsp));
+
   // A pass never enters S0 for the set of the pass in S1. The older pass
   // writes its row from S2 in the cycle of the younger read, and the tag
   // array forwards that write, so no row bypass is needed.
@@ -176,23 +259,38 @@ module ia_slice_pipe
   assign want_inst    = inst_valid_i && s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set));
   assign want_retry   = rq_head_valid && s0_ok && !(p1_valid_q && (p1_set_q == head_set));
   assign want_scrub   = scrub_due && s0_ok && !(p1_valid_q && (p1_set_q == scrub_set));
+  assign want_hreq    = hreq_valid_i && s0_ok && !hreq_flight && (hreq_nap_q == '0)
+                        && !(p1_valid_q && (p1_set_q == hreq_set));
+  assign want_hwb     = hwb_valid_i && s0_ok && !hwb_flight && (hwb_nap_q == '0)
+                        && !(p1_valid_q && (p1_set_q == hwb_set));
+  assign want_hrsp    = hrsp_valid_i && s0_ok && !hrsp_flight && (hrsp_nap_q == '0)
+                        && !(p1_valid_q && (p1_set_q == hrsp_set));
+  assign want_higher  = want_hrsp || want_hwb || want_inst || want_retry || want_hreq;
   assign scrub_boost  = (scrub_wait_q == 6'(ScrubWaitMax));
   assign client_boost = (client_wait_q == 2'(ClientWaitMax));
 
   assign scrub_first  = scrub_boost && want_scrub;
   assign client_first = client_boost && can_client && req_valid_i && !scrub_first;
+  // host responses, host writebacks, installs, retries, host requests,
+  // client requests, scrub
   assign sel_client   = client_first
-                        || (!scrub_first && !want_inst && !want_retry && can_client && req_valid_i);
-  assign sel_inst     = !scrub_first && !client_first && want_inst;
-  assign sel_retry    = !scrub_first && !client_first && !want_inst && want_retry;
+                        || (!scrub_first && !want_higher && can_client && req_valid_i);
+  assign sel_hrsp     = !scrub_first && !client_first && want_hrsp;
+  assign sel_hwb      = !scrub_first && !client_first && !want_hrsp && want_hwb;
+  assign sel_inst     = !scrub_first && !client_first && !want_hrsp && !want_hwb && want_inst;
+  assign sel_retry    = !scrub_first && !client_first && !want_hrsp && !want_hwb && !want_inst
+                        && want_retry;
+  assign sel_hreq     = !scrub_first && !client_first && !want_hrsp && !want_hwb && !want_inst
+                        && !want_retry && want_hreq;
+  assign sel_host     = sel_hreq || sel_hwb || sel_hrsp;
   assign sel_scrub    = scrub_first
-                        || (!client_first && !want_inst && !want_retry
-                            && !(can_client && req_valid_i) && want_scrub);
-  assign s0_any       = sel_client || sel_retry || sel_inst || sel_scrub;
+                        || (!client_first && !want_higher && !(can_client && req_valid_i)
+                            && want_scrub);
+  assign s0_any       = sel_client || sel_retry || sel_inst || sel_scrub || sel_host;
 
-  assign req_ready_o  = can_client && !scrub_first && (client_boost || (!want_inst && !want_retry));
+  assign req_ready_o  = can_client && !scrub_first && (client_boost || !want_higher);
   assign inst_ready_o = s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set)) && !scrub_first
-                        && !(client_boost && can_client && req_valid_i);
+                        && !(client_boost && can_client && req_valid_i) && !want_hrsp && !want_hwb;
 
   assign rq_alloc     = sel_client;
   assign rq_head_take = sel_retry;
@@ -201,9 +299,35 @@ module ia_slice_pipe
   set_t       s0_set;
   slice_req_t s0_req;
 
+  slice_req_t host_req;
+  agent_t     s0_agent;
+  logic [2:0] s0_hop;
+  la_t        host_line;
+
   always_comb begin
-    s0_req = sel_retry ? rq_head_req : req_masked;
-    if (sel_inst) begin
+    s0_agent  = hreq_i.agent;
+    s0_hop    = {2'b00, hreq_i.op};
+    host_line = hreq_line;
+    if (sel_hrsp) begin
+      s0_agent  = hrsp_i.agent;
+      s0_hop    = hrsp_i.op;
+      host_line = hrsp_line;
+    end else if (sel_hwb) begin
+      s0_agent  = hwb_i.agent;
+      s0_hop    = {2'b00, hwb_i.op};
+      host_line = hwb_line;
+    end
+    host_req      = '0;
+    host_req.op   = OpRead;
+    host_req.line = host_line;
+    host_req.part = agent_part_i[s0_agent];
+  end
+
+  always_comb begin
+    s0_req = sel_retry ? rq_head_req : (sel_host ? host_req : req_masked);
+    if (sel_host) begin
+      s0_set = set_of(host_line, SetBits);
+    end else if (sel_inst) begin
       s0_set = inst_i.set;
     end else if (sel_scrub) begin
       s0_set = scrub_set;
@@ -216,7 +340,7 @@ module ia_slice_pipe
 
   assign tag_rd_valid_o = s0_any;
   assign tag_rd_set_o   = s0_set;
-  assign cam_valid_o    = sel_client || sel_retry;
+  assign cam_valid_o    = sel_client || sel_retry || sel_host;
   assign cam_line_o     = s0_req.line;
   assign cam_set_o      = s0_set;
 
@@ -248,7 +372,15 @@ module ia_slice_pipe
     end else begin
       p1_valid_q <= s0_any;
       if (s0_any) begin
-        p1_src_q <= sel_inst ? SrcInst : (sel_scrub ? SrcScrub : SrcClient);
+        if (sel_hreq) begin
+          p1_src_q <= SrcHreq;
+        end else if (sel_hwb) begin
+          p1_src_q <= SrcHwb;
+        end else if (sel_hrsp) begin
+          p1_src_q <= SrcHrsp;
+        end else begin
+          p1_src_q <= sel_inst ? SrcInst : (sel_scrub ? SrcScrub : SrcClient);
+        end
         p1_set_q <= s0_set;
       end
     end
@@ -259,6 +391,40 @@ module ia_slice_pipe
       p1_req_q  <= s0_req;
       p1_slot_q <= sel_retry ? rq_head_slot : rq_free_slot;
       p1_inst_q <= inst_i;
+      p1_agent_q <= s0_agent;
+      p1_hop_q   <= s0_hop;
+    end
+  end
+
+  // A host pass that must wait naps a few cycles, or until something that
+  // can unblock it happens, so it does not take every slot it could.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hreq_nap_q <= '0;
+      hwb_nap_q  <= '0;
+      hrsp_nap_q <= '0;
+    end else begin
+      if (host_nap && (p2_src_q == SrcHreq)) begin
+        hreq_nap_q <= 4'(HostNapCycles);
+      end else if (host_wake) begin
+        hreq_nap_q <= '0;
+      end else if (hreq_nap_q != '0) begin
+        hreq_nap_q <= hreq_nap_q - 1'b1;
+      end
+      if (host_nap && (p2_src_q == SrcHwb)) begin
+        hwb_nap_q <= 4'(HostNapCycles);
+      end else if (host_wake) begin
+        hwb_nap_q <= '0;
+      end else if (hwb_nap_q != '0) begin
+        hwb_nap_q <= hwb_nap_q - 1'b1;
+      end
+      if (host_nap && (p2_src_q == SrcHrsp)) begin
+        hrsp_nap_q <= 4'(HostNapCycles);
+      end else if (host_wake) begin
+        hrsp_nap_q <= '0;
+      end else if (hrsp_nap_q != '0) begin
+        hrsp_nap_q <= hrsp_nap_q - 1'b1;
+      end
     end
   end
 
@@ -325,16 +491,16 @@ module ia_slice_pipe
                                        || (d1_victim_valid_q && (p1_req_q.line == d1_victim_line_q)));
   assign d1_set_match  = d1_way_valid_q && (d1_set_q == p1_set_q);
 
+  logic [NumWays-1:0] hold_busy;
+
   always_comb begin
-    excl = cam_rsp_i.busy_ways;
+    excl = cam_rsp_i.busy_ways | hold_busy;
     if (d1_set_match) excl[d1_way_q] = 1'b1;
   end
 
   assign rq_query_valid = p1_client;
 
   // S1 to S2
-  logic               p2_valid_q;
-  src_e               p2_src_q;
   slice_req_t         p2_req_q;
   logic [SlotBits-1:0] p2_slot_q;
   trk_install_t       p2_inst_q;
@@ -373,6 +539,8 @@ module ia_slice_pipe
   always_ff @(posedge clk_i) begin
     if (p1_valid_q) begin
       p2_req_q         <= p1_req_q;
+      p2_agent_q       <= p1_agent_q;
+      p2_hop_q         <= p1_hop_q;
       p2_slot_q        <= p1_slot_q;
       p2_inst_q        <= p1_inst_q;
       p2_set_q         <= p1_set_q;
@@ -430,6 +598,28 @@ module ia_slice_pipe
   assign p2_read   = (p2_req_q.op == OpRead);
   assign p2_stash  = (p2_req_q.op == OpStash);
 
+  // host side of the pass
+  logic               p2_hreq;
+  logic               p2_host;
+  logic               host_held;
+  logic               host_free;
+  logic               host_valid;
+  dir_pass_e          host_pass;
+  logic               host_can_alloc;
+  logic               host_done;
+  logic               host_alloc;
+  logic               host_dir_write;
+  logic [NumAgents-1:0] host_sharers;
+  logic               host_owner;
+  logic               host_go;
+  logic [HoldBits-1:0] host_go_idx;
+  logic               victim_shared;
+  logic               evict_valid;
+  logic               client_dir_ok;
+
+  assign p2_hreq = p2_valid_q && (p2_src_q == SrcHreq);
+  assign p2_host = p2_valid_q && (p2_src_q inside {SrcHreq, SrcHwb, SrcHrsp});
+
   ia_part_repl u_part_repl (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -448,8 +638,9 @@ module ia_slice_pipe
     .occ_o         (occ_o)
   );
 
-  assign victim_entry = p2_row_q[victim_way];
-  assign victim_dirty = (victim_entry.state == StD);
+  assign victim_entry  = p2_row_q[victim_way];
+  assign victim_dirty  = (victim_entry.state == StD);
+  assign victim_shared = (victim_entry.state inside {StC, StD}) && (victim_entry.sharers != '0);
   assign victim_line  = la_of(victim_entry.tag, p2_set_q, slice_t'(SliceId), SetBits);
 
   // resources, with the withhold rule for the oldest waiting pass
@@ -490,7 +681,10 @@ module ia_slice_pipe
       miss_alloc  = 1'b1;
       need_trk    = 1'b1;
       need_victim = victim_dirty;
-      if (p2_read) begin
+      if (p2_hreq) begin
+        kind      = TrkHostFill;
+        need_fill = 1'b1;
+      end else if (p2_read) begin
         kind      = TrkReadMiss;
         need_fill = 1'b1;
       end else if (p2_req_q.full) begin
@@ -557,6 +751,12 @@ module ia_slice_pipe
       end else if (p2_pend_q) begin
         rq_wake_line = 1'b1;
         rq_wake_set  = 1'b1;
+      end else if (host_held) begin
+        rq_wake_line = 1'b1;
+      end else if (p2_hit_q && !client_dir_ok) begin
+        // back-invalidates sent, or no hold entry left to send them from
+        rq_wake_line    = host_free;
+        rq_wake_release = !host_free;
       end else if (p2_hit_q && p2_read) begin
         if (dat_a_ready_i && credit_ok) begin
           do_read_hit = 1'b1;
@@ -567,7 +767,9 @@ module ia_slice_pipe
       end else begin
         short_trk  = need_trk && !trk_ok;
         short_pool = (need_fill || need_victim) && !(pool_have && pool_ok);
-        if (!short_trk && !short_pool && (p2_read || ack_ok)) begin
+        if (miss_alloc && victim_shared && !host_free) begin
+          rq_wake_release = 1'b1;
+        end else if (!short_trk && !short_pool && (p2_read || ack_ok)) begin
           do_alloc = 1'b1;
           success  = 1'b1;
         end else begin
@@ -576,8 +778,40 @@ module ia_slice_pipe
           rq_wake_now     = !short_trk && !short_pool;
         end
       end
+    end else if (host_alloc) begin
+      do_alloc = 1'b1;
     end
   end
+
+  // ===========================================================================
+  // HOST DECISIONS
+  // ===========================================================================
+  // Client hits ask the directory engine before they proceed; misses have
+  // no directory. A host request's miss allocates through the same path.
+  logic client_dir_pass;
+
+  assign client_dir_pass = p2_client && !p2_err_q && !p2_order_q && !p2_lock_q && !p2_pend_q
+                           && !host_held && p2_hit_q;
+  assign client_dir_ok   = host_done;
+  assign host_valid      = (p2_host && !p2_err_q) || client_dir_pass;
+  assign host_can_alloc  = victim_valid && trk_ok && pool_have && pool_ok
+                           && (!victim_shared || host_free);
+  assign evict_valid     = do_alloc && miss_alloc && victim_shared;
+  assign host_nap        = p2_host && !host_done;
+  assign host_wake       = release_i || hold_rel_valid || inst_done_o || pool_freed_i;
+
+  always_comb begin
+    unique case (p2_src_q)
+      SrcHreq: host_pass = DirHostReq;
+      SrcHwb:  host_pass = DirHostWb;
+      SrcHrsp: host_pass = DirHostRsp;
+      default: host_pass = p2_read ? DirClientRd : DirClientWr;
+    endcase
+  end
+
+  assign hreq_ready_o = p2_valid_q && (p2_src_q == SrcHreq) && host_done;
+  assign hwb_ready_o  = p2_valid_q && (p2_src_q == SrcHwb) && host_done;
+  assign hrsp_ready_o = p2_valid_q && (p2_src_q == SrcHrsp) && host_done;
 
   assign rq_done_valid  = p2_client;
   assign rq_done_retry  = !success;
@@ -629,6 +863,14 @@ module ia_slice_pipe
         end
         new_row[victim_way] = new_entry;
       end
+      if (host_dir_write) begin
+        do_row_write                   = 1'b1;
+        new_row[p2_hit_way_q].sharers = host_sharers;
+        new_row[p2_hit_way_q].owner   = host_owner;
+      end
+      if (host_go) begin
+        new_row[p2_hit_way_q].rrpv = '0;
+      end
     end
   end
 
@@ -639,10 +881,14 @@ module ia_slice_pipe
   // data array read of a hit
   // The read is offered only while the registered a_ready_o is high, so it is
   // always taken in the cycle it is decided; otherwise the pass retries.
-  assign dat_a_valid_o    = do_read_hit;
+  // A GO's read carries the top tag bit and its hold entry.
+  dat_tag_t host_tag;
+
+  assign host_tag         = dat_tag_t'(host_go_idx) | (dat_tag_t'(1) << (DatTagBits - 1));
+  assign dat_a_valid_o    = do_read_hit || host_go;
   assign dat_a_req_o.set  = p2_set_q;
   assign dat_a_req_o.way  = p2_hit_way_q;
-  assign dat_a_req_o.tag  = dat_tag_t'({p2_req_q.port, p2_req_q.tid});
+  assign dat_a_req_o.tag  = host_go ? host_tag : dat_tag_t'({p2_req_q.port, p2_req_q.tid});
 
   // tracker allocation
   always_comb begin
@@ -804,8 +1050,8 @@ module ia_slice_pipe
     .wake_set_i     (rq_wake_set),
     .wake_slot_i    (rq_wake_slot),
     .wake_behind_i  (rq_wake_behind),
-    .release_i      (release_i),
-    .release_line_i (release_line_i),
+    .release_i      (rq_release),
+    .release_line_i (rq_release_line),
     .pool_freed_i   (pool_freed_i),
     .row_write_i    (tag_wr_valid_o),
     .row_set_i      (tag_wr_set_o),
@@ -825,7 +1071,7 @@ module ia_slice_pipe
   ) u_rsp (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .issue_i        (do_read_hit),
+    .issue_i        (do_read_hit || host_go),
     .credit_ok_o    (credit_ok),
     .dat_rsp_valid_i(dat_a_rsp_valid_i),
     .dat_rsp_i      (dat_a_rsp_i),
@@ -834,13 +1080,106 @@ module ia_slice_pipe
     .miss_rsp_i     (miss_rsp_i),
     .rsp_valid_o    (rsp_valid_o),
     .rsp_ready_i    (rsp_ready_i),
-    .rsp_o          (rsp_o)
+    .rsp_o          (rsp_o),
+    .go_valid_o     (go_head_valid),
+    .go_tag_o       (go_head_tag),
+    .go_data_o      (go_head_data),
+    .go_poison_o    (go_head_poison),
+    .go_pop_i       (go_head_pop)
   );
+
+  // ===========================================================================
+  // HOST SIDE
+  // ===========================================================================
+
+  ia_slice_pipe_host #(
+    .SetsPerSlice(SetsPerSlice),
+    .HoldEntries (HoldEntries)
+  ) u_host (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .look_valid_i (p1_valid_q),
+    .look_line_i  (p1_req_q.line),
+    .look_set_i   (p1_set_q),
+    .look_busy_o  (hold_busy),
+    .pass_valid_i (host_valid),
+    .pass_i       (host_pass),
+    .agent_i      (p2_agent_q),
+    .op_i         (p2_hop_q),
+    .line_i       (p2_req_q.line),
+    .resident_i   (p2_hit_q),
+    .way_i        (p2_hit_way_q),
+    .entry_i      (p2_row_q[p2_hit_way_q]),
+    .client_lock_i(p2_lock_q || p2_pend_q),
+    .can_alloc_i  (host_can_alloc),
+    .go_res_ok_i  (dat_a_ready_i && credit_ok),
+    .held_o       (host_held),
+    .free_ok_o    (host_free),
+    .done_o       (host_done),
+    .alloc_o      (host_alloc),
+    .dir_write_o  (host_dir_write),
+    .sharers_o    (host_sharers),
+    .owner_o      (host_owner),
+    .go_read_o    (host_go),
+    .go_idx_o     (host_go_idx),
+    .evict_valid_i(evict_valid),
+    .evict_line_i (victim_line),
+    .evict_way_i  (victim_way),
+    .evict_entry_i(victim_entry),
+    .rel_valid_o  (hold_rel_valid),
+    .rel_line_o   (hold_rel_line),
+    .rel_taken_i  (hold_rel_taken),
+    .go_valid_i   (go_head_valid),
+    .go_head_idx_i(go_head_tag[HoldBits-1:0]),
+    .go_data_i    (go_head_data),
+    .go_poison_i  (go_head_poison),
+    .go_pop_o     (go_head_pop),
+    .dbi_valid_o  (dbi_valid_o),
+    .dbi_ready_i  (dbi_ready_i),
+    .dbi_o        (dbi_o),
+    .drsp_valid_o (drsp_valid_o),
+    .drsp_ready_i (drsp_ready_i),
+    .drsp_o       (drsp_o),
+    .ddat_valid_o (ddat_valid_o),
+    .ddat_ready_i (ddat_ready_i),
+    .ddat_o       (ddat_o),
+    .err_o        (err_host_o)
+  );
+
+  // The end of a hold wakes waiting passes like a tracker release, in a
+  // cycle the tracker leaves free.
+  assign hold_rel_taken  = !release_i;
+  assign rq_release      = release_i || hold_rel_valid;
+  assign rq_release_line = release_i ? release_line_i : hold_rel_line;
+
+  // ===========================================================================
+  // COUNTER EVENTS
+  // ===========================================================================
+  slice_stat_t stat_q;
+  logic        stat_hit;
+  logic        stat_miss;
+
+  assign stat_hit  = (p2_client && (do_read_hit || (do_alloc && p2_hit_q))) || host_go;
+  assign stat_miss = do_alloc && !p2_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q.hit            <= stat_hit;
+      stat_q.miss           <= stat_miss;
+      stat_q.part           <= p2_req_q.part;
+      stat_q.stash_wt       <= (do_alloc && p2_stash && (kind == TrkWriteThrough)) ? WtNoWay : WtNone;
+      stat_q.quota_override <= 1'b0;
+    end
+  end
+
+  assign stat_o = stat_q;
 
   // Fields carried for other units or kept for debug only.
   wire unused_ok;
 
-  assign unused_ok = ^{rq_count, ack_count, p2_inst_q.set, p2_inst_q.part, victim_entry.sharers,
+  assign unused_ok = ^{rq_count, ack_count, go_head_tag, p2_inst_q.set, p2_inst_q.part, victim_entry.sharers,
                        victim_entry.owner, victim_entry.rrpv, victim_entry.disabled,
                        victim_entry.reserved};
 

@@ -1,4 +1,4 @@
-// Read response queue of a slice: hit data from the data array merged with miss responses.
+// Read response queue of a slice: hit data from the data array merged with miss responses, and GO data for the host.
 module ia_slice_pipe_rsp
   import ia_llc_pkg::*;
   import ia_slice_pkg::*;
@@ -23,14 +23,28 @@ module ia_slice_pipe_rsp
   // slice output
   output logic        rsp_valid_o,
   input  logic        rsp_ready_i,
-  output slice_rsp_t  rsp_o
+  output slice_rsp_t  rsp_o,
+
+  // GO data at the queue head, kept until both beats are sent
+  output logic        go_valid_o,
+  output tid_t        go_tag_o,
+  output logic [LineBits-1:0] go_data_o,
+  output logic [BeatsPerLine-1:0] go_poison_o,
+  input  logic        go_pop_i
 );
 
   `include "ia_assert.svh"
 
+  // A read for the host carries the top tag bit and its hold in the tid.
+  typedef struct packed {
+    logic       host;
+    slice_rsp_t rsp;
+  } hit_entry_t;
+
   // HIT DATA
   slice_rsp_t                dat_rsp;
-  slice_rsp_t                queue_head;
+  hit_entry_t                dat_entry;
+  hit_entry_t                queue_head;
   logic                      queue_valid;
   logic                      queue_push;
   logic                      queue_pop;
@@ -41,13 +55,16 @@ module ia_slice_pipe_rsp
   assign dat_rsp.tid    = dat_rsp_i.tag[TidBits-1:0];
   assign dat_rsp.poison = dat_rsp_i.poison;
   assign dat_rsp.data   = dat_rsp_i.data;
+  assign dat_entry.host = dat_rsp_i.tag[DatTagBits-1];
+  assign dat_entry.rsp  = dat_rsp;
 
   // The queue head goes first; a fresh response only bypasses an empty queue.
+  // GO data never bypasses, because it stays until its beats are sent.
   logic       hit_valid;
   slice_rsp_t hit_rsp;
 
-  assign hit_valid = queue_valid || dat_rsp_valid_i;
-  assign hit_rsp   = queue_valid ? queue_head : dat_rsp;
+  assign hit_valid = queue_valid ? !queue_head.host : (dat_rsp_valid_i && !dat_entry.host);
+  assign hit_rsp   = queue_valid ? queue_head.rsp : dat_rsp;
 
   // SOURCE CHOICE
   // The source of an offered response is held until it is taken, so the
@@ -83,19 +100,24 @@ module ia_slice_pipe_rsp
     end
   end
 
-  assign queue_pop  = take_hit && fire && queue_valid;
+  assign queue_pop  = (take_hit && fire && queue_valid) || go_pop_i;
   assign queue_push = dat_rsp_valid_i && !(take_hit && fire && !queue_valid);
+
+  assign go_valid_o  = queue_valid && queue_head.host;
+  assign go_tag_o    = queue_head.rsp.tid;
+  assign go_data_o   = queue_head.rsp.data;
+  assign go_poison_o = queue_head.rsp.poison;
 
   ia_fifo #(
     .Depth(Depth),
-    .T    (slice_rsp_t)
+    .T    (hit_entry_t)
   ) u_hit_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (1'b0),
     .in_valid_i (queue_push),
     .in_ready_o (queue_in_ready),
-    .in_data_i  (dat_rsp),
+    .in_data_i  (dat_entry),
     .out_valid_o(queue_valid),
     .out_ready_i(queue_pop),
     .out_data_o (queue_head),
@@ -108,7 +130,7 @@ module ia_slice_pipe_rsp
   logic [CreditBits-1:0] credit_q;
   logic                  credit_back;
 
-  assign credit_back = take_hit && fire;
+  assign credit_back = (take_hit && fire) || go_pop_i;
   assign credit_ok_o = (credit_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,6 +142,7 @@ module ia_slice_pipe_rsp
   end
 
   // ASSERTIONS
+  `IA_ASSERT(GoPopOnlyAtHead, go_pop_i |-> go_valid_o)
   `IA_ASSERT(IssueWithCredit, issue_i |-> credit_q != '0)
   `IA_ASSERT(CreditBound, credit_q <= CreditBits'(Depth))
   `IA_ASSERT(NoQueueOverflow, queue_push |-> queue_in_ready)

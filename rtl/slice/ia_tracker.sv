@@ -112,7 +112,7 @@ module ia_tracker #(
   typedef logic [Entries-1:0] entry_vec_t;
 
   function automatic logic kind_fills(trk_kind_e kind);
-    return kind inside {TrkReadMiss, TrkReadBypass, TrkWriteMiss};
+    return kind inside {TrkReadMiss, TrkReadBypass, TrkWriteMiss, TrkHostFill};
   endfunction
 
   function automatic logic kind_answers(trk_kind_e kind);
@@ -120,15 +120,15 @@ module ia_tracker #(
   endfunction
 
   function automatic logic kind_writes_array(trk_kind_e kind);
-    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit};
+    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkHostFill};
   endfunction
 
   function automatic logic kind_installs(trk_kind_e kind);
-    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc};
+    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkHostFill};
   endfunction
 
   function automatic logic kind_holds_way(trk_kind_e kind);
-    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit};
+    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkHostFill};
   endfunction
 
   function automatic logic kind_has_data(trk_kind_e kind);
@@ -653,7 +653,7 @@ module ia_tracker #(
   assign inst_o.set   = inst_info.set;
   assign inst_o.way   = inst_info.way;
   assign inst_o.part  = inst_info.part;
-  assign inst_o.dirty = (inst_info.kind != TrkReadMiss);
+  assign inst_o.dirty = !(inst_info.kind inside {TrkReadMiss, TrkHostFill});
 
   assign release_o      = rel_valid_q;
   assign release_line_o = rel_line_q;

@@ -164,6 +164,44 @@ module ia_llc_top
     .sl_ack_i      (sl_ack)
   );
 
+  // SLICE HOST CHANNELS
+  // The host port has no slice side yet, so the slices see no host message
+  // and nothing they could send is taken.
+  logic        [NumSlices-1:0] sl_hreq_valid;
+  hreq_msg_t   [NumSlices-1:0] sl_hreq;
+  logic        [NumSlices-1:0] sl_hreq_ready;
+  logic        [NumSlices-1:0] sl_hwb_valid;
+  hwb_msg_t    [NumSlices-1:0] sl_hwb;
+  logic        [NumSlices-1:0] sl_hwb_ready;
+  logic        [NumSlices-1:0] sl_hrsp_valid;
+  hrsp_msg_t   [NumSlices-1:0] sl_hrsp;
+  logic        [NumSlices-1:0] sl_hrsp_ready;
+  logic        [NumSlices-1:0] sl_hdat_valid;
+  hdat_msg_t                   sl_hdat;
+  logic        [NumSlices-1:0] sl_hdat_free;
+  logic        [NumSlices-1:0] sl_dbi_valid;
+  logic        [NumSlices-1:0] sl_dbi_ready;
+  dbi_msg_t    [NumSlices-1:0] sl_dbi;
+  logic        [NumSlices-1:0] sl_drsp_valid;
+  logic        [NumSlices-1:0] sl_drsp_ready;
+  drsp_msg_t   [NumSlices-1:0] sl_drsp;
+  logic        [NumSlices-1:0] sl_ddat_valid;
+  logic        [NumSlices-1:0] sl_ddat_ready;
+  ddat_msg_t   [NumSlices-1:0] sl_ddat;
+  slice_stat_t [NumSlices-1:0] sl_stat;
+
+  assign sl_hreq_valid = '0;
+  assign sl_hreq       = '0;
+  assign sl_hwb_valid  = '0;
+  assign sl_hwb        = '0;
+  assign sl_hrsp_valid = '0;
+  assign sl_hrsp       = '0;
+  assign sl_hdat_valid = '0;
+  assign sl_hdat       = '0;
+  assign sl_dbi_ready  = '0;
+  assign sl_drsp_ready = '0;
+  assign sl_ddat_ready = '0;
+
   // SLICES
   for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
     ia_slice #(
@@ -187,6 +225,28 @@ module ia_llc_top
       .ack_valid_o   (sl_ack_valid[s]),
       .ack_ready_i   (sl_ack_ready[s]),
       .ack_o         (sl_ack[s]),
+      .hreq_valid_i  (sl_hreq_valid[s]),
+      .hreq_ready_o  (sl_hreq_ready[s]),
+      .hreq_i        (sl_hreq[s]),
+      .hwb_valid_i   (sl_hwb_valid[s]),
+      .hwb_ready_o   (sl_hwb_ready[s]),
+      .hwb_i         (sl_hwb[s]),
+      .hrsp_valid_i  (sl_hrsp_valid[s]),
+      .hrsp_ready_o  (sl_hrsp_ready[s]),
+      .hrsp_i        (sl_hrsp[s]),
+      .hdat_valid_i  (sl_hdat_valid[s]),
+      .hdat_i        (sl_hdat),
+      .hdat_free_o   (sl_hdat_free[s]),
+      .dbi_valid_o   (sl_dbi_valid[s]),
+      .dbi_ready_i   (sl_dbi_ready[s]),
+      .dbi_o         (sl_dbi[s]),
+      .drsp_valid_o  (sl_drsp_valid[s]),
+      .drsp_ready_i  (sl_drsp_ready[s]),
+      .drsp_o        (sl_drsp[s]),
+      .ddat_valid_o  (sl_ddat_valid[s]),
+      .ddat_ready_i  (sl_ddat_ready[s]),
+      .ddat_o        (sl_ddat[s]),
+      .agent_part_i  (agent_part),
       .mem_aw_valid_o(mem_aw_valid_o[s]),
       .mem_aw_ready_i(mem_aw_ready_i[s]),
       .mem_aw_o      (mem_aw_o[s]),
@@ -206,6 +266,7 @@ module ia_llc_top
       .quota_i       (quota),
       .occ_o         (occ[s]),
       .occ_approx_o  (occ_approx[s]),
+      .stat_o        (sl_stat[s]),
       .err_o         (slice_err[s])
     );
   end
@@ -241,11 +302,12 @@ module ia_llc_top
     .err_o            (host_err)
   );
 
-  // Host port errors travel in the host slot of slice 0, which the slices
-  // leave idle until the directory engine is built.
+  // Host port errors borrow the host slot of slice 0 until the error log has
+  // a source of its own for them. A slice 0 host error in the same cycle
+  // goes first and the port's event is lost.
   always_comb begin
     err = slice_err;
-    err[0][SliceErrSources-1] = host_err;
+    if (!slice_err[0][SliceErrSources-1].valid) err[0][SliceErrSources-1] = host_err;
   end
 
   // CONFIGURATION
@@ -273,9 +335,10 @@ module ia_llc_top
     .irq_o        (irq_o)
   );
 
-  // The host-agent partition map is used by the directory engine.
-  logic unused_agent_part;
-  assign unused_agent_part = ^agent_part;
+  // The slice counter events wait for their counters in the configuration unit.
+  logic unused_host;
+  assign unused_host = ^{sl_stat, sl_hreq_ready, sl_hwb_ready, sl_hrsp_ready, sl_hdat_free,
+                         sl_dbi_valid, sl_dbi, sl_drsp_valid, sl_drsp, sl_ddat_valid, sl_ddat};
 
   `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
                                                       (cl_ar_ready_o == '0) &&

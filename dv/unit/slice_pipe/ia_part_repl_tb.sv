@@ -56,7 +56,7 @@ module ia_part_repl_tb;
     if (excl[w] || e.disabled || e.state == StP) return 1'b0;
     if (e.state == StI) return !quota.at_max[part];
     if (e.part == part) return 1'b1;
-    return !quota.at_max[part] && !quota.at_min[e.part];
+    return !quota.at_max[part] && !quota.protect[e.part];
   endfunction
 
   function automatic int ref_rank(int w);
@@ -135,7 +135,7 @@ module ia_part_repl_tb;
     part = part_t'($urandom_range(parts - 1));
     for (int p = 0; p < NumParts; p++) begin
       quota.at_max[p] = ($urandom_range(99) < p_quota);
-      quota.at_min[p] = ($urandom_range(99) < p_quota);
+      quota.protect[p] = ($urandom_range(99) < p_quota);
     end
   endtask
 

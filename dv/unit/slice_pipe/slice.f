@@ -1,6 +1,8 @@
 +incdir+rtl/common
 rtl/pkg/ia_llc_pkg.sv
 rtl/pkg/ia_slice_pkg.sv
+rtl/pkg/ia_host_pkg.sv
+rtl/slice/ia_dir_pkg.sv
 rtl/common/ia_fifo.sv
 rtl/common/ia_rr_arb.sv
 rtl/common/ia_ram.sv
