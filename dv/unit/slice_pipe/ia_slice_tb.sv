@@ -2,6 +2,7 @@
 module ia_slice_tb;
   import ia_llc_pkg::*;
   import ia_slice_pkg::*;
+  import ia_host_pkg::*;
 
   localparam int unsigned SliceId      = 0;
   localparam int unsigned SetsPerSlice = ReducedSetsPerSlice;
@@ -52,6 +53,25 @@ module ia_slice_tb;
   occ_count_t   [NumParts-1:0]         occ;
   logic                                occ_approx;
   err_event_t   [SliceErrSources-1:0]  err;
+  logic                                hreq_valid;
+  logic                                hreq_ready;
+  hreq_msg_t                           hreq;
+  logic                                hwb_valid;
+  logic                                hwb_ready;
+  hwb_msg_t                            hwb;
+  logic                                hrsp_valid;
+  logic                                hrsp_ready;
+  hrsp_msg_t                           hrsp;
+  logic                                dbi_valid;
+  logic                                dbi_ready;
+  dbi_msg_t                            dbi;
+  logic                                drsp_valid;
+  logic                                drsp_ready;
+  drsp_msg_t                           drsp;
+  logic                                ddat_valid;
+  logic                                ddat_ready;
+  ddat_msg_t                           ddat;
+  logic [NumAgents-1:0][PartBits-1:0]  agent_part;
 
   ia_slice #(
     .SliceId     (SliceId),
@@ -64,28 +84,28 @@ module ia_slice_tb;
     .req_valid_i   (req_valid),
     .req_ready_o   (req_ready),
     .req_i         (req),
-    .hreq_valid_i  (1'b0),
-    .hreq_ready_o  (),
-    .hreq_i        ('0),
-    .hwb_valid_i   (1'b0),
-    .hwb_ready_o   (),
-    .hwb_i         ('0),
-    .hrsp_valid_i  (1'b0),
-    .hrsp_ready_o  (),
-    .hrsp_i        ('0),
+    .hreq_valid_i  (hreq_valid),
+    .hreq_ready_o  (hreq_ready),
+    .hreq_i        (hreq),
+    .hwb_valid_i   (hwb_valid),
+    .hwb_ready_o   (hwb_ready),
+    .hwb_i         (hwb),
+    .hrsp_valid_i  (hrsp_valid),
+    .hrsp_ready_o  (hrsp_ready),
+    .hrsp_i        (hrsp),
     .hdat_valid_i  (1'b0),
     .hdat_i        ('0),
     .hdat_free_o   (),
-    .dbi_valid_o   (),
-    .dbi_ready_i   (1'b1),
-    .dbi_o         (),
-    .drsp_valid_o  (),
-    .drsp_ready_i  (1'b1),
-    .drsp_o        (),
-    .ddat_valid_o  (),
-    .ddat_ready_i  (1'b1),
-    .ddat_o        (),
-    .agent_part_i  ('0),
+    .dbi_valid_o   (dbi_valid),
+    .dbi_ready_i   (dbi_ready),
+    .dbi_o         (dbi),
+    .drsp_valid_o  (drsp_valid),
+    .drsp_ready_i  (drsp_ready),
+    .drsp_o        (drsp),
+    .ddat_valid_o  (ddat_valid),
+    .ddat_ready_i  (ddat_ready),
+    .ddat_o        (ddat),
+    .agent_part_i  (agent_part),
     .wd_valid_i    (wd_valid),
     .wd_ready_o    (wd_ready),
     .wd_i          (wd),
@@ -1099,6 +1119,323 @@ module ia_slice_tb;
   endtask
 
   // ===========================================================================
+  // HOST AGENTS
+  // ===========================================================================
+  // Eight agents that follow the host agent rules but never modify a line,
+  // so every message they send is dataless. Each inbound channel is a queue
+  // whose head waits at the slice until it is taken.
+  localparam int HostI = 0;
+  localparam int HostS = 1;
+  localparam int HostE = 2;
+
+  typedef struct {
+    int         st;
+    line_data_t val;
+    bit         req_out;
+    bit         go_seen;
+    bit         wb_out;
+    bit         bi_held;
+    bit         bi_data;
+    int         bi_count;
+  } host_line_t;
+
+  host_line_t hl[NumAgents][la_t];
+  hreq_msg_t  hreq_q[$];
+  hwb_msg_t   hwb_q[$];
+  hrsp_msg_t  hrsp_q[$];
+  la_t        host_lines[$];
+  bit         host_on;
+  bit         host_write_open[la_t];  // a client write of the line is in flight
+  line_data_t host_write_old[la_t];
+  int         host_go_count;
+  int         host_bi_count;
+  int         host_wbcmp_count;
+  int         host_fill_count;
+  int         host_victim_count;
+  bit         client_done;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.alloc_valid && dut.alloc.kind == TrkHostFill) host_fill_count++;
+    if (rst_n && dut.u_pipe.evict_valid) host_victim_count++;
+  end
+
+  // a GO whose beats are still arriving
+  bit         go_open;
+  drsp_msg_t  go_msg;
+  line_data_t go_data;
+  int         go_beats;
+
+  function automatic host_line_t hget(int a, la_t line);
+    host_line_t e;
+    if (hl[a].exists(line)) return hl[a][line];
+    e = '{default: 0};
+    return e;
+  endfunction
+
+  initial begin
+    hreq_valid = 1'b0;
+    hwb_valid  = 1'b0;
+    hrsp_valid = 1'b0;
+    hreq       = '0;
+    hwb        = '0;
+    hrsp       = '0;
+    dbi_ready  = 1'b1;
+    drsp_ready = 1'b1;
+    ddat_ready = 1'b1;
+    agent_part = '0;
+    host_on    = 1'b0;
+  end
+
+  // channel heads, held until taken
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (hreq_valid && hreq_ready) void'(hreq_q.pop_front());
+      if (hwb_valid && hwb_ready) void'(hwb_q.pop_front());
+      if (hrsp_valid && hrsp_ready) void'(hrsp_q.pop_front());
+      hreq_valid <= (hreq_q.size() != 0);
+      hwb_valid  <= (hwb_q.size() != 0);
+      hrsp_valid <= (hrsp_q.size() != 0);
+      if (hreq_q.size() != 0) hreq <= hreq_q[0];
+      if (hwb_q.size() != 0) hwb <= hwb_q[0];
+      if (hrsp_q.size() != 0) hrsp <= hrsp_q[0];
+      dbi_ready  <= !host_on || ($urandom_range(99) >= 20);
+      drsp_ready <= !host_on || ($urandom_range(99) >= 20);
+      ddat_ready <= !host_on || ($urandom_range(99) >= 20);
+    end
+  end
+
+  task automatic host_answer(int a, la_t line, bit data_snoop);
+    host_line_t e;
+    hrsp_msg_t  m;
+    e       = hget(a, line);
+    m.agent = agent_t'(a);
+    m.line  = line;
+    if (data_snoop && e.st != HostI && ($urandom_range(1) == 1)) begin
+      m.op = HrspRspS;
+      e.st = HostS;
+    end else begin
+      m.op = HrspRspI;
+      e.st = HostI;
+    end
+    hl[a][line] = e;
+    hrsp_q.push_back(m);
+  endtask
+
+  // outbound messages
+  always @(posedge clk) begin
+    if (rst_n && dbi_valid && dbi_ready) begin
+      host_line_t e;
+      e = hget(dbi.agent, dbi.line);
+      e.bi_count++;
+      if (e.bi_count > 1) fail($sformatf("second back-invalidate to agent %0d line %h", dbi.agent, dbi.line));
+      host_bi_count++;
+      if (e.wb_out) begin
+        e.bi_held = 1'b1;
+        e.bi_data = (dbi.op == DbiSnpData);
+        hl[dbi.agent][dbi.line] = e;
+      end else begin
+        hl[dbi.agent][dbi.line] = e;
+        host_answer(dbi.agent, dbi.line, dbi.op == DbiSnpData);
+      end
+    end
+    if (rst_n && drsp_valid && drsp_ready) begin
+      host_line_t e;
+      e = hget(drsp.agent, drsp.line);
+      if (drsp.op == DrspWbCmp) begin
+        if (!e.wb_out) fail($sformatf("WbCmp to agent %0d line %h with no writeback", drsp.agent, drsp.line));
+        e.wb_out = 1'b0;
+        host_wbcmp_count++;
+        hl[drsp.agent][drsp.line] = e;
+        if (e.bi_held) begin
+          e.bi_held = 1'b0;
+          hl[drsp.agent][drsp.line] = e;
+          host_answer(drsp.agent, drsp.line, e.bi_data);
+        end
+      end else begin
+        if (!e.req_out) fail($sformatf("GO to agent %0d line %h with no request", drsp.agent, drsp.line));
+        if (go_open) fail("GO before the beats of the previous one");
+        go_open  = 1'b1;
+        go_msg   = drsp;
+        go_beats = 0;
+      end
+    end
+    if (rst_n && ddat_valid && ddat_ready) begin
+      if (!go_open) fail("DDAT beat with no GO");
+      if (ddat.agent != go_msg.agent || ddat.line != go_msg.line) fail("DDAT beat of another GO");
+      if (ddat.half != 1'(go_beats)) fail("DDAT beats out of order");
+      if (ddat.poison) fail("GO data poisoned");
+      go_data[ddat.half*BeatBits+:BeatBits] = ddat.data;
+      go_beats++;
+      if (go_beats == 2) begin
+        host_line_t e;
+        la_t        l;
+        l = go_msg.line;
+        e = hget(go_msg.agent, l);
+        if (go_data !== golden_read(l)
+            && !(host_write_open.exists(l) && host_write_open[l] && go_data === host_write_old[l]))
+          fail($sformatf("GO data of line %h differs from the last write", l));
+        e.req_out = 1'b0;
+        e.go_seen = 1'b1;
+        e.st      = (go_msg.op == DrspGoE) ? HostE : HostS;
+        e.val     = go_data;
+        hl[go_msg.agent][l] = e;
+        go_open = 1'b0;
+        host_go_count++;
+      end
+    end
+  end
+
+  // responses taken: the back-invalidate is answered
+  always @(posedge clk) begin
+    if (rst_n && hrsp_valid && hrsp_ready && hrsp.op != HrspGoAck) begin
+      host_line_t e;
+      e = hget(hrsp.agent, hrsp.line);
+      e.bi_count--;
+      hl[hrsp.agent][hrsp.line] = e;
+    end
+  end
+
+  task automatic host_agent_step(bit may_request);
+    int         a;
+    la_t        l;
+    host_line_t e;
+    a = $urandom_range(NumAgents - 1);
+    l = host_lines[$urandom_range(host_lines.size() - 1)];
+    e = hget(a, l);
+    if (e.go_seen) begin
+      hrsp_msg_t m;
+      m.agent   = agent_t'(a);
+      m.op      = HrspGoAck;
+      m.line    = l;
+      e.go_seen = 1'b0;
+      hrsp_q.push_back(m);
+    end else if (e.req_out || e.wb_out) begin
+      return;
+    end else if (may_request && (e.st == HostI || ($urandom_range(2) == 0))) begin
+      hreq_msg_t m;
+      m.agent   = agent_t'(a);
+      m.op      = (e.st == HostS || $urandom_range(1) == 1) ? HreqRdOwn : HreqRdShared;
+      m.line    = l;
+      e.req_out = 1'b1;
+      hreq_q.push_back(m);
+    end else if (e.st != HostI) begin
+      if ($urandom_range(1) == 1) begin
+        hwb_msg_t m;
+        m.agent  = agent_t'(a);
+        m.op     = HwbCleanEvict;
+        m.line   = l;
+        e.wb_out = 1'b1;
+        hwb_q.push_back(m);
+      end
+      e.st = HostI;
+    end
+    hl[a][l] = e;
+  endtask
+
+  // no agent may keep a copy older than a completed client write
+  task automatic host_check_copies(la_t l);
+    for (int a = 0; a < NumAgents; a++) begin
+      host_line_t e;
+      e = hget(a, l);
+      if (e.st != HostI && e.val !== golden_read(l))
+        fail($sformatf("agent %0d keeps a stale copy of line %h after a client write", a, l));
+    end
+  endtask
+
+  task automatic host_client(int ops);
+    for (int n = 0; n < ops; n++) begin
+      la_t l;
+      l = host_lines[$urandom_range(host_lines.size() - 1)];
+      if ($urandom_range(99) < 55) begin
+        do_read(l, "read beside host agents", lat, 3'd5);
+      end else begin
+        line_data_t data;
+        line_strb_t strb;
+        client_op_e op;
+        data = random_line();
+        strb = ($urandom_range(1) == 1) ? line_strb_t'('1) : random_strb();
+        op   = (strb == '1 && $urandom_range(2) == 0) ? OpStash : OpWrite;
+        host_write_open[l] = 1'b1;
+        host_write_old[l]  = golden_read(l);
+        do_write(l, data, strb, "write beside host agents", op, 3'd0);
+        host_write_open[l] = 1'b0;
+        host_check_copies(l);
+      end
+      repeat ($urandom_range(6)) @(posedge clk);
+    end
+  endtask
+
+  function automatic bit host_quiet();
+    if (hreq_q.size() != 0 || hwb_q.size() != 0 || hrsp_q.size() != 0 || go_open) return 1'b0;
+    for (int a = 0; a < NumAgents; a++) begin
+      foreach (hl[a][l]) begin
+        if (hl[a][l].req_out || hl[a][l].wb_out || hl[a][l].go_seen || hl[a][l].bi_count != 0)
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Agents and one client share a few lines of one set, with more lines
+  // than ways so that host-held lines are evicted.
+  task automatic case_host(int steps, int lines);
+    int waited;
+    $display("case: eight host agents and a client on %0d lines of one set", lines);
+    host_lines.delete();
+    for (int t = 0; t < lines; t++) host_lines.push_back(make_line(3000 + t, 120));
+    for (int a = 0; a < NumAgents; a++) agent_part[a] = part_t'(a % 4);
+    host_go_count    = 0;
+    host_bi_count    = 0;
+    host_wbcmp_count = 0;
+    host_fill_count  = 0;
+    host_victim_count = 0;
+    host_on          = 1'b1;
+    stall_pct        = 10;
+    client_done = 1'b0;
+    fork
+      begin
+        // agents keep acknowledging and answering while the client runs
+        for (int n = 0; n < steps || !client_done; n++) begin
+          host_agent_step(n < steps);
+          @(posedge clk);
+        end
+      end
+      begin
+        host_client(steps / 8);
+        client_done = 1'b1;
+      end
+    join
+    // drain: agents only acknowledge and write back
+    waited = 0;
+    while (!host_quiet() && waited < 20000) begin
+      host_agent_step(1'b0);
+      @(posedge clk);
+      waited++;
+    end
+    if (!host_quiet()) begin
+      fail("host traffic did not drain");
+      for (int a = 0; a < NumAgents; a++) begin
+        foreach (hl[a][l]) begin
+          if (hl[a][l].req_out || hl[a][l].wb_out || hl[a][l].go_seen || hl[a][l].bi_count != 0)
+            $display("  agent %0d line %h: request %0b writeback %0b GO seen %0b back-invalidates %0d",
+                     a, l, hl[a][l].req_out, hl[a][l].wb_out, hl[a][l].go_seen, hl[a][l].bi_count);
+        end
+      end
+      $display("  queues: HREQ %0d HWB %0d HRSP %0d, GO open %0b", hreq_q.size(), hwb_q.size(),
+               hrsp_q.size(), go_open);
+    end
+    host_on   = 1'b0;
+    stall_pct = 0;
+    settle(100);
+    foreach (host_lines[i]) do_read(host_lines[i], "read-back after host traffic", lat);
+    $display("  GO %0d, back-invalidates %0d, WbCmp %0d, host fills %0d, host-held victims %0d",
+             host_go_count, host_bi_count, host_wbcmp_count, host_fill_count, host_victim_count);
+    if (host_go_count == 0 || host_bi_count == 0 || host_wbcmp_count == 0 || host_fill_count == 0
+        || host_victim_count == 0)
+      fail("host traffic missed a GO, back-invalidate, WbCmp, host fill or host-held victim");
+  endtask
+
+  // ===========================================================================
   // MAIN
   // ===========================================================================
   initial begin
@@ -1125,6 +1462,10 @@ module ia_slice_tb;
       $display("tag array initialized after %0d cycles", waited);
     end
 
+    if ($test$plusargs("host_only")) begin
+      case_host(20000, 24);
+      settle(200);
+    end else begin
     case_miss_fill_hit();
     case_write_hit();
     case_write_miss();
@@ -1143,6 +1484,9 @@ module ia_slice_tb;
     settle(200);
     case_miss_throughput();
     settle(200);
+    case_host(20000, 24);
+    settle(200);
+    end
 
     for (int s = 0; s < SliceErrSources; s++) begin
       if (err[s].valid) fail($sformatf("error event on source %0d", s));
@@ -1189,6 +1533,12 @@ module ia_slice_tb;
                  dut.u_pipe.kind, dut.u_pipe.do_coal, dut.u_pipe.rq_wake_now, dut.u_pipe.rq_wake_line,
                  dut.u_pipe.rq_wake_release, dut.u_pipe.rq_wake_pool);
       if (mem_ar_valid) $display("%0d AR %h id %0d ready %0b", cycle, mem_ar.addr, mem_ar.id, mem_ar_ready);
+      if (hreq_valid && hreq_ready) $display("%0d HREQ agent %0d op %0d line %h", cycle, hreq.agent, hreq.op, hreq.line);
+      if (hwb_valid && hwb_ready) $display("%0d HWB agent %0d op %0d line %h", cycle, hwb.agent, hwb.op, hwb.line);
+      if (hrsp_valid && hrsp_ready) $display("%0d HRSP agent %0d op %0d line %h", cycle, hrsp.agent, hrsp.op, hrsp.line);
+      if (dbi_valid && dbi_ready) $display("%0d DBI agent %0d op %0d line %h", cycle, dbi.agent, dbi.op, dbi.line);
+      if (drsp_valid && drsp_ready) $display("%0d DRSP agent %0d op %0d line %h", cycle, drsp.agent, drsp.op, drsp.line);
+      if (ddat_valid && ddat_ready) $display("%0d DDAT agent %0d half %0d line %h", cycle, ddat.agent, ddat.half, ddat.line);
       if (dut.alloc_valid)
         $display("%0d ALLOC idx %0d kind %0d set %0d way %0d line %h victim %0b %h", cycle, dut.alloc_idx,
                  dut.alloc.kind, dut.alloc.set, dut.alloc.way, dut.alloc.line, dut.alloc.victim_valid,
