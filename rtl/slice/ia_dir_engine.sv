@@ -118,6 +118,9 @@ module ia_dir_engine
         DirHostWb: begin
           if (is_dirty_wb && !in_i.data_ready) begin
             out_o.retry = 1'b1;
+          end else if (is_dirty_wb && in_i.client_lock) begin
+            // data waits until no client transaction writes the line or its victim
+            out_o.retry = 1'b1;
           end else if (!wb_known && in_i.client_lock) begin
             // the line may be the victim of an older pass that is not set up yet
             out_o.retry = 1'b1;
@@ -154,7 +157,7 @@ module ia_dir_engine
 
         // answers to back-invalidates and GOAck
         DirHostRsp: begin
-          if (rsp_fwd && !in_i.data_ready) begin
+          if (rsp_fwd && (!in_i.data_ready || in_i.client_lock)) begin
             out_o.retry = 1'b1;
           end else if (rsp_goack) begin
             out_o.done = 1'b1;

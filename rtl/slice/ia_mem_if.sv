@@ -17,6 +17,14 @@ module ia_mem_if (
   input  logic [2:0]                             pool_free_i,
   input  ia_llc_pkg::pool_idx_t [2:0]            pool_free_idx_i,
 
+  // host data beats, written at once; the bank of next cycle's beat is kept free
+  input  logic [ia_llc_pkg::PoolBanks-1:0]       hb_next_bank_i,
+  input  logic                                   hb_valid_i,
+  input  ia_llc_pkg::pool_idx_t                  hb_entry_i,
+  input  logic                                   hb_half_i,
+  input  logic                                   hb_poison_i,
+  input  logic [ia_llc_pkg::BeatBits-1:0]        hb_data_i,
+
   // tracker entry fields
   input  ia_llc_pkg::pool_idx_t [ia_llc_pkg::TrackerEntries-1:0] entry_fill_pool_i,
   input  ia_llc_pkg::pool_idx_t [ia_llc_pkg::TrackerEntries-1:0] entry_victim_pool_i,
@@ -213,6 +221,7 @@ module ia_mem_if (
   // tracker's entry mux off the bank select. It is fixed while the fill runs.
   assign rs_entry = rs_entry_q;
   assign rs_go    = rs_valid_q &&
+                    !(hb_valid_i && (bank_of_entry(hb_entry_i) == bank_of_entry(rs_entry))) &&
                     !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(rs_entry))) &&
                     !(mg_write_q && (bank_of_entry(mg_entry_q) == bank_of_entry(rs_entry)));
 
@@ -283,6 +292,7 @@ module ia_mem_if (
 
   always_comb begin
     top_busy = '0;
+    if (hb_valid_i) top_busy[bank_of_entry(hb_entry_i)] = 1'b1;
     if (vh1_valid_q) top_busy[bank_of_entry(vh1_entry_q)] = 1'b1;
     if (rs_go) top_busy[bank_of_entry(rs_entry)] = 1'b1;
   end
@@ -366,9 +376,11 @@ module ia_mem_if (
     return merged;
   endfunction
 
-  assign mg_go[0] = !mg_write_q && mg_want[0] && !top_busy[bank_of_entry(lane_entry[0])];
+  assign mg_go[0] = !mg_write_q && mg_want[0] && !top_busy[bank_of_entry(lane_entry[0])] &&
+                    !hb_next_bank_i[bank_of_entry(lane_entry[0])];
   assign mg_go[1] = !mg_write_q && mg_want[1] && !mg_want[0] &&
-                    !top_busy[bank_of_entry(lane_entry[1])];
+                    !top_busy[bank_of_entry(lane_entry[1])] &&
+                    !hb_next_bank_i[bank_of_entry(lane_entry[1])];
 
   always_comb begin
     mg_busy = '0;
@@ -418,7 +430,7 @@ module ia_mem_if (
 
   logic [Banks-1:0] b_blocked;
 
-  assign b_blocked         = top_busy | lane_busy | mg_busy;
+  assign b_blocked         = top_busy | lane_busy | mg_busy | hb_next_bank_i;
   // The entry lookup is only meaningful under valid, so ready is held high
   // otherwise and never carries an unknown tag into the data array.
   assign dat_b_rsp_ready_o = !(dat_b_rsp_valid_i && b_blocked[bank_of_entry(b_entry)]);
@@ -503,6 +515,19 @@ module ia_mem_if (
     end
   end
 
+  // HOST BEAT ROW
+  pool_row_t hb_row;
+
+  ia_data_beat_enc u_hb_enc (
+    .data_i  (hb_data_i),
+    .poison_i(hb_poison_i),
+    .check_o (hb_row.check)
+  );
+
+  assign hb_row.data   = hb_data_i;
+  assign hb_row.poison = hb_poison_i;
+  assign hb_row.strb   = '1;
+
   // BANK PORTS
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -510,7 +535,12 @@ module ia_mem_if (
       bank_we[bank]    = 1'b0;
       bank_addr[bank]  = '0;
       bank_wdata[bank] = rs_row;
-      if (vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_t'(bank))) begin
+      if (hb_valid_i && (bank_of_entry(hb_entry_i) == bank_t'(bank))) begin
+        bank_ce[bank]    = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_addr[bank]  = row_of(hb_entry_i, hb_half_i);
+        bank_wdata[bank] = hb_row;
+      end else if (vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(vh1_entry_q, 1'b1);
@@ -825,6 +855,9 @@ module ia_mem_if (
 `endif
 
   `IA_ASSERT(WriteFifoNeverFull, rd_land_q[MemReader] |-> wfifo_in_ready)
+  `IA_ASSERT(HostBeatOwnsBank, hb_valid_i |->
+             !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(hb_entry_i))) &&
+             !(mg_write_q && (bank_of_entry(mg_entry_q) == bank_of_entry(hb_entry_i))))
   `IA_ASSERT(MergeHeldByLane, mg_write_q |->
              wd_valid_i[mg_lane_q] && mg_want[mg_lane_q] && (wd_i[mg_lane_q].half == mg_half_q) &&
              (lane_entry[mg_lane_q] == mg_entry_q))

@@ -21,6 +21,8 @@ module ia_miss_path #(
 
   // allocation and coalescing
   output logic [ia_llc_pkg::TrackerBits:0]       trk_free_o,
+  output logic                                   trk_host_free_o,
+  input  logic                                   alloc_host_i,
   input  logic                                   alloc_valid_i,
   input  ia_slice_pkg::trk_alloc_t               alloc_i,
   output ia_llc_pkg::trk_idx_t                   alloc_idx_o,
@@ -45,6 +47,16 @@ module ia_miss_path #(
   output logic                                   release_o,
   output ia_llc_pkg::la_t                        release_line_o,
   output logic                                   pool_freed_o,
+  output logic [2:0]                             pool_free_o,
+  output ia_llc_pkg::pool_idx_t [2:0]            pool_free_idx_o,
+
+  // host data beats into the pool
+  input  logic [ia_llc_pkg::PoolBanks-1:0]       hb_next_bank_i,
+  input  logic                                   hb_valid_i,
+  input  ia_llc_pkg::pool_idx_t                  hb_entry_i,
+  input  logic                                   hb_half_i,
+  input  logic                                   hb_poison_i,
+  input  logic [ia_llc_pkg::BeatBits-1:0]        hb_data_i,
 
   // data array port B
   output logic                                   dat_b_valid_o,
@@ -157,6 +169,8 @@ module ia_miss_path #(
     .cam_set_i          (cam_set_i),
     .cam_rsp_o          (cam_rsp_o),
     .trk_free_o         (trk_free_o),
+    .host_free_o        (trk_host_free_o),
+    .alloc_host_i       (alloc_host_i),
     .alloc_valid_i      (alloc_valid_i),
     .alloc_i            (alloc_i),
     .alloc_idx_o        (alloc_idx_o),
@@ -234,6 +248,12 @@ module ia_miss_path #(
     .pool_freed_o       (pool_freed_o),
     .pool_free_i        (pool_free),
     .pool_free_idx_i    (pool_free_idx),
+    .hb_next_bank_i     (hb_next_bank_i),
+    .hb_valid_i         (hb_valid_i),
+    .hb_entry_i         (hb_entry_i),
+    .hb_half_i          (hb_half_i),
+    .hb_poison_i        (hb_poison_i),
+    .hb_data_i          (hb_data_i),
     .entry_fill_pool_i  (entry_fill_pool),
     .entry_victim_pool_i(entry_victim_pool),
     .entry_line_i       (entry_line),
@@ -301,6 +321,9 @@ module ia_miss_path #(
     .mem_r_i            (mem_r_i),
     .err_o              (err_o)
   );
+
+  assign pool_free_o     = pool_free;
+  assign pool_free_idx_o = pool_free_idx;
 
   // Address bits above the physical width are driven as zero.
   always_comb begin

@@ -30,7 +30,9 @@ module ia_pool_alloc (
   localparam int unsigned PerBank = PoolEntries / PoolBanks;
   localparam int unsigned Lanes = WdLanes;
   localparam int unsigned Slots = WdLanes + 2;  // lane candidates first, then the pipe's
-  localparam pool_idx_t HostEntry = pool_idx_t'(PoolEntries - 1);
+  // The top entries hold host data beats; the host side allocates and frees
+  // them itself, so they never enter the free list.
+  localparam logic [PoolEntries-1:0] HostMask = ~((PoolEntries)'(0)) << (PoolEntries - PoolHostEntries);
   localparam logic [PoolBits-1:0] ClientCap = PoolBits'(PoolClientCap);
 
   typedef logic [PoolBankBits-1:0] bank_t;
@@ -181,7 +183,7 @@ module ia_pool_alloc (
     client_freed = '0;
     client_frees = '0;
     for (int unsigned port = 0; port < 3; port++) begin
-      if (pool_free_i[port]) begin
+      if (pool_free_i[port] && !HostMask[pool_free_idx_i[port]]) begin
         freed[pool_free_idx_i[port]] = 1'b1;
         if (client_q[pool_free_idx_i[port]]) begin
           client_freed[pool_free_idx_i[port]] = 1'b1;
@@ -193,7 +195,7 @@ module ia_pool_alloc (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q         <= ~(Entries'(1) << HostEntry);
+      free_q         <= ~HostMask;
       client_q       <= '0;
       client_count_q <= '0;
       cand_valid_q   <= '0;
@@ -244,7 +246,7 @@ module ia_pool_alloc (
   end
 
   `IA_ASSERT(ClientShareCapped, client_count_q <= ClientCap)
-  `IA_ASSERT(HostEntryNeverFree, !free_q[HostEntry] && (held[HostEntry] == 1'b0))
+  `IA_ASSERT(HostEntriesNeverFree, ((free_q | held) & HostMask) == '0)
   `IA_ASSERT(FreeNotHeld, (free_q & held) == '0)
   `IA_ASSERT(FreedWasBusy, (freed & (free_q | held)) == '0)
   `IA_ASSERT(TakeOnlyValid, (pool_take_i & ~pool_cand_valid_o) == '0)

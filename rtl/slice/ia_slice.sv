@@ -165,6 +165,16 @@ module ia_slice
   set_t                 cam_set;
   trk_cam_rsp_t         cam_rsp;
   logic [TrackerBits:0] trk_free;
+  logic                 trk_host_free;
+  logic                 alloc_host;
+  logic [2:0]           pool_free;
+  pool_idx_t [2:0]      pool_free_idx;
+  logic [PoolBanks-1:0] hb_next_bank;
+  logic                 hb_valid;
+  pool_idx_t            hb_entry;
+  logic                 hb_half;
+  logic                 hb_poison;
+  logic [BeatBits-1:0]  hb_data;
   logic                 alloc_valid;
   trk_alloc_t           alloc;
   trk_idx_t             alloc_idx;
@@ -210,6 +220,8 @@ module ia_slice
     .cam_set_i        (cam_set),
     .cam_rsp_o        (cam_rsp),
     .trk_free_o       (trk_free),
+    .trk_host_free_o  (trk_host_free),
+    .alloc_host_i     (alloc_host),
     .alloc_valid_i    (alloc_valid),
     .alloc_i          (alloc),
     .alloc_idx_o      (alloc_idx),
@@ -228,6 +240,14 @@ module ia_slice
     .release_o        (release_event),
     .release_line_o   (release_line),
     .pool_freed_o     (pool_freed),
+    .pool_free_o      (pool_free),
+    .pool_free_idx_o  (pool_free_idx),
+    .hb_next_bank_i   (hb_next_bank),
+    .hb_valid_i       (hb_valid),
+    .hb_entry_i       (hb_entry),
+    .hb_half_i        (hb_half),
+    .hb_poison_i      (hb_poison),
+    .hb_data_i        (hb_data),
     .dat_b_valid_o    (dat_b_valid),
     .dat_b_ready_i    (dat_b_ready),
     .dat_b_req_o      (dat_b_req),
@@ -280,6 +300,9 @@ module ia_slice
     .hrsp_valid_i     (hrsp_valid_i),
     .hrsp_ready_o     (hrsp_ready_o),
     .hrsp_i           (hrsp_i),
+    .hdat_valid_i     (hdat_valid_i),
+    .hdat_i           (hdat_i),
+    .hdat_free_o      (hdat_free_o),
     .dbi_valid_o      (dbi_valid_o),
     .dbi_ready_i      (dbi_ready_i),
     .dbi_o            (dbi_o),
@@ -317,6 +340,8 @@ module ia_slice
     .cam_set_o        (cam_set),
     .cam_rsp_i        (cam_rsp),
     .trk_free_i       (trk_free),
+    .trk_host_free_i  (trk_host_free),
+    .alloc_host_o     (alloc_host),
     .alloc_valid_o    (alloc_valid),
     .alloc_o          (alloc),
     .alloc_idx_i      (alloc_idx),
@@ -335,6 +360,14 @@ module ia_slice
     .release_i        (release_event),
     .release_line_i   (release_line),
     .pool_freed_i     (pool_freed),
+    .pool_free_i      (pool_free),
+    .pool_free_idx_i  (pool_free_idx),
+    .hb_next_bank_o   (hb_next_bank),
+    .hb_valid_o       (hb_valid),
+    .hb_entry_o       (hb_entry),
+    .hb_half_o        (hb_half),
+    .hb_poison_o      (hb_poison),
+    .hb_data_o        (hb_data),
     .miss_rsp_valid_i (miss_rsp_valid),
     .miss_rsp_ready_o (miss_rsp_ready),
     .miss_rsp_i       (miss_rsp),
@@ -349,11 +382,6 @@ module ia_slice
 
   assign init_done_o = tag_init_done;
 
-  // Host data beats are not stored yet, so no HDAT space is ever freed.
-  assign hdat_free_o = 1'b0;
-
-  logic unused_hdat;
-  assign unused_hdat = ^{hdat_valid_i, hdat_i};
 
   // ASSERTIONS
   `IA_ASSERT(NoRequestBeforeInit, !init_done_o |-> !req_ready_o && (wd_ready_o == '0))

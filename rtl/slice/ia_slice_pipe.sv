@@ -31,6 +31,9 @@ module ia_slice_pipe
   input  logic                                  hrsp_valid_i,
   output logic                                  hrsp_ready_o,
   input  hrsp_msg_t                             hrsp_i,
+  input  logic                                  hdat_valid_i,
+  input  hdat_msg_t                             hdat_i,
+  output logic                                  hdat_free_o,
   output logic                                  dbi_valid_o,
   input  logic                                  dbi_ready_i,
   output dbi_msg_t                              dbi_o,
@@ -76,6 +79,8 @@ module ia_slice_pipe
   output set_t                                  cam_set_o,
   input  trk_cam_rsp_t                          cam_rsp_i,
   input  logic          [TrackerBits:0]         trk_free_i,
+  input  logic                                  trk_host_free_i,
+  output logic                                  alloc_host_o,
   output logic                                  alloc_valid_o,
   output trk_alloc_t                            alloc_o,
   input  trk_idx_t                              alloc_idx_i,
@@ -94,6 +99,14 @@ module ia_slice_pipe
   input  logic                                  release_i,
   input  la_t                                   release_line_i,
   input  logic                                  pool_freed_i,
+  input  logic          [2:0]                   pool_free_i,
+  input  pool_idx_t     [2:0]                   pool_free_idx_i,
+  output logic          [PoolBanks-1:0]         hb_next_bank_o,
+  output logic                                  hb_valid_o,
+  output pool_idx_t                             hb_entry_o,
+  output logic                                  hb_half_o,
+  output logic                                  hb_poison_o,
+  output logic          [BeatBits-1:0]          hb_data_o,
   input  logic                                  miss_rsp_valid_i,
   output logic                                  miss_rsp_ready_o,
   input  slice_rsp_t                            miss_rsp_i,
@@ -615,6 +628,10 @@ module ia_slice_pipe
   logic [HoldBits-1:0] host_go_idx;
   logic               victim_shared;
   logic               evict_valid;
+  logic               host_data_alloc;
+  logic               host_data_line;
+  pool_idx_t          host_data_entry;
+  logic               host_data_trk_ok;
   logic               client_dir_ok;
 
   assign p2_hreq = p2_valid_q && (p2_src_q == SrcHreq);
@@ -674,7 +691,11 @@ module ia_slice_pipe
     need_fill   = 1'b0;
     need_victim = 1'b0;
     miss_alloc  = 1'b0;
-    if (p2_hit_q) begin
+    if (p2_host && (p2_src_q != SrcHreq)) begin
+      // host data into the resident line, or through to memory
+      kind     = host_data_line ? TrkWriteHit : TrkWriteThrough;
+      need_trk = 1'b1;
+    end else if (p2_hit_q) begin
       kind     = TrkWriteHit;
       need_trk = !p2_read;
     end else if (victim_valid) begin
@@ -778,7 +799,7 @@ module ia_slice_pipe
           rq_wake_now     = !short_trk && !short_pool;
         end
       end
-    end else if (host_alloc) begin
+    end else if (host_alloc || host_data_alloc) begin
       do_alloc = 1'b1;
     end
   end
@@ -797,6 +818,7 @@ module ia_slice_pipe
   assign host_can_alloc  = victim_valid && trk_ok && pool_have && pool_ok
                            && (!victim_shared || host_free);
   assign evict_valid     = do_alloc && miss_alloc && victim_shared;
+  assign host_data_trk_ok = ((trk_free_i != '0) && !wh_trk_q) || trk_host_free_i;
   assign host_nap        = p2_host && !host_done;
   assign host_wake       = release_i || hold_rel_valid || inst_done_o || pool_freed_i;
 
@@ -903,14 +925,15 @@ module ia_slice_pipe
     alloc_o.victim_way   = victim_way;
     alloc_o.fill_pool    = need_fill ? fill_pool : '0;
     alloc_o.victim_pool  = need_victim ? victim_pool : '0;
-    alloc_o.data_pool    = p2_req_q.pool;
-    alloc_o.data_full    = p2_req_q.full;
+    alloc_o.data_pool    = host_data_alloc ? host_data_entry : p2_req_q.pool;
+    alloc_o.data_full    = host_data_alloc || p2_req_q.full;
     alloc_o.port         = p2_req_q.port;
     alloc_o.tid          = p2_req_q.tid;
     alloc_o.poison_fill  = p2_poison_q;
   end
 
   assign alloc_valid_o = do_alloc;
+  assign alloc_host_o  = host_data_alloc;
   assign pool_take_o   = do_alloc ? take : 2'b00;
 
   // coalescing
@@ -1099,6 +1122,7 @@ module ia_slice_pipe
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .look_valid_i (p1_valid_q),
+    .look_agent_i (p1_agent_q),
     .look_line_i  (p1_req_q.line),
     .look_set_i   (p1_set_q),
     .look_busy_o  (hold_busy),
@@ -1113,6 +1137,7 @@ module ia_slice_pipe
     .client_lock_i(p2_lock_q || p2_pend_q),
     .can_alloc_i  (host_can_alloc),
     .go_res_ok_i  (dat_a_ready_i && credit_ok),
+    .data_trk_ok_i(host_data_trk_ok),
     .held_o       (host_held),
     .free_ok_o    (host_free),
     .done_o       (host_done),
@@ -1122,6 +1147,20 @@ module ia_slice_pipe
     .owner_o      (host_owner),
     .go_read_o    (host_go),
     .go_idx_o     (host_go_idx),
+    .data_alloc_o (host_data_alloc),
+    .data_line_o  (host_data_line),
+    .data_entry_o (host_data_entry),
+    .hdat_valid_i (hdat_valid_i),
+    .hdat_i       (hdat_i),
+    .hdat_free_o  (hdat_free_o),
+    .hb_next_bank_o(hb_next_bank_o),
+    .hb_valid_o   (hb_valid_o),
+    .hb_entry_o   (hb_entry_o),
+    .hb_half_o    (hb_half_o),
+    .hb_poison_o  (hb_poison_o),
+    .hb_data_o    (hb_data_o),
+    .pool_free_i  (pool_free_i),
+    .pool_free_idx_i(pool_free_idx_i),
     .evict_valid_i(evict_valid),
     .evict_line_i (victim_line),
     .evict_way_i  (victim_way),
@@ -1160,7 +1199,7 @@ module ia_slice_pipe
   logic        stat_miss;
 
   assign stat_hit  = (p2_client && (do_read_hit || (do_alloc && p2_hit_q))) || host_go;
-  assign stat_miss = do_alloc && !p2_hit_q;
+  assign stat_miss = do_alloc && !p2_hit_q && (p2_client || p2_hreq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -15,6 +15,7 @@ module ia_slice_pipe_host
 
   // S1 lookup
   input  logic                          look_valid_i,
+  input  agent_t                        look_agent_i,
   input  la_t                           look_line_i,
   input  set_t                          look_set_i,
   output logic          [NumWays-1:0]   look_busy_o,
@@ -31,6 +32,7 @@ module ia_slice_pipe_host
   input  logic                          client_lock_i,
   input  logic                          can_alloc_i,
   input  logic                          go_res_ok_i,    // data array read and response credit
+  input  logic                          data_trk_ok_i,  // a tracker entry for host data
   output logic                          held_o,         // line under a host hold
   output logic                          free_ok_o,      // a hold entry is free
   output logic                          done_o,
@@ -40,6 +42,22 @@ module ia_slice_pipe_host
   output logic                          owner_o,
   output logic                          go_read_o,
   output logic          [HoldBits-1:0]  go_idx_o,
+  output logic                          data_alloc_o,   // host data to the line or to memory
+  output logic                          data_line_o,
+  output pool_idx_t                     data_entry_o,
+
+  // host data beats
+  input  logic                          hdat_valid_i,
+  input  hdat_msg_t                     hdat_i,
+  output logic                          hdat_free_o,
+  output logic          [PoolBanks-1:0] hb_next_bank_o,
+  output logic                          hb_valid_o,
+  output pool_idx_t                     hb_entry_o,
+  output logic                          hb_half_o,
+  output logic                          hb_poison_o,
+  output logic          [BeatBits-1:0]  hb_data_o,
+  input  logic          [2:0]           pool_free_i,
+  input  pool_idx_t     [2:0]           pool_free_idx_i,
 
   // eviction of a host-held way by the same pass
   input  logic                          evict_valid_i,
@@ -141,6 +159,41 @@ module ia_slice_pipe_host
   assign held_o = p2_hit_q;
 
   // ===========================================================================
+  // HOST DATA
+  // ===========================================================================
+  logic      data_ready;
+  pool_idx_t data_entry;
+  logic      data_claim;
+  logic      data_drop;
+  logic      beat_lost;
+  la_t       beat_lost_line;
+
+  ia_dir_hdat u_hdat (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .hdat_valid_i   (hdat_valid_i),
+    .hdat_i         (hdat_i),
+    .hdat_free_o    (hdat_free_o),
+    .drop_o         (beat_lost),
+    .drop_line_o    (beat_lost_line),
+    .next_bank_o    (hb_next_bank_o),
+    .wr_valid_o     (hb_valid_o),
+    .wr_entry_o     (hb_entry_o),
+    .wr_half_o      (hb_half_o),
+    .wr_poison_o    (hb_poison_o),
+    .wr_data_o      (hb_data_o),
+    .look_agent_i   (look_agent_i),
+    .look_line_i    (look_line_i),
+    .look_valid_i   (look_valid_i),
+    .ready_o        (data_ready),
+    .entry_o        (data_entry),
+    .claim_i        (data_claim),
+    .drop_claim_i   (data_drop),
+    .pool_free_i    (pool_free_i),
+    .pool_free_idx_i(pool_free_idx_i)
+  );
+
+  // ===========================================================================
   // DECISIONS
   // ===========================================================================
   dir_in_t  main_in;
@@ -160,7 +213,7 @@ module ia_slice_pipe_host
     main_in.client_lock = client_lock_i;
     main_in.hold        = p2_hit_q ? rd_hold : '0;
     main_in.can_alloc   = can_alloc_i;
-    main_in.data_ready  = 1'b0;
+    main_in.data_ready  = data_ready;
   end
 
   always_comb begin
@@ -193,12 +246,21 @@ module ia_slice_pipe_host
   logic main_new;
   logic wb_ok;
   logic commit;
+  logic data_moves;
 
-  assign main_new = main_out.hold_write && !p2_hit_q;
-  assign commit   = pass_valid_i
-                    && (!main_new || free_ok_o)
-                    && (!main_out.go_valid || go_res_ok_i)
-                    && (!main_out.wbcmp || wb_ok);
+  assign main_new   = main_out.hold_write && !p2_hit_q;
+  assign data_moves = main_out.data inside {DataToLine, DataToVictim, DataToMemory};
+  assign commit     = pass_valid_i
+                      && (!main_new || free_ok_o)
+                      && (!main_out.go_valid || go_res_ok_i)
+                      && (!main_out.wbcmp || wb_ok)
+                      && (!data_moves || data_trk_ok_i);
+
+  assign data_claim   = commit && data_moves;
+  assign data_drop    = commit && (main_out.data == DataDrop);
+  assign data_alloc_o = data_claim;
+  assign data_line_o  = (main_out.data == DataToLine);
+  assign data_entry_o = data_entry;
 
   assign done_o      = commit && main_out.done;
   assign alloc_o     = commit && main_out.alloc;
@@ -318,11 +380,20 @@ module ia_slice_pipe_host
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      err_q.valid <= commit && (main_out.err != ErrNone);
-      err_q.kind  <= main_out.err;
-      err_q.line  <= line_i;
-      err_q.set   <= set_of(line_i, SetBits);
-      err_q.way   <= way_i;
+      // A beat with no slot left is lost; it is logged when no pass reports.
+      if (commit && (main_out.err != ErrNone)) begin
+        err_q.valid <= 1'b1;
+        err_q.kind  <= main_out.err;
+        err_q.line  <= line_i;
+        err_q.set   <= set_of(line_i, SetBits);
+        err_q.way   <= way_i;
+      end else begin
+        err_q.valid <= beat_lost;
+        err_q.kind  <= ErrHostProto;
+        err_q.line  <= beat_lost_line;
+        err_q.set   <= set_of(beat_lost_line, SetBits);
+        err_q.way   <= '0;
+      end
     end
   end
 
@@ -330,7 +401,7 @@ module ia_slice_pipe_host
 
   logic unused_ok;
 
-  assign unused_ok = ^{wb_count, main_out.set_dirty, main_out.data, main_out.victim_wb,
+  assign unused_ok = ^{wb_count, main_out.set_dirty, main_out.victim_wb,
                        main_out.release_hold, main_out.dbi_valid, main_out.dbi_agents,
                        main_out.dbi_op, main_out.retry, evict_out, entry_i.tag, entry_i.part,
                        entry_i.rrpv, entry_i.disabled, entry_i.reserved, evict_entry_i.tag,

@@ -14,6 +14,8 @@ module ia_tracker #(
 
   // allocation and coalescing
   output logic [ia_llc_pkg::TrackerBits:0]            trk_free_o,
+  output logic                                        host_free_o,   // reserved entry is free
+  input  logic                                        alloc_host_i,  // host data may take it
   input  logic                                        alloc_valid_i,
   input  ia_slice_pkg::trk_alloc_t                    alloc_i,
   output ia_llc_pkg::trk_idx_t                        alloc_idx_o,
@@ -205,7 +207,7 @@ module ia_tracker #(
 
   always_comb begin
     free_vec    = ~valid_q;
-    free_vec[HostEntry] = 1'b0;
+    free_vec[HostEntry] = !valid_q[HostEntry] && alloc_host_i;
     alloc_idx_o = '0;
     alloc_found = 1'b0;
     for (int e = Entries - 1; e >= 0; e--) begin
@@ -216,8 +218,9 @@ module ia_tracker #(
     end
   end
 
-  assign alloc_fire = alloc_valid_i && alloc_found;
-  assign trk_free_o = free_count_q;
+  assign alloc_fire  = alloc_valid_i && alloc_found;
+  assign trk_free_o  = free_count_q;
+  assign host_free_o = !valid_q[HostEntry];
 
   // COALESCING
   logic     wt_found;
@@ -570,14 +573,16 @@ module ia_tracker #(
 
   // FREE COUNT
   logic rel_counts;
+  logic alloc_counts;
 
-  assign rel_counts = rel_load && (rel_pick != trk_idx_t'(HostEntry));
+  assign rel_counts   = rel_load && (rel_pick != trk_idx_t'(HostEntry));
+  assign alloc_counts = alloc_fire && (alloc_idx_o != trk_idx_t'(HostEntry));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_count_q <= CountBits'(Entries - 1);
     end else begin
-      free_count_q <= free_count_q - CountBits'(alloc_fire) + CountBits'(rel_counts);
+      free_count_q <= free_count_q - CountBits'(alloc_counts) + CountBits'(rel_counts);
     end
   end
 
@@ -694,8 +699,10 @@ module ia_tracker #(
   end
 
   `IA_ASSERT(FreeCountMatches, free_count_q == free_recount)
-  `IA_ASSERT(AllocOnlyWhenFree, alloc_valid_i |-> (free_count_q != '0) && alloc_found)
-  `IA_ASSERT(AllocNeverHostEntry, alloc_fire |-> alloc_idx_o != trk_idx_t'(HostEntry))
+  `IA_ASSERT(AllocOnlyWhenFree, alloc_valid_i |->
+             ((free_count_q != '0) || (alloc_host_i && host_free_o)) && alloc_found)
+  `IA_ASSERT(HostEntryOnlyForHost, alloc_fire && (alloc_idx_o == trk_idx_t'(HostEntry)) |->
+             alloc_host_i)
   `IA_ASSERT(CoalOnLiveEntry, coal_valid_i |-> valid_q[coal_idx_i])
   `IA_ASSERT(InstDoneExpected, inst_done_i |->
              valid_q[inst_done_idx_i] && inst_sent_q[inst_done_idx_i] &&

@@ -13,6 +13,7 @@ rtl/slice/ia_slice_pipe_rsp.sv
 rtl/slice/ia_slice_pipe_err.sv
 rtl/slice/ia_dir_engine.sv
 rtl/slice/ia_dir_hold.sv
+rtl/slice/ia_dir_hdat.sv
 rtl/slice/ia_slice_pipe_host.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv

@@ -141,7 +141,7 @@ module ia_dir_engine_tb;
       end
 
       KWb: begin
-        if (op == 0 && !ready) begin
+        if (op == 0 && (!ready || l.clock)) begin
           e.retry = 1;
         end else if (!vict && !l.res && l.clock) begin
           e.retry = 1;
@@ -177,7 +177,7 @@ module ia_dir_engine_tb;
       end
 
       KRsp: begin
-        if ((op == 2 || op == 3) && !ready) begin
+        if ((op == 2 || op == 3) && (!ready || l.clock)) begin
           e.retry = 1;
         end else if (op == 4) begin
           e.done = 1;

@@ -93,9 +93,9 @@ module ia_slice_tb;
     .hrsp_valid_i  (hrsp_valid),
     .hrsp_ready_o  (hrsp_ready),
     .hrsp_i        (hrsp),
-    .hdat_valid_i  (1'b0),
-    .hdat_i        ('0),
-    .hdat_free_o   (),
+    .hdat_valid_i  (hdat_valid),
+    .hdat_i        (hdat),
+    .hdat_free_o   (hdat_free),
     .dbi_valid_o   (dbi_valid),
     .dbi_ready_i   (dbi_ready),
     .dbi_o         (dbi),
@@ -1121,12 +1121,14 @@ module ia_slice_tb;
   // ===========================================================================
   // HOST AGENTS
   // ===========================================================================
-  // Eight agents that follow the host agent rules but never modify a line,
-  // so every message they send is dataless. Each inbound channel is a queue
-  // whose head waits at the slice until it is taken.
+  // Eight agents that follow the host agent rules. Each inbound channel is a
+  // queue whose head waits at the slice until it is taken; data beats go out
+  // on their own, at most 16 beats ahead of the slice's frees.
   localparam int HostI = 0;
   localparam int HostS = 1;
   localparam int HostE = 2;
+  localparam int HostM = 3;
+  localparam int HdatCreditsTb = 16;
 
   typedef struct {
     int         st;
@@ -1144,6 +1146,12 @@ module ia_slice_tb;
   hwb_msg_t   hwb_q[$];
   hrsp_msg_t  hrsp_q[$];
   la_t        host_lines[$];
+  hdat_msg_t  beat_q[$];
+  int         hdat_credit;
+  logic       hdat_valid;
+  hdat_msg_t  hdat;
+  logic       hdat_free;
+  line_data_t history[la_t][$];  // values each line took, in order
   bit         host_on;
   bit         host_write_open[la_t];  // a client write of the line is in flight
   line_data_t host_write_old[la_t];
@@ -1184,7 +1192,59 @@ module ia_slice_tb;
     ddat_ready = 1'b1;
     agent_part = '0;
     host_on    = 1'b0;
+    hdat_valid = 1'b0;
+    hdat       = '0;
+    hdat_credit = HdatCreditsTb;
   end
+
+  // data beats, one a cycle with gaps, within the credits
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int give;
+      give = 0;
+      if (hdat_free) give = 1;
+      if (beat_q.size() != 0 && hdat_credit + give > 0 && ($urandom_range(2) != 0)) begin
+        int pick;
+        pick = (beat_q.size() > 1 && $urandom_range(3) == 0) ? 1 : 0;
+        hdat        <= beat_q[pick];
+        hdat_valid  <= 1'b1;
+        beat_q.delete(pick);
+        hdat_credit = hdat_credit + give - 1;
+      end else begin
+        hdat_valid  <= 1'b0;
+        hdat_credit = hdat_credit + give;
+      end
+      if (hdat_credit > HdatCreditsTb) fail("more HDAT space freed than used");
+    end
+  end
+
+  int host_data_msgs;
+
+  task automatic send_beats(int a, la_t line, line_data_t data);
+    hdat_msg_t b0;
+    hdat_msg_t b1;
+    host_data_msgs++;
+    b0.agent  = agent_t'(a);
+    b0.line   = line;
+    b0.half   = 1'b0;
+    b0.poison = 1'b0;
+    b0.data   = data[BeatBits-1:0];
+    b1        = b0;
+    b1.half   = 1'b1;
+    b1.data   = data[LineBits-1:BeatBits];
+    if ($urandom_range(1) == 1) begin
+      beat_q.push_back(b1);
+      beat_q.push_back(b0);
+    end else begin
+      beat_q.push_back(b0);
+      beat_q.push_back(b1);
+    end
+  endtask
+
+  function automatic void note_value(la_t line, line_data_t value);
+    golden[line] = value;
+    history[line].push_back(value);
+  endfunction
 
   // channel heads, held until taken
   always @(posedge clk) begin
@@ -1210,7 +1270,11 @@ module ia_slice_tb;
     e       = hget(a, line);
     m.agent = agent_t'(a);
     m.line  = line;
-    if (data_snoop && e.st != HostI && ($urandom_range(1) == 1)) begin
+    if (e.st == HostM) begin
+      m.op = (data_snoop && ($urandom_range(1) == 1)) ? HrspRspSFwdM : HrspRspIFwdM;
+      send_beats(a, line, e.val);
+      e.st = (m.op == HrspRspSFwdM) ? HostS : HostI;
+    end else if (data_snoop && e.st != HostI && ($urandom_range(1) == 1)) begin
       m.op = HrspRspS;
       e.st = HostS;
     end else begin
@@ -1318,18 +1382,45 @@ module ia_slice_tb;
       m.line    = l;
       e.req_out = 1'b1;
       hreq_q.push_back(m);
+    end else if ((e.st == HostE || e.st == HostM) && ($urandom_range(1) == 1)
+                 && !(host_write_open.exists(l) && host_write_open[l])) begin
+      e.st  = HostM;
+      e.val = random_line();
+      note_value(l, e.val);
     end else if (e.st != HostI) begin
-      if ($urandom_range(1) == 1) begin
+      if (e.st == HostM || $urandom_range(1) == 1) begin
         hwb_msg_t m;
         m.agent  = agent_t'(a);
-        m.op     = HwbCleanEvict;
+        m.op     = (e.st == HostM) ? HwbDirtyEvict : HwbCleanEvict;
         m.line   = l;
         e.wb_out = 1'b1;
         hwb_q.push_back(m);
+        if (e.st == HostM) send_beats(a, l, e.val);
       end
       e.st = HostI;
     end
     hl[a][l] = e;
+  endtask
+
+  // A read beside modifying agents may return any value the line took from
+  // its issue to its response.
+  task automatic host_read(la_t l);
+    tid_t tid;
+    int   k;
+    int   prior;
+    int   first;
+    bit   found;
+    tid   = new_tid();
+    k     = key(3'd5, tid);
+    prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+    if (!history.exists(l)) history[l].push_back(golden_read(l));
+    first = history[l].size() - 1;
+    send_req(OpRead, l, 3'd5, tid, '0, 1'b0);
+    wait_rsp(3'd5, tid, prior + 1, "read beside host agents");
+    found = 1'b0;
+    for (int i = first; i < history[l].size(); i++) if (rsp_data[k] === history[l][i]) found = 1'b1;
+    if (!found) fail($sformatf("read of line %h beside host agents returned a value it never held", l));
+    if (rsp_poison[k] !== 2'b00) fail("read beside host agents: unexpected poison");
   endtask
 
   // no agent may keep a copy older than a completed client write
@@ -1347,7 +1438,7 @@ module ia_slice_tb;
       la_t l;
       l = host_lines[$urandom_range(host_lines.size() - 1)];
       if ($urandom_range(99) < 55) begin
-        do_read(l, "read beside host agents", lat, 3'd5);
+        host_read(l);
       end else begin
         line_data_t data;
         line_strb_t strb;
@@ -1358,6 +1449,7 @@ module ia_slice_tb;
         host_write_open[l] = 1'b1;
         host_write_old[l]  = golden_read(l);
         do_write(l, data, strb, "write beside host agents", op, 3'd0);
+        history[l].push_back(golden_read(l));
         host_write_open[l] = 1'b0;
         host_check_copies(l);
       end
@@ -1366,7 +1458,9 @@ module ia_slice_tb;
   endtask
 
   function automatic bit host_quiet();
-    if (hreq_q.size() != 0 || hwb_q.size() != 0 || hrsp_q.size() != 0 || go_open) return 1'b0;
+    if (hreq_q.size() != 0 || hwb_q.size() != 0 || hrsp_q.size() != 0 || go_open
+        || beat_q.size() != 0)
+      return 1'b0;
     for (int a = 0; a < NumAgents; a++) begin
       foreach (hl[a][l]) begin
         if (hl[a][l].req_out || hl[a][l].wb_out || hl[a][l].go_seen || hl[a][l].bi_count != 0)
@@ -1389,6 +1483,7 @@ module ia_slice_tb;
     host_wbcmp_count = 0;
     host_fill_count  = 0;
     host_victim_count = 0;
+    host_data_msgs   = 0;
     host_on          = 1'b1;
     stall_pct        = 10;
     client_done = 1'b0;
@@ -1412,6 +1507,9 @@ module ia_slice_tb;
       @(posedge clk);
       waited++;
     end
+    settle(50);
+    if (hdat_credit != HdatCreditsTb)
+      fail($sformatf("%0d HDAT beats of space not freed", HdatCreditsTb - hdat_credit));
     if (!host_quiet()) begin
       fail("host traffic did not drain");
       for (int a = 0; a < NumAgents; a++) begin
@@ -1428,10 +1526,11 @@ module ia_slice_tb;
     stall_pct = 0;
     settle(100);
     foreach (host_lines[i]) do_read(host_lines[i], "read-back after host traffic", lat);
-    $display("  GO %0d, back-invalidates %0d, WbCmp %0d, host fills %0d, host-held victims %0d",
-             host_go_count, host_bi_count, host_wbcmp_count, host_fill_count, host_victim_count);
+    $display("  GO %0d, back-invalidates %0d, WbCmp %0d, host fills %0d, host-held victims %0d, data messages %0d",
+             host_go_count, host_bi_count, host_wbcmp_count, host_fill_count, host_victim_count,
+             host_data_msgs);
     if (host_go_count == 0 || host_bi_count == 0 || host_wbcmp_count == 0 || host_fill_count == 0
-        || host_victim_count == 0)
+        || host_victim_count == 0 || host_data_msgs == 0)
       fail("host traffic missed a GO, back-invalidate, WbCmp, host fill or host-held victim");
   endtask
 
