@@ -30,5 +30,8 @@ rtl/slice/ia_slice_pipe_rsp.sv
 rtl/slice/ia_slice_pipe_err.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv
+rtl/top/ia_host_store.sv
+rtl/top/ia_host_credit.sv
+rtl/top/ia_host_out.sv
 rtl/top/ia_host_port.sv
 rtl/top/ia_llc_top.sv

@@ -211,7 +211,10 @@ module ia_llc_top
   end
 
   // HOST PORT
-  ia_host_port u_host (
+  /* verilator lint_off PINCONNECTEMPTY */
+  ia_host_port #(
+    .PaWidth(PaWidth)
+  ) u_host (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .init_done_i      (init_done),
@@ -238,8 +241,31 @@ module ia_llc_top
     .ddat_valid_o     (ddat_valid_o),
     .ddat_o           (ddat_o),
     .ddat_credit_i    (ddat_credit_i),
+    .sl_hreq_valid_o  (),
+    .sl_hreq_ready_i  ('0),
+    .sl_hreq_o        (),
+    .sl_hwb_valid_o   (),
+    .sl_hwb_ready_i   ('0),
+    .sl_hwb_o         (),
+    .sl_hrsp_valid_o  (),
+    .sl_hrsp_ready_i  ('0),
+    .sl_hrsp_o        (),
+    .sl_hdat_valid_o  (),
+    .sl_hdat_o        (),
+    .sl_hdat_free_i   ('0),
+    .sl_dbi_valid_i   ('0),
+    .sl_dbi_ready_o   (),
+    .sl_dbi_i         ('0),
+    .sl_drsp_valid_i  ('0),
+    .sl_drsp_ready_o  (),
+    .sl_drsp_i        ('0),
+    .sl_ddat_valid_i  ('0),
+    .sl_ddat_ready_o  (),
+    .sl_ddat_i        ('0),
+    .link_up_o        (),
     .err_o            (host_err)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Host port errors travel in the host slot of slice 0, which the slices
   // leave idle until the directory engine is built.

@@ -1,0 +1,109 @@
+// One outbound host channel: slice round robin, link credits and the output register.
+module ia_host_out
+  import ia_llc_pkg::*;
+#(
+    parameter  int unsigned DataBits   = 32,
+    parameter  int unsigned MaxCredits = 63,
+    localparam int unsigned CountBits  = $clog2(MaxCredits + 1)
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic link_up_i,     // both link levels high
+    input  logic credit_i,
+    output logic credit_drop_o, // a pulse beyond the limit
+
+    // SLICES
+    input  logic [NumSlices-1:0]               src_valid_i,
+    output logic [NumSlices-1:0]               src_ready_o,
+    input  logic [NumSlices-1:0][DataBits-1:0] src_data_i,
+
+    // LINK
+    output logic                valid_o,
+    output logic [DataBits-1:0] data_o
+);
+
+  `include "ia_assert.svh"
+
+  logic [CountBits-1:0] credits_q;
+  logic [  CountBits:0] credits_d;  // one bit wider, to catch a wrap
+  logic                 credit_take;
+  logic                 send;
+  logic [NumSlices-1:0] grant;
+  logic [SliceBits-1:0] grant_idx;
+  logic                 any_valid;
+  logic [ DataBits-1:0] chosen;
+  logic                 valid_q;
+  logic [ DataBits-1:0] data_q;
+
+  // CREDITS
+  assign credit_take   = credit_i && link_up_i && (credits_q != CountBits'(MaxCredits));
+  assign credit_drop_o = credit_i && link_up_i && (credits_q == CountBits'(MaxCredits));
+  assign send          = link_up_i && (credits_q != '0) && any_valid;
+
+  assign credits_d     = {1'b0, credits_q} + (CountBits + 1)'(credit_take) - (CountBits + 1)'(send);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= '0;
+    end else begin
+      credits_q <= CountBits'(credits_d);
+    end
+  end
+
+  // SLICE CHOICE
+  ia_rr_arb #(
+      .N(NumSlices)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (src_valid_i),
+      .take_i     (send),
+      .grant_o    (grant),
+      .grant_idx_o(grant_idx),
+      .valid_o    (any_valid)
+  );
+
+  assign src_ready_o = grant & {NumSlices{send}};
+
+  always_comb begin
+    chosen = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      chosen |= {DataBits{grant[s]}} & src_data_i[s];
+    end
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) data_q <= chosen;
+  end
+
+  assign valid_o = valid_q;
+  assign data_o  = data_q;
+
+  // ASSERTIONS
+  `IA_ASSERT(CreditsInRange, credits_d <= (CountBits + 1)'(MaxCredits))
+  `IA_ASSERT(SendWithCredit, send |-> credits_q != '0)
+  `IA_ASSERT(SendOnlyWhenUp, send |-> link_up_i)
+  `IA_ASSERT(ReadyOneHot, $onehot0(src_ready_o))
+  `IA_ASSERT(ReadyOnValid, (src_ready_o & ~src_valid_i) == '0)
+  `IA_ASSERT_KNOWN(ValidKnown, valid_o)
+  `IA_ASSERT_KNOWN(ReadyKnown, src_ready_o)
+  `IA_ASSERT(DataKnown, valid_o |-> !$isunknown(data_o))
+  `IA_ASSERT_KNOWN(SourceValidKnown, src_valid_i)
+
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_source_checks
+    `IA_ASSERT_HANDSHAKE(SourceHolds, src_valid_i[s], src_ready_o[s], src_data_i[s])
+  end
+
+  logic unused_grant_idx;
+  assign unused_grant_idx = ^grant_idx;
+
+endmodule
