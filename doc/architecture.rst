@@ -16,7 +16,7 @@ only explains how.
                  ▼          ▼          ▼          ▼
               ia_slice0  ia_slice1  ia_slice2  ia_slice3 ──► memory AXI x4
                  ▲          ▲          ▲          ▲
-                 └──── ia_host_port (closed) ─────┘
+                 └───────── ia_host_port ─────────┘
    APB ──► ia_cfg (tables, logs, interrupt) ──► every slice and the front end
 
 Units
@@ -37,7 +37,8 @@ ia_tag_array       4          8 banks, 768-bit rows, SECDED per entry
 ia_data_array      4          8 banks, 578-bit lines, SECDED per 64 bits
 ia_tracker         4          32 MSHRs, address and set CAM, waiters
 ia_mem_if          4          line buffer pool, AXI4 manager, data movers
-ia_host_port       1          host channels (held closed for now)
+ia_host_port       1          host link credits, inbound stores, outbound
+                              arbiters
 ia_cfg             1          APB4 registers, tables, error logs
 =================  =========  ==============================================
 
@@ -249,9 +250,100 @@ them onto the platform's single-port fakeram macros. Smaller ones are flops.
 Host port
 ---------
 
-The host directory engine is not built yet. ``ia_host_port`` keeps
-``host_link_ready_o`` low, returns no credits and sends nothing; any message
-or credit that arrives anyway is logged as a host protocol error.
+``ia_host_port`` connects the host link to the four slices. It keeps the
+inbound credits, holds inbound messages until their slices take them and
+sends what the slices offer on the outbound channels. Until the directory
+engine is built, the top level ties the slice side off, so the link comes
+up but no slice takes or offers a message.
+
+Link bring-up
+~~~~~~~~~~~~~
+
+``host_link_ready_o`` is a register. It is set in the cycle after
+``init_done_i`` is first seen high and is cleared only by reset. The link is
+up while both levels are high. Credit pulses from the link are counted from
+the first such cycle, because the link may pulse as soon as it sees the
+block's level. ``link_up_o`` is the same condition registered, so it follows
+the levels one cycle later, and it is meant for units that only need to know
+that the link is usable.
+
+Inbound
+~~~~~~~
+
+Each inbound channel has a credit keeper (``ia_host_credit``) with two
+counts. The pending count starts at the channel's credit number and grows by
+one for every space that is freed. While the link is up, the keeper sends
+one credit pulse per cycle out of it. The held count mirrors the credits the
+link holds. It grows with each pulse and shrinks with each accepted message,
+and a message that arrives while it is zero, or while the link is down, is
+dropped.
+
+HREQ, HWB and HRSP each have one store (``ia_host_store``) of eight entries,
+as many as their credits, so an accepted message always finds a free entry.
+The store is shared by the four slices. Each entry holds the message, its
+slice number and its rank, which is the number of older entries of the same
+slice. The oldest message of a slice is the entry of that slice with rank
+zero, and it is offered on that slice's valid straight from the store. When
+the slice takes it, the other entries of that slice move up one rank. Each
+slice therefore sees its messages in arrival order, every slice can take one
+message per cycle, and a slice that is not ready holds back only its own
+messages.
+
+Entries keep the slice number in place of LA[1:0], and the store outputs
+rebuild LA[1:0] from it and the fold of the upper bits, as the tag array
+does. Line bits above PaWidth are not stored. They are ignored on the way
+in and driven as zero on the way out.
+
+HDAT beats pass one register stage and reach their slice on
+``sl_hdat_valid_o`` in the cycle after they arrive. The slice takes every
+beat and reports each beat of space it frees on ``sl_hdat_free_i``. Several
+frees can come in one cycle, and they are added to the pending count, which
+still goes out at one pulse per cycle.
+
+Outbound
+~~~~~~~~
+
+DBI, DRSP and DDAT each have an ``ia_host_out`` with a 6-bit credit counter,
+a round-robin arbiter over the slices that present a message and an output
+register. A message is taken from a slice only while the counter is above
+zero and the link is up, and it appears on the link in the next cycle. A
+credit pulse is counted at the end of its cycle, so it is used in the next
+cycle at the earliest. The three channels share nothing, and a channel
+without credits never holds up another one. A slice presents the two DDAT
+beats of a GO only after the GO's DRSP handshake, half 0 first. The beats
+therefore leave at least one cycle after the GO, and the beats of one slice
+stay in order because they are taken one at a time.
+
+Every dropped message, beat or credit pulse is reported on ``err_o`` as
+ErrHostProto in the next cycle, once ``init_done_i`` is high. The drops of
+one cycle form one event, which carries the line of the first dropped
+message in the order HREQ, HWB, HRSP and HDAT.
+
+=================================================  ======
+Path                                               Cycles
+=================================================  ======
+Both levels high to the first credit pulse         1
+Inbound message to its offer to the slice          1
+HDAT beat to ``sl_hdat_valid_o``                   1
+Slice take or HDAT free to its credit pulse        2
+Slice handshake to the outbound message            1
+Drop to the event on ``err_o``                     1
+=================================================  ======
+
+The flops below were counted by ``make synth-unit UNIT=ia_host_port`` at the
+reduced size, with the submodules kept through ``UNIT_KEEP`` for the
+breakdown. The same target with ``UNIT_SIZE=full`` counts 1,800 flops.
+
+=====================================================  =====
+Part                                                   Flops
+=====================================================  =====
+Inbound stores (HREQ, HWB, HRSP)                       952
+HDAT register stage                                    296
+Outbound registers, credit counters and arbiters       396
+Inbound credit keepers                                 38
+Link levels and error register                         34
+Total                                                  1,716
+=====================================================  =====
 
 Model checking
 --------------

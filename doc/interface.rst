@@ -694,6 +694,16 @@ cycle *n* can be used from cycle *n* + 1. A sender does not send on a channel
 for which it holds no credit. The link may grant at most 63 credits per
 outbound channel.
 
+The block checks the link against these rules. A message or data beat that
+arrives while the link holds no credit of its channel has overrun the
+block's space. The block drops it and logs ErrHostProto, and the credits of
+that channel are unchanged. Because a credit can only be used from the cycle
+after its pulse, a message that arrives in the cycle of the pulse is an
+overrun too. A credit pulse that would give the block more than 63 credits
+of an outbound channel is dropped and logged in the same way. All drops of
+one cycle are logged as one event, which carries the line of one of the
+dropped messages or beats, or zero when only credit pulses were dropped.
+
 Host agent rules
 ~~~~~~~~~~~~~~~~
 

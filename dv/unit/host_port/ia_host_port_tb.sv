@@ -161,6 +161,8 @@ module ia_host_port_tb;
   // link, outbound side
   int block_credits[NumOut];  // granted by the link and not yet used
   logic grant[NumOut];
+  logic grant_beyond[NumOut];  // a pulse past the 63 the block may hold
+  logic offered_before[NumOut];  // a slice presented on the channel last cycle
 
   // expectations
   rec_t exp_in[3][NumSlices][$];
@@ -225,6 +227,7 @@ module ia_host_port_tb;
     CovDdatInterleave,
     CovDbiStarved,
     CovOutCreditsHigh,
+    CovCreditBeyondLimit,
     CovDrain,
     NumCov
   } cov_e;
@@ -252,6 +255,7 @@ module ia_host_port_tb;
       "ddat_beats_of_two_slices_interleaved",
       "dbi_without_credits_while_drsp_or_ddat_send",
       "outbound_credits_above_48",
+      "credit_pulse_beyond_63_dropped",
       "drained_with_all_credits_back"
   };
 
@@ -499,8 +503,19 @@ module ia_host_port_tb;
 
     for (int c = 0; c < NumOut; c++) begin
       grant[c] = 0;
-      if (up && block_credits[c] < MaxOutCredits && chance(grant_pct[c])) grant[c] = 1;
-      else if (inject_on && !up && chance(10)) grant[c] = 1;
+      grant_beyond[c] = 0;
+      if (up && block_credits[c] < MaxOutCredits && chance(grant_pct[c])) begin
+        grant[c] = 1;
+      end else if (inject_on && !up && chance(10)) begin
+        grant[c] = 1;
+      end else if (inject_on && up && block_credits[c] == MaxOutCredits && !offered_before[c] &&
+                   chance(
+              20
+          )) begin
+        // With nothing taken last cycle the block holds exactly what the link counts.
+        grant[c] = 1;
+        grant_beyond[c] = 1;
+      end
     end
     dbi_credit  = grant[Dbi];
     drsp_credit = grant[Drsp];
@@ -890,11 +905,14 @@ module ia_host_port_tb;
       end
     end
     for (int c = 0; c < NumOut; c++) begin
-      if (grant[c]) begin
-        if (up) block_credits[c]++;
+      if (grant[c] && up && !grant_beyond[c]) begin
+        block_credits[c]++;
         if (block_credits[c] > 48) cov[CovOutCreditsHigh]++;
       end
     end
+    offered_before[Dbi]  = sl_dbi_valid != '0;
+    offered_before[Drsp] = sl_drsp_valid != '0;
+    offered_before[Ddat] = sl_ddat_valid != '0;
     if (sl_dbi_valid != '0 && block_credits[Dbi] == 0 && (drsp_valid === 1'b1 || ddat_valid === 1'b1)) begin
       cov[CovDbiStarved]++;
     end
@@ -905,6 +923,10 @@ module ia_host_port_tb;
       if (grant[c] && !up) begin
         credit_dropped = 1;
         if (init_done) cov[CovCreditLevelLow]++;
+      end
+      if (grant_beyond[c]) begin
+        credit_dropped = 1;
+        cov[CovCreditBeyondLimit]++;
       end
     end
     check_errors(dropped, credit_dropped);
@@ -922,7 +944,11 @@ module ia_host_port_tb;
     inject_on = 0;
     clear_model();
     for (int c = 0; c < NumIn; c++) send_valid[c] = 0;
-    for (int c = 0; c < NumOut; c++) grant[c] = 0;
+    for (int c = 0; c < NumOut; c++) begin
+      grant[c] = 0;
+      grant_beyond[c] = 0;
+      offered_before[c] = 0;
+    end
     hreq_valid = 0;
     hwb_valid = 0;
     hrsp_valid = 0;
@@ -1032,7 +1058,11 @@ module ia_host_port_tb;
         inject_on = 0;
         clear_model();
         for (int c = 0; c < NumIn; c++) send_valid[c] = 0;
-        for (int c = 0; c < NumOut; c++) grant[c] = 0;
+        for (int c = 0; c < NumOut; c++) begin
+          grant[c] = 0;
+          grant_beyond[c] = 0;
+          offered_before[c] = 0;
+        end
         hreq_valid = 0;
         hwb_valid = 0;
         hrsp_valid = 0;
