@@ -35,5 +35,8 @@ rtl/slice/ia_dir_hdat.sv
 rtl/slice/ia_slice_pipe_host.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv
+rtl/top/ia_host_store.sv
+rtl/top/ia_host_credit.sv
+rtl/top/ia_host_out.sv
 rtl/top/ia_host_port.sv
 rtl/top/ia_llc_top.sv
