@@ -2,9 +2,16 @@
 
 namespace ia {
 
+// inbound buffer sizes of the host package
+constexpr int kHreqCredits = 8;
+constexpr int kHwbCredits = 8;
+constexpr int kHrspCredits = 8;
+constexpr int kHdatCredits = 16;
+
 void HostModel::reset() {
   for (auto& a : agents_) a.clear();
   link_up_ = false;
+  block_level_ = false;
   credits_hreq_ = credits_hwb_ = credits_hrsp_ = credits_hdat_ = 0;
   owed_dbi_ = owed_drsp_ = owed_ddat_ = 0;
   given_dbi_ = given_drsp_ = given_ddat_ = 0;
@@ -157,9 +164,8 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
   cycle_ = cycle;
   bool both = out_.link_ready_i && in.link_ready_o;
   if (in.link_ready_o) cover_.hit("host.link_ready");
-  if (expect_link_down && in.link_ready_o) {
-    Log::get().error("host: link ready raised, but the host port is expected to hold it low");
-  }
+  if (block_level_ && !in.link_ready_o) Log::get().error("host: host_link_ready_o fell without a reset");
+  block_level_ = in.link_ready_o;
   bool any_credit = in.hreq_credit || in.hwb_credit || in.hrsp_credit || in.hdat_credit;
   bool any_out = in.dbi_valid || in.drsp_valid || in.ddat_valid;
   if (!both && (any_credit || any_out)) {
@@ -178,6 +184,11 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
   credits_hwb_ += in.hwb_credit;
   credits_hrsp_ += in.hrsp_credit;
   credits_hdat_ += in.hdat_credit;
+  if (credits_hreq_ > kHreqCredits || credits_hwb_ > kHwbCredits || credits_hrsp_ > kHrspCredits ||
+      credits_hdat_ > kHdatCredits) {
+    Log::get().error("host: the block granted more credits than it holds (HREQ %d HWB %d HRSP %d HDAT %d)",
+                     credits_hreq_, credits_hwb_, credits_hrsp_, credits_hdat_);
+  }
 
   // messages from the block, each consumes one credit we gave it
   if (in.dbi_valid) {

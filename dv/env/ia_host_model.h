@@ -56,8 +56,7 @@ class HostModel {
  public:
   HostModel(Golden& golden, Rng& rng, Cover& cover) : golden_(golden), rng_(rng), cover_(cover) {}
 
-  // The block keeps the link down until its directory engine is built; then nothing may move.
-  bool expect_link_down = true;
+  // credits the link grants on each outbound channel, at most 63
   int outbound_credits = 4;
 
   void sample(const HostPinsIn& in, uint64_t cycle);
@@ -102,6 +101,7 @@ class HostModel {
 
   std::array<std::map<uint64_t, Line>, kNumAgents> agents_;
   bool link_up_ = false;
+  bool block_level_ = false;
   int credits_hreq_ = 0, credits_hwb_ = 0, credits_hrsp_ = 0, credits_hdat_ = 0;
   int owed_dbi_ = 0, owed_drsp_ = 0, owed_ddat_ = 0;  // credits to return to the block
   int given_dbi_ = 0, given_drsp_ = 0, given_ddat_ = 0;

@@ -49,13 +49,20 @@ build() {
   mkdir -p "$out"
   # file lists name their files from the repository root
   local env=$ROOT/dv/env
+  # every file of the test folder registers its own tests
+  local tests=("$env"/tests/*.cpp)
+  if [ ! -f "${tests[0]}" ]; then
+    echo "build $name failed, no test files in $env/tests"
+    return 1
+  fi
   (cd "$RTL_ROOT" && $SIM_VERILATE --cc --exe --build -j "$JOBS" --Mdir "$out" -o tb_top \
     --top-module tb_top -GSetsPerSlice="$sets" -GPaWidth="$pa" \
     --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
     -CFLAGS "-O1 -std=c++17 -DIA_SETS_PER_SLICE=$sets -DIA_PA_WIDTH=$pa -I$ROOT/dv/env -I$ROOT/sw" \
     -Irtl/common "${extra[@]}" "${lists[@]}" "$ROOT/dv/top/tb_top.sv" \
     "$env/ia_main.cpp" "$env/ia_tb.cpp" "$env/ia_golden.cpp" "$env/ia_axi_client.cpp" \
-    "$env/ia_mem_model.cpp" "$env/ia_host_model.cpp" "$env/ia_traffic.cpp") \
+    "$env/ia_mem_model.cpp" "$env/ia_host_model.cpp" "$env/ia_traffic.cpp" "$env/ia_test_util.cpp" \
+    "${tests[@]}") \
     > "$out/build.log" 2>&1
   local rc=$?
   if [ $rc -ne 0 ]; then
