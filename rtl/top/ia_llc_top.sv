@@ -165,8 +165,6 @@ module ia_llc_top
   );
 
   // SLICE HOST CHANNELS
-  // The host port has no slice side yet, so the slices see no host message
-  // and nothing they could send is taken.
   logic        [NumSlices-1:0] sl_hreq_valid;
   hreq_msg_t   [NumSlices-1:0] sl_hreq;
   logic        [NumSlices-1:0] sl_hreq_ready;
@@ -189,18 +187,7 @@ module ia_llc_top
   logic        [NumSlices-1:0] sl_ddat_ready;
   ddat_msg_t   [NumSlices-1:0] sl_ddat;
   slice_stat_t [NumSlices-1:0] sl_stat;
-
-  assign sl_hreq_valid = '0;
-  assign sl_hreq       = '0;
-  assign sl_hwb_valid  = '0;
-  assign sl_hwb        = '0;
-  assign sl_hrsp_valid = '0;
-  assign sl_hrsp       = '0;
-  assign sl_hdat_valid = '0;
-  assign sl_hdat       = '0;
-  assign sl_dbi_ready  = '0;
-  assign sl_drsp_ready = '0;
-  assign sl_ddat_ready = '0;
+  logic                        host_link_up;
 
   // SLICES
   for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
@@ -272,7 +259,6 @@ module ia_llc_top
   end
 
   // HOST PORT
-  /* verilator lint_off PINCONNECTEMPTY */
   ia_host_port #(
     .PaWidth(PaWidth)
   ) u_host (
@@ -302,31 +288,30 @@ module ia_llc_top
     .ddat_valid_o     (ddat_valid_o),
     .ddat_o           (ddat_o),
     .ddat_credit_i    (ddat_credit_i),
-    .sl_hreq_valid_o  (),
-    .sl_hreq_ready_i  ('0),
-    .sl_hreq_o        (),
-    .sl_hwb_valid_o   (),
-    .sl_hwb_ready_i   ('0),
-    .sl_hwb_o         (),
-    .sl_hrsp_valid_o  (),
-    .sl_hrsp_ready_i  ('0),
-    .sl_hrsp_o        (),
-    .sl_hdat_valid_o  (),
-    .sl_hdat_o        (),
-    .sl_hdat_free_i   ('0),
-    .sl_dbi_valid_i   ('0),
-    .sl_dbi_ready_o   (),
-    .sl_dbi_i         ('0),
-    .sl_drsp_valid_i  ('0),
-    .sl_drsp_ready_o  (),
-    .sl_drsp_i        ('0),
-    .sl_ddat_valid_i  ('0),
-    .sl_ddat_ready_o  (),
-    .sl_ddat_i        ('0),
-    .link_up_o        (),
+    .sl_hreq_valid_o  (sl_hreq_valid),
+    .sl_hreq_ready_i  (sl_hreq_ready),
+    .sl_hreq_o        (sl_hreq),
+    .sl_hwb_valid_o   (sl_hwb_valid),
+    .sl_hwb_ready_i   (sl_hwb_ready),
+    .sl_hwb_o         (sl_hwb),
+    .sl_hrsp_valid_o  (sl_hrsp_valid),
+    .sl_hrsp_ready_i  (sl_hrsp_ready),
+    .sl_hrsp_o        (sl_hrsp),
+    .sl_hdat_valid_o  (sl_hdat_valid),
+    .sl_hdat_o        (sl_hdat),
+    .sl_hdat_free_i   (sl_hdat_free),
+    .sl_dbi_valid_i   (sl_dbi_valid),
+    .sl_dbi_ready_o   (sl_dbi_ready),
+    .sl_dbi_i         (sl_dbi),
+    .sl_drsp_valid_i  (sl_drsp_valid),
+    .sl_drsp_ready_o  (sl_drsp_ready),
+    .sl_drsp_i        (sl_drsp),
+    .sl_ddat_valid_i  (sl_ddat_valid),
+    .sl_ddat_ready_o  (sl_ddat_ready),
+    .sl_ddat_i        (sl_ddat),
+    .link_up_o        (host_link_up),
     .err_o            (host_err)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Host port errors borrow the host slot of slice 0 until the error log has
   // a source of its own for them. A slice 0 host error in the same cycle
@@ -363,8 +348,7 @@ module ia_llc_top
 
   // The slice counter events wait for their counters in the configuration unit.
   logic unused_host;
-  assign unused_host = ^{sl_stat, sl_hreq_ready, sl_hwb_ready, sl_hrsp_ready, sl_hdat_free,
-                         sl_dbi_valid, sl_dbi, sl_drsp_valid, sl_drsp, sl_ddat_valid, sl_ddat};
+  assign unused_host = ^{sl_stat, host_link_up};
 
   `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
                                                       (cl_ar_ready_o == '0) &&
