@@ -31,6 +31,11 @@ ia_fe_xbar         1          request, write-data, response and ack
                               crossbars
 ia_slice_pipe      4          input arbitration, CAM stage, lookup, decision,
                               tag row write, retry queue, victim choice
+ia_slice_pipe_host 4          host side of S2: directory decisions, host
+                              holds, host data, DBI, DRSP and DDAT
+ia_dir_engine      8          directory decision of one pass (two per slice)
+ia_dir_hold        4          8 host holds with back-invalidate sender
+ia_dir_hdat        4          host data beats in 8 set-aside pool entries
 ia_retry_queue     4          16 entries, age-ordered replay
 ia_part_repl       4          occupancy counters, RRIP victim choice
 ia_tag_array       4          8 banks, 768-bit rows, SECDED per entry
@@ -117,8 +122,10 @@ Slice pipeline
 --------------
 
 Every operation on a line passes the slice pipeline, which is the single
-point of order for that line. S0 arbitrates among install passes, retries,
-client requests and the patrol scrubber, with guaranteed shares, addresses
+point of order for that line. S0 arbitrates among host responses, host
+writebacks, install passes, retries, host requests, client requests and the
+patrol scrubber, in that order, with guaranteed shares for clients and the
+scrubber, addresses
 the tag row and makes every tracker lookup of the pass. S1 sees the tag row,
 the lookup results and the pass decided in the cycle before, and S2 decides,
 allocates and writes the row.
@@ -201,13 +208,15 @@ freed entries of that kind are held for it.
 Host rules
 ~~~~~~~~~~
 
-The models also settle two rules for the host side. They belong to the
-directory engine, which is not built:
+The models also settle rules for the host side, which the directory engine
+follows:
 
 - A host writeback whose line matches the line or victim of an older pass
   is held in lookup until that pass has allocated, and is then absorbed by
   its entry (sharer bit cleared, data taken, WbCmp sent). It never enters
-  the retry queue.
+  the retry queue. In the RTL the writeback stays at the host port and is
+  replayed, and the victim hold that the older pass opens is visible to its
+  S1 lookup.
 - Each side of the host link drives a link-ready level, and neither side
   grants credits or sends a message before both levels are high.
 - Host passes take the same S0 set gate as every other source (no pass to
@@ -247,14 +256,141 @@ Reorder buffer     port      64 beats        64-deep macros
 All arrays over 4,096 bits go through the RAM wrapper ``ia_ram``, which tiles
 them onto the platform's single-port fakeram macros. Smaller ones are flops.
 
+Directory engine
+----------------
+
+Each slice decides host messages in S2 of its pipeline, with the same tag
+row, tracker lookup and older-pass record as a client pass. The host side
+of S2 is ``ia_slice_pipe_host``. It holds the decision logic, the host holds
+of the slice, the host data beats and the three outbound channels.
+
+Host passes
+~~~~~~~~~~~
+
+A host message stays at the head of its channel in the host port while its
+pass runs, and the slice takes it in S2 when the pass completes. Each of
+HREQ, HWB and HRSP has at most one pass in flight. A pass that cannot
+complete leaves its message at the port and its channel naps for 15 cycles,
+or until a tracker release, the end of a host hold, an install or a freed
+pool entry, whichever comes first. Host passes take the S0 set gate like
+every other pass.
+
+The decision itself is ``ia_dir_engine``, a combinational function of the
+pass (kind, agent, op), the tag entry of the line (residency, sharers,
+owner, dirty), the client lock from the tracker CAM and the older-pass
+record, the host hold of the line, and whether a miss could allocate and
+whether the message's data is in the pool. It returns whether the pass is
+done, the new sharers and owner, the hold to open or update, the
+back-invalidates to send, the GO, the WbCmp, where the message's data goes
+and the error to log. A second instance decides the eviction of the victim
+way of an allocating miss. Client read and write hits ask the engine before
+they proceed, so a read of an owned line and a write or stash of a shared
+line open a hold and wait for its release. Client misses find no directory
+and do not ask.
+
+A decision takes effect only when everything it starts has room: a free
+hold entry, a data-array read slot and a response-queue credit for a GO, a
+WbCmp queue entry, and a tracker entry for host data. Otherwise the pass is
+replayed without effect.
+
+Host holds
+~~~~~~~~~~
+
+``ia_dir_hold`` keeps eight holds per slice. A hold locks one line against
+every pass except host writebacks and answers, which it absorbs.
+
+=======  ==================================  ==========================
+Kind     Opened by                           Ends with
+=======  ==================================  ==========================
+Grant    GO_S or GO_E                        GOAck of the granted agent
+Snoop    host request or client hit that     last answer
+         needs back-invalidates
+Victim   eviction of a way with sharers      last answer
+=======  ==================================  ==========================
+
+A hold stores the line, the way, the agents with a back-invalidate
+outstanding and still to send, and for a victim the victim's sharers, owner
+flag and dirty bit, because its way is reused at once. S1 looks the hold up
+by line and by set. A line match locks the pass, and the ways of grant and
+snoop holds of the set are added to the excluded ways of victim choice. The
+pass in S1 never shares a set with the pass in S2, so the entry found in S1
+is still the line's entry in S2. The sender offers one back-invalidate per
+cycle on DBI from a registered choice. When a hold ends, its line is
+announced to the retry queue as a release in a cycle the tracker leaves
+free, which wakes the client passes that wait on it.
+
+A host request that must snoop opens a snoop hold and is replayed. It is
+granted once the answers have cleared the other sharers, in a later pass
+that finds the line free. A requester is never snooped.
+
+GO and its data
+~~~~~~~~~~~~~~~
+
+A grant reads the line through data-array port A like a client read hit,
+with the top tag bit set and the hold entry in the low bits. The data waits
+in the hit response queue, which holds it until both DDAT beats have left,
+and uses one of its credits. When the GO is at the queue head, the slice
+offers the GO on DRSP (from the grant hold) and after its handshake the two
+beats, half 0 first. WbCmp messages come from a two-entry queue and use
+DRSP whenever no GO is offered.
+
+A host request that misses allocates a tracker entry of kind
+``TrkHostFill``, which fills and installs the line clean and answers no
+reader. Host fills never coalesce with client fills and client reads never
+join them. The request is granted by a later pass that hits the installed
+line. Its partition is the agent's entry in the host-agent partition map.
+
+Host data
+~~~~~~~~~
+
+The top eight pool entries are set aside for host data, so the pool's free
+list starts with 56 entries. ``ia_dir_hdat`` pairs each beat with a slot by
+agent and line (a new pair takes a free slot) and writes it into the pool
+one cycle later. The bank of that write is kept free by blocking, one cycle
+ahead, the victim read and row merge that would otherwise write it, and by
+stalling a fill beat or lane write to it in the write cycle. The message's
+pass sees its data ready from the cycle after the second beat is written.
+
+Data goes on in a tracker entry that the data pass allocates: a write of
+the whole line into its way (``TrkWriteHit``) for a resident line, which
+also marks the line dirty, or a write to memory (``TrkWriteThrough``) for a
+held victim, an orphan writeback and a snooped line lost to a tag error.
+Data for a held victim waits until the tracker has written the block's own
+dirty victim. The last tracker entry is reserved for host data passes when
+no other entry is free, so a set whose ways all wait for back-invalidates
+still drains. Discarded data frees its slot at once. Each freed slot gives
+two ``hdat_free`` pulses, one per cycle.
+
+Measured size
+~~~~~~~~~~~~~
+
+The flops of the host side were counted with ``make synth-unit
+UNIT=ia_slice SYNTH_THREADS=2`` at the reduced size, with the host modules
+kept through ``UNIT_KEEP``.
+
+The slice came to 21,402 flops against 19,948 for the same target on the
+design without the host side, so the host side adds 1,454 flops per slice at
+the reduced size. The estimate of the layout meets the 2,778 ps clock with
+35 ps to spare.
+
+==========================================================  =====
+Part                                                        Flops
+==========================================================  =====
+Host holds (``ia_dir_hold``), 8 entries and the DBI sender  567
+Host data (``ia_dir_hdat``), 8 slots and the beat register  599
+Rest of ``ia_slice_pipe_host`` (WbCmp queue, GO state)      121
+Tracker entry reserved for host data, now allocatable       131
+Pipeline registers of host passes and counter events        40
+Other units                                                 -4
+Total                                                       1,454
+==========================================================  =====
+
 Host port
 ---------
 
 ``ia_host_port`` connects the host link to the four slices. It keeps the
 inbound credits, holds inbound messages until their slices take them and
-sends what the slices offer on the outbound channels. Until the directory
-engine is built, the top level ties the slice side off, so the link comes
-up but no slice takes or offers a message.
+sends what the slices offer on the outbound channels.
 
 Link bring-up
 ~~~~~~~~~~~~~

@@ -55,8 +55,11 @@ the case stays open until that test exists and passes.
        on a match.
      - Top-level test ``dr3_partial_pair``, whose second part issues a write
        and a read of one line from two ports one cycle apart (client half).
-       Host half not yet written (needs the directory engine). Model
-       ``pipe.m``.
+       Host half: unit test ``slice``, whose host case runs eight host
+       agents and a client on 24 lines of one set and fails on a stale agent
+       copy after a client write or a GO whose data is not the last write.
+       The host holds add their ways to the excluded ways. Top-level host
+       test not yet written. Model ``pipe.m``.
    * - DR2
      - high
      - An aggressor streams full-line write misses into sets full of dirty
@@ -84,8 +87,10 @@ the case stays open until that test exists and passes.
        later client write sends it no back-invalidate.
      - Host requests never join a fill in flight. They retry on the lock and
        allocate in their own pass.
-     - Model ``host.m``. Top-level test not yet written (needs the directory
-       engine).
+     - Model ``host.m``. Host fills are a tracker kind of their own
+       (``TrkHostFill``) that neither coalesces nor takes waiters. Unit test
+       ``slice`` (host case) mixes host misses with client reads of the same
+       lines. Top-level test not yet written.
    * - DR5
      - medium
      - With the header partition at its maximum its lines per set stop
@@ -117,8 +122,10 @@ the case stays open until that test exists and passes.
        is decremented and a status bit marks the counters approximate until
        reset.
      - Unit test ``tag_array`` (error injection). Top-level test
-       ``tag_errors``. Host half not yet written (needs the directory
-       engine).
+       ``tag_errors``. Host half: unit test ``dir_engine`` checks the orphan
+       writeback (data to memory, WbCmp, ErrOrphanWb) and forwarded data of a
+       snooped line lost to a tag error (to memory). No slice or top-level
+       test yet injects a tag error on a host-held line.
    * - DR8
      - high
      - A clean by partition starts, and a client miss evicts a dirty line of
@@ -229,11 +236,14 @@ the case stays open until that test exists and passes.
        lookup until that pass has allocated. The tracker check is then
        repeated and the entry absorbs the writeback. It never enters the
        retry queue.
-     - Not built yet (directory engine). Model ``pipe.m`` passes in
-       ``make model``. ``run.sh pipe NA=2 FIX_WB=false`` fails with
-       "writeback finds its line neither resident nor held" after 3,865 to
-       13,775 states. Model ``host.m`` passes. Case file
-       ``model_writeback_behind_victim``, not yet run.
+     - Unit test ``dir_engine``, directed case: the writeback waits while
+       its line is locked but neither resident nor held, and is then absorbed
+       by the held victim, whose data reaches memory. Unit test ``slice``
+       (host case) evicts host-held lines with writebacks in flight. Model
+       ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
+       FIX_WB=false`` fails with "writeback finds its line neither resident
+       nor held" after 3,865 to 13,775 states. Model ``host.m`` passes. Case
+       file ``model_writeback_behind_victim``, not yet run.
    * - R2-3
      - high
      - With one write-data beat per slice per cycle, two stash ports that
@@ -261,9 +271,10 @@ the case stays open until that test exists and passes.
      - A link-ready level in each direction. Neither side sends credits or
        messages until both levels are high, and the block raises its level
        after tag initialization.
-     - Not built yet (host port). Model ``host.m`` passes in ``make
-       model``. ``run.sh host FIX_LINK=false`` deadlocks after 123 to 216
-       states. Case file ``model_link_credits_reset``, not yet run.
+     - Unit test ``host_port``, which raises the link level before, with
+       and after the block's. Model ``host.m`` passes in ``make model``.
+       ``run.sh host FIX_LINK=false`` deadlocks after 123 to 216 states. Case
+       file ``model_link_credits_reset``, not yet run.
    * - R2-5
      - medium
      - The oldest retry needs two buffers while entries are freed one at a

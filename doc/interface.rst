@@ -576,12 +576,6 @@ bit per agent and an owner flag for each line. It is exact for E and M and a
 superset for S, because agents drop clean lines silently. The cache is
 inclusive of all host-held lines. The link layer is a testbench model.
 
-**Status.** The directory engine is not built in this version. The block
-keeps ``host_link_ready_o`` low, grants no credits and sends no message. A
-message or credit pulse that arrives anyway after initialization is dropped
-and logged as ErrHostProto. The rest of this section is the behaviour that
-will apply, and testbenches check for now that the port stays silent.
-
 Channels and messages
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -792,6 +786,37 @@ requester, whatever the directory records for it.
   host-agent partition map (see Registers) gives the agent. A host request
   that finds no eligible way is held in the block and retried until it can
   allocate (see Replacement).
+
+Messages the block does not expect
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block decides the following cases, which the agent rules leave open or
+forbid. Each one that is logged is logged once, as ErrHostProto unless
+stated otherwise, by the line's slice.
+
+- A writeback is expected only from an agent that the directory lists as a
+  sharer of the resident or held line, and a DirtyEvict only from the owner.
+  Any other writeback is logged and answered with WbCmp, and its data is
+  discarded. The directory is not changed.
+- An answer is expected only from an agent with a back-invalidate of that
+  line outstanding. Any other answer is logged and dropped with its data.
+  RspS or RspSFwdM to a BISnpInv is logged and dropped too, and the
+  back-invalidate stays outstanding, so the line stays locked until the
+  agent answers it properly.
+- A GOAck is expected only from the agent whose grant of that line is
+  pending. Any other GOAck is logged and dropped.
+- A message that carries data waits in the slice until both of its beats
+  have arrived, and also while a client transaction of the block still
+  writes its line or the victim of that line, so that the host's data is
+  written after the block's own.
+- Data for a held victim is written to memory when it arrives. When the
+  line's tag entry was lost to an uncorrectable error while its
+  back-invalidates were outstanding, forwarded data is written to memory in
+  the same way.
+- Each slice keeps the beats of at most eight data-carrying messages at
+  once, which covers 16 beats arriving in pairs. A beat that would need a
+  ninth message is dropped and logged, and its message then never
+  completes.
 
 Caching, replacement and partitions
 -----------------------------------

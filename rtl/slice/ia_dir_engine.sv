@@ -185,10 +185,13 @@ module ia_dir_engine
                 out_o.hold.victim_dirty = 1'b1;
                 out_o.data              = DataToVictim;
               end
-            end else begin
+            end else if (in_i.resident) begin
               out_o.dir_write = 1'b1;
               out_o.set_dirty = rsp_fwd;
               out_o.data      = rsp_fwd ? DataToLine : DataNone;
+            end else begin
+              // the line was lost to a tag error while snooped
+              out_o.data = rsp_fwd ? DataToMemory : DataNone;
             end
             if (bi_left == '0) begin
               out_o.release_hold = 1'b1;

@@ -885,7 +885,7 @@ module ia_slice_pipe
         end
         new_row[victim_way] = new_entry;
       end
-      if (host_dir_write) begin
+      if (host_dir_write && p2_hit_q) begin
         do_row_write                   = 1'b1;
         new_row[p2_hit_way_q].sharers = host_sharers;
         new_row[p2_hit_way_q].owner   = host_owner;

@@ -198,13 +198,16 @@ module ia_dir_engine_tb;
               l.vdty = 1;
               e.dest = DstVictim;
             end
-          end else begin
+          end else if (l.res) begin
             if (op == 0 || op == 2) l.sh[agent] = 0;
             l.own = 0;
             if (op == 2 || op == 3) begin
               l.dty  = 1;
               e.dest = DstLine;
             end
+          end else if (op == 2 || op == 3) begin
+            // a line lost to a tag error: its forwarded data goes to memory
+            e.dest = DstMemory;
           end
           if (l.waiting == 0) begin
             e.vwb = vict && l.vdty;
@@ -937,6 +940,16 @@ module ia_dir_engine_tb;
     apply(0, KRsp, 1, 0, o);
     expect_that(o.release_hold && o.victim_wb && mem[0] == 41,
                 "the victim goes to memory with the writeback's data");
+
+    // A snooped line lost to a tag error: the forwarded data goes to memory
+    clear_all();
+    set_line(0, 1'b1, 8'b0000_1000, 1'b1, 1'b0, 1'b0);
+    pass(0, KRead, 0, 0, 1'b0, 1'b0, o);
+    expect_that(o.dbi_valid && o.dbi_agents == 8'b0000_1000, "client read snoops the owner");
+    set_line(0, 1'b0, '0, 1'b0, 1'b0, 1'b0);
+    pass(0, KRsp, 3, 2, 1'b0, 1'b1, o);
+    expect_that(o.done && o.release_hold && o.data == DataToMemory && !o.dir_write,
+                "forwarded data of a lost line goes to memory");
 
     // A granted line is locked until GOAck, so it cannot be chosen as victim
     clear_all();

@@ -75,8 +75,13 @@ most tests use.
   interrupt enables, occupancy registers.
 - Murphi models of the host protocol and of the slice pipeline (`make model`).
 
-Not built yet: the host directory engine (the host port keeps
-`host_link_ready_o` low, grants no credits and sends nothing), the quota unit
+- Host coherence: the host port with its credited link, and in every slice
+  the directory engine (RdShared and RdOwn with GO and data, back-invalidates
+  on host requests, client reads of owned lines, client writes and stashes
+  of shared lines and evictions, held victims, writeback absorption, orphan
+  writebacks, unexpected messages), checked in unit tests.
+
+Not built yet: the quota unit
 (partitions are unconstrained: every quota flag is zero), the stash fallback
 counters, the maintenance walkers and the hit and miss counters.
 
@@ -117,13 +122,21 @@ closed with "51 passed, 0 failed" and four known issues failing.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- The host directory engine is not built. The host port keeps
-  `host_link_ready_o` low, grants no credits and sends nothing, so host
-  coherence, single writer and inclusion across host agents, the host halves
-  of DR1 and DR7, the writeback absorption of R2-2 and the link bring-up of
-  R2-4 are untested in RTL, and the model counterexample cases in
-  `dv/tests/cases` do not run yet. The cover point `host.link_ready` is never
-  hit.
+- Host coherence is tested in unit tests only (`dir_engine` against a model
+  of the host rules, and the host case of `slice` with eight agents beside a
+  client). No top-level test sends host traffic yet, so the model
+  counterexample cases in `dv/tests/cases` do not run, and no test injects a
+  tag error on a host-held line.
+- A slice keeps the beats of at most eight data-carrying host messages. If
+  the link interleaves the first beats of more than eight such messages to
+  one slice, the extra beat is dropped and logged as ErrHostProto, and its
+  message never completes.
+- A host request that must snoop is replayed after the answers and can lose
+  the line to another request in between, so a host request has no bound on
+  its wait under contention.
+- Host port errors still travel in the host error slot of slice 0. When
+  slice 0 reports a host error in the same cycle, the port's event is lost.
+- `rtl/slice/ia_slice_pipe.sv` is 1,260 lines, past the team's split point.
 - The quota unit is not built, so partitions are unconstrained and the victim
   partition target is not measured. The stash fallback counters, the
   maintenance operations (clean and invalidate by range or partition), the
