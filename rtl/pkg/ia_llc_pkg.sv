@@ -267,6 +267,10 @@ package ia_llc_pkg;
     logic        errset_clear;    // one-cycle pulse
   } slice_cfg_t;
 
+  // A quota counts lines of the whole cache; the full build holds 131,072.
+  localparam int unsigned QuotaBits = 18;
+  typedef logic [QuotaBits-1:0] quota_t;
+
   typedef struct packed {
     logic [NumParts-1:0] at_max;   // total at or above maximum
     logic [NumParts-1:0] protect;  // total at or below minimum plus guard band
