@@ -1047,7 +1047,9 @@ Offset            Name                  Access Contents
 0x0144 to 0x0164  ERR_COUNT[1..9]       WC     Count per error kind
 0x0200 to 0x021C  AGENT_PART[0..7]      RW     Partition of each host agent
 0x0300 to 0x037C  OCC[0..31]            RO     Occupancy of each partition
-0x0400 to 0x05FC  reserved              \-     Quota registers
+0x0400 to 0x047C  QUOTA_MIN[0..31]      RW     Minimum quota of each partition
+0x0480 to 0x04FC  QUOTA_MAX[0..31]      RW     Maximum quota of each partition
+0x0500 to 0x05FC  reserved              \-     Quota registers
 0x0600 to 0x07FC  reserved              \-     Maintenance registers
 0x0800 to 0x0FFC  reserved              \-     Hit, miss and fallback counters
 0x1000 to 0x13FC  QUEUE_PART[0..255]    RW     Queue-to-partition table
@@ -1234,6 +1236,24 @@ Bits    Field      Access Reset  Meaning
 ======= ========== ====== ====== =============================================
 
 A table entry changes in the cycle after the access phase of its write.
+
+Quotas
+~~~~~~
+
+QUOTA_MIN[p] (0x0400 + 4p) and QUOTA_MAX[p] (0x0480 + 4p), for partition p
+from 0 to 31
+
+======= ========== ====== ======= ============================================
+Bits    Field      Access Reset   Meaning
+======= ========== ====== ======= ============================================
+17:0    LINES      RW     0 and   Minimum or maximum quota of partition p, in
+                          131072  lines of the whole cache
+======= ========== ====== ======= ============================================
+
+QUOTA_MIN resets to 0 and QUOTA_MAX to 131,072, the line count of the full
+build, so a partition that software leaves alone is unconstrained. Any 18-bit
+value can be written. The quota unit reads both registers continuously, and
+a new value applies from the cycle after the access phase of its write.
 
 Reset and initialization
 ------------------------

@@ -90,6 +90,15 @@
 #define IA_LLC_OCC_OFFSET(part)             (IA_LLC_OCC_BASE + 4u * (unsigned)(part))
 #define IA_LLC_OCC_MASK                     0x0003FFFFu
 
+/* QUOTAS, in lines of the whole cache */
+#define IA_LLC_QUOTA_MIN_BASE               0x0400u
+#define IA_LLC_QUOTA_MIN_OFFSET(part)       (IA_LLC_QUOTA_MIN_BASE + 4u * (unsigned)(part))
+#define IA_LLC_QUOTA_MAX_BASE               0x0480u
+#define IA_LLC_QUOTA_MAX_OFFSET(part)       (IA_LLC_QUOTA_MAX_BASE + 4u * (unsigned)(part))
+#define IA_LLC_QUOTA_MASK                   0x0003FFFFu
+#define IA_LLC_QUOTA_MIN_RESET              0x00000000u
+#define IA_LLC_QUOTA_MAX_RESET              0x00020000u
+
 /* QUEUE-TO-PARTITION TABLE */
 #define IA_LLC_QUEUES                       256u
 #define IA_LLC_QUEUE_PART_BASE              0x1000u

@@ -18,15 +18,16 @@ module ia_cfg
     output logic        apb_pslverr_o,
 
     // slices
-    input  logic         [NumSlices-1:0]                      init_done_i,
-    output logic         [NumQueues-1:0][       PartBits-1:0] part_table_o,
-    output logic         [NumAgents-1:0][       PartBits-1:0] agent_part_o,
-    output slice_cfg_t                                        slice_cfg_o,
-    output quota_flags_t                                      quota_o,
-    input  occ_count_t   [NumSlices-1:0][       NumParts-1:0] occ_i,
-    input  logic         [NumSlices-1:0]                      occ_approx_i,
-    input  err_event_t   [NumSlices-1:0][SliceErrSources-1:0] err_i,
-    output logic                                              irq_o
+    input  logic       [NumSlices-1:0]                      init_done_i,
+    output logic       [NumQueues-1:0][       PartBits-1:0] part_table_o,
+    output logic       [NumAgents-1:0][       PartBits-1:0] agent_part_o,
+    output slice_cfg_t                                      slice_cfg_o,
+    output quota_t     [ NumParts-1:0]                      quota_min_o,
+    output quota_t     [ NumParts-1:0]                      quota_max_o,
+    input  occ_count_t [NumSlices-1:0][       NumParts-1:0] occ_i,
+    input  logic       [NumSlices-1:0]                      occ_approx_i,
+    input  err_event_t [NumSlices-1:0][SliceErrSources-1:0] err_i,
+    output logic                                            irq_o
 );
 
   `include "ia_assert.svh"
@@ -46,6 +47,8 @@ module ia_cfg
   localparam logic [15:0] ErrCountBase = 16'h0140;  // one word per error kind
   localparam logic [15:0] AgentPartBase = 16'h0200;
   localparam logic [15:0] OccBase = 16'h0300;
+  localparam logic [15:0] QuotaMinBase = 16'h0400;
+  localparam logic [15:0] QuotaMaxBase = 16'h0480;
   localparam logic [15:0] QueuePartBase = 16'h1000;
 
   localparam logic [31:0] IdValue = 32'h4941_4C43;  // "IALC"
@@ -63,6 +66,7 @@ module ia_cfg
   localparam int unsigned AddrLoLineBits = 32 - LineOffsetBits;
 
   localparam logic [15:0] ScrubIntervalReset = 16'd1024;
+  localparam quota_t QuotaMaxReset = quota_t'(131072);  // whole cache, so unconstrained
   localparam int unsigned SourceBits = $clog2(SliceErrSources);
   localparam int unsigned NumEvents = NumSlices * SliceErrSources;
   localparam int unsigned EventCountBits = $clog2(NumEvents + 1);
@@ -92,15 +96,19 @@ module ia_cfg
   logic                                             write_access;
   logic                                             capture_write;
   logic                                             capture_clear;
+  quota_t                                           quota_mask;
   logic       [NumErrKinds-1:0]                     write_mask;
   logic       [           15:0]                     word_addr;
   logic                                             hit_queue;
   logic                                             hit_agent;
   logic                                             hit_occ;
   logic                                             hit_count;
+  logic                                             hit_quota_min;
+  logic                                             hit_quota_max;
   logic       [  QueueBits-1:0]                     queue_index;
   logic       [  AgentBits-1:0]                     agent_index;
   logic       [   PartBits-1:0]                     occ_index;
+  logic       [   PartBits-1:0]                     quota_index;
   logic       [            3:0]                     count_index;
   logic                                             mapped;
   logic                                             read_only;
@@ -111,6 +119,8 @@ module ia_cfg
   // REGISTERS
   logic       [  NumQueues-1:0][      PartBits-1:0] part_table_q;
   logic       [  NumAgents-1:0][      PartBits-1:0] agent_part_q;
+  quota_t     [   NumParts-1:0]                     quota_min_q;
+  quota_t     [   NumParts-1:0]                     quota_max_q;
   logic                                             scrub_enable_q;
   logic       [           15:0]                     scrub_interval_q;
   logic                                             errset_clear_q;
@@ -151,6 +161,7 @@ module ia_cfg
   assign setup = apb_psel_i && (!apb_penable_i || !pready_q);
   assign access = apb_psel_i && apb_penable_i && pready_q;
   assign word_addr = {apb_paddr_i[15:2], 2'b00};
+  assign quota_mask = quota_t'({{8{apb_pstrb_i[2]}}, {8{apb_pstrb_i[1]}}, {8{apb_pstrb_i[0]}}});
   assign write_mask = NumErrKinds'({{8{apb_pstrb_i[1]}}, {8{apb_pstrb_i[0]}}});
 
   // Table windows
@@ -160,6 +171,9 @@ module ia_cfg
   assign queue_index = word_addr[2+:QueueBits];
   assign agent_index = word_addr[2+:AgentBits];
   assign occ_index = word_addr[2+:PartBits];
+  assign hit_quota_min = (word_addr[15:7] == QuotaMinBase[15:7]);
+  assign hit_quota_max = (word_addr[15:7] == QuotaMaxBase[15:7]);
+  assign quota_index = word_addr[2+:PartBits];
   assign count_index = word_addr[5:2];
   assign hit_count   = (word_addr[15:6] == ErrCountBase[15:6]) && (count_index != 4'(ErrNone)) &&
                        (count_index < 4'(NumErrKinds));
@@ -186,6 +200,10 @@ module ia_cfg
     end else if (hit_occ) begin
       read_data[OccSumBits-1:0] = occ_sum;
       read_only = 1'b1;
+    end else if (hit_quota_min) begin
+      read_data[QuotaBits-1:0] = quota_min_q[quota_index];
+    end else if (hit_quota_max) begin
+      read_data[QuotaBits-1:0] = quota_max_q[quota_index];
     end else if (hit_count) begin
       for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
         if (count_index == 4'(kind)) read_data[15:0] = err_count_q[kind];
@@ -279,6 +297,23 @@ module ia_cfg
     end
   end
 
+  // QUOTAS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_min_q <= '0;
+      quota_max_q <= {NumParts{QuotaMaxReset}};
+    end else if (write_access) begin
+      if (hit_quota_min) begin
+        quota_min_q[quota_index] <= (quota_min_q[quota_index] & ~quota_mask) |
+                                    (quota_t'(apb_pwdata_i) & quota_mask);
+      end
+      if (hit_quota_max) begin
+        quota_max_q[quota_index] <= (quota_max_q[quota_index] & ~quota_mask) |
+                                    (quota_t'(apb_pwdata_i) & quota_mask);
+      end
+    end
+  end
+
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,7 +340,8 @@ module ia_cfg
   assign slice_cfg_o.errset_clear   = errset_clear_q;
   assign part_table_o               = part_table_q;
   assign agent_part_o               = agent_part_q;
-  assign quota_o                    = '0;
+  assign quota_min_o                = quota_min_q;
+  assign quota_max_o                = quota_max_q;
 
   // EVENT STAGE
   // Every event of the cycle is counted, and the capture takes the lowest slice

@@ -117,6 +117,8 @@ module ia_llc_top
   logic         [NumAgents-1:0][PartBits-1:0] agent_part;
   slice_cfg_t                                 slice_cfg;
   quota_flags_t                               quota;
+  quota_t       [NumParts-1:0]                quota_min;
+  quota_t       [NumParts-1:0]                quota_max;
   occ_count_t   [NumSlices-1:0][NumParts-1:0] occ;
   logic         [NumSlices-1:0]               occ_approx;
   err_event_t   [NumSlices-1:0][SliceErrSources-1:0] slice_err;
@@ -266,12 +268,18 @@ module ia_llc_top
     .part_table_o (part_table),
     .agent_part_o (agent_part),
     .slice_cfg_o  (slice_cfg),
-    .quota_o      (quota),
+    .quota_min_o  (quota_min),
+    .quota_max_o  (quota_max),
     .occ_i        (occ),
     .occ_approx_i (occ_approx),
     .err_i        (err),
     .irq_o        (irq_o)
   );
+
+  // Quota bounds are used by the quota unit.
+  logic unused_quota;
+  assign quota = '0;
+  assign unused_quota = ^{quota_min, quota_max};
 
   // The host-agent partition map is used by the directory engine.
   logic unused_agent_part;

@@ -77,6 +77,11 @@ static const struct {
     ENTRY(IA_LLC_PARTS),
     ENTRY(IA_LLC_OCC_BASE),
     ENTRY(IA_LLC_OCC_MASK),
+    ENTRY(IA_LLC_QUOTA_MIN_BASE),
+    ENTRY(IA_LLC_QUOTA_MAX_BASE),
+    ENTRY(IA_LLC_QUOTA_MASK),
+    ENTRY(IA_LLC_QUOTA_MIN_RESET),
+    ENTRY(IA_LLC_QUOTA_MAX_RESET),
     ENTRY(IA_LLC_QUEUES),
     ENTRY(IA_LLC_QUEUE_PART_BASE),
     ENTRY(IA_LLC_QUEUE_PART_MASK),
@@ -95,6 +100,8 @@ long long ia_llc_reg_indexed(const char *name, int index) {
   if (strcmp(name, "IA_LLC_ERR_COUNT_OFFSET") == 0) return IA_LLC_ERR_COUNT_OFFSET(index);
   if (strcmp(name, "IA_LLC_AGENT_PART_OFFSET") == 0) return IA_LLC_AGENT_PART_OFFSET(index);
   if (strcmp(name, "IA_LLC_OCC_OFFSET") == 0) return IA_LLC_OCC_OFFSET(index);
+  if (strcmp(name, "IA_LLC_QUOTA_MIN_OFFSET") == 0) return IA_LLC_QUOTA_MIN_OFFSET(index);
+  if (strcmp(name, "IA_LLC_QUOTA_MAX_OFFSET") == 0) return IA_LLC_QUOTA_MAX_OFFSET(index);
   if (strcmp(name, "IA_LLC_QUEUE_PART_OFFSET") == 0) return IA_LLC_QUEUE_PART_OFFSET(index);
   return -1;
 }

@@ -25,7 +25,8 @@ module ia_cfg_tb;
   logic [NumQueues-1:0][PartBits-1:0]              part_table;
   logic [NumAgents-1:0][PartBits-1:0]              agent_part;
   slice_cfg_t                                      slice_cfg;
-  quota_flags_t                                    quota;
+  quota_t [NumParts-1:0]                           quota_min;
+  quota_t [NumParts-1:0]                           quota_max;
   occ_count_t [NumSlices-1:0][NumParts-1:0]        occ;
   logic [NumSlices-1:0]                            occ_approx;
   err_event_t [NumSlices-1:0][SliceErrSources-1:0] err;
@@ -48,7 +49,8 @@ module ia_cfg_tb;
     .part_table_o (part_table),
     .agent_part_o (agent_part),
     .slice_cfg_o  (slice_cfg),
-    .quota_o      (quota),
+    .quota_min_o  (quota_min),
+    .quota_max_o  (quota_max),
     .occ_i        (occ),
     .occ_approx_i (occ_approx),
     .err_i        (err),
@@ -68,6 +70,9 @@ module ia_cfg_tb;
   longint unsigned cap_kind_shift, cap_slice_shift, cap_source_shift, cap_set_shift;
   longint unsigned cap_way_shift, cap_valid_mask, count_mask;
   longint unsigned agent_mask, occ_mask, queue_mask;
+  longint unsigned quota_mask, quota_min_reset, quota_max_reset;
+  longint unsigned quota_min_offset[NumParts];
+  longint unsigned quota_max_offset[NumParts];
   longint unsigned kind_by_name[string];
   longint unsigned count_offset[NumErrKinds];
   longint unsigned agent_offset[NumAgents];
@@ -125,6 +130,9 @@ module ia_cfg_tb;
     agent_mask          = header("IA_LLC_AGENT_PART_MASK");
     occ_mask            = header("IA_LLC_OCC_MASK");
     queue_mask          = header("IA_LLC_QUEUE_PART_MASK");
+    quota_mask          = header("IA_LLC_QUOTA_MASK");
+    quota_min_reset     = header("IA_LLC_QUOTA_MIN_RESET");
+    quota_max_reset     = header("IA_LLC_QUOTA_MAX_RESET");
     count_offset[0]     = '1;  // no count for ErrNone
     for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
       count_offset[kind] = header_at("IA_LLC_ERR_COUNT_OFFSET", kind);
@@ -133,7 +141,9 @@ module ia_cfg_tb;
       agent_offset[agent] = header_at("IA_LLC_AGENT_PART_OFFSET", agent);
     end
     for (int unsigned part = 0; part < NumParts; part++) begin
-      occ_offset[part] = header_at("IA_LLC_OCC_OFFSET", part);
+      occ_offset[part]       = header_at("IA_LLC_OCC_OFFSET", part);
+      quota_min_offset[part] = header_at("IA_LLC_QUOTA_MIN_OFFSET", part);
+      quota_max_offset[part] = header_at("IA_LLC_QUOTA_MAX_OFFSET", part);
     end
     for (int unsigned queue = 0; queue < NumQueues; queue++) begin
       queue_offset[queue] = header_at("IA_LLC_QUEUE_PART_OFFSET", queue);
@@ -168,6 +178,8 @@ module ia_cfg_tb;
   // MODEL
   logic [PartBits-1:0]  m_table      [NumQueues];
   logic [PartBits-1:0]  m_agent      [NumAgents];
+  logic [31:0]          m_quota_min  [NumParts];
+  logic [31:0]          m_quota_max  [NumParts];
   logic                 m_scrub_en;
   logic [15:0]          m_interval;
   logic                 m_errset_pulse;
@@ -189,6 +201,10 @@ module ia_cfg_tb;
   task automatic model_reset();
     for (int unsigned queue = 0; queue < NumQueues; queue++) m_table[queue] = PartBits'(queue);
     for (int unsigned agent = 0; agent < NumAgents; agent++) m_agent[agent] = '0;
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      m_quota_min[part] = 32'(quota_min_reset);
+      m_quota_max[part] = 32'(quota_max_reset);
+    end
     m_scrub_en     = ctrl_reset[0];
     m_interval     = 16'((ctrl_reset & ctrl_interval_mask) >> ctrl_interval_shift);
     m_errset_pulse = 1'b0;
@@ -275,6 +291,16 @@ module ia_cfg_tb;
           result.value     = 32'(sum & occ_mask);
         end
       end
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        if (word == quota_min_offset[part]) begin
+          result.mapped = 1'b1;
+          result.value  = m_quota_min[part];
+        end
+        if (word == quota_max_offset[part]) begin
+          result.mapped = 1'b1;
+          result.value  = m_quota_max[part];
+        end
+      end
       for (int unsigned queue = 0; queue < NumQueues; queue++) begin
         if (word == queue_offset[queue]) begin
           result.mapped = 1'b1;
@@ -319,6 +345,14 @@ module ia_cfg_tb;
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         if (word == agent_offset[agent] && strobe[0]) begin
           m_agent[agent] = PartBits'(data);
+        end
+      end
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        if (word == quota_min_offset[part]) begin
+          m_quota_min[part] = ((m_quota_min[part] & ~mask) | (data & mask)) & 32'(quota_mask);
+        end
+        if (word == quota_max_offset[part]) begin
+          m_quota_max[part] = ((m_quota_max[part] & ~mask) | (data & mask)) & 32'(quota_mask);
         end
       end
       for (int unsigned queue = 0; queue < NumQueues; queue++) begin
@@ -406,7 +440,16 @@ module ia_cfg_tb;
     if (slice_cfg.errset_clear !== m_errset_pulse) begin
       fail($sformatf("errset_clear is %b, model %b", slice_cfg.errset_clear, m_errset_pulse));
     end
-    if (quota !== '0) fail("quota flags not zero");
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      if (32'(quota_min[part]) !== m_quota_min[part]) begin
+        fail($sformatf("quota minimum %0d is %h, model %h", part, quota_min[part],
+                       m_quota_min[part]));
+      end
+      if (32'(quota_max[part]) !== m_quota_max[part]) begin
+        fail($sformatf("quota maximum %0d is %h, model %h", part, quota_max[part],
+                       m_quota_max[part]));
+      end
+    end
     if (pready !== m_pready) fail($sformatf("pready %b, model %b", pready, m_pready));
     enabled = m_status & m_irq_en;
     if (irq !== (|enabled)) fail($sformatf("irq %b, model status %h enable %h", irq, m_status,
@@ -583,6 +626,10 @@ module ia_cfg_tb;
     for (int unsigned kind = 1; kind < NumErrKinds; kind++) push_read(count_offset[kind]);
     for (int unsigned agent = 0; agent < NumAgents; agent++) push_read(agent_offset[agent]);
     for (int unsigned part = 0; part < NumParts; part++) push_read(occ_offset[part]);
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      push_read(quota_min_offset[part]);
+      push_read(quota_max_offset[part]);
+    end
     for (int unsigned queue = 0; queue < NumQueues; queue++) push_read(queue_offset[queue]);
   endfunction
 
@@ -604,7 +651,7 @@ module ia_cfg_tb;
   function automatic void push_register_traffic(int unsigned count);
     longint unsigned address;
     for (int unsigned index = 0; index < count; index++) begin
-      case ($urandom_range(11))
+      case ($urandom_range(13))
         0: address = queue_offset[$urandom_range(NumQueues-1)];
         1: address = agent_offset[$urandom_range(NumAgents-1)];
         2: address = ctrl_offset;
@@ -616,6 +663,8 @@ module ia_cfg_tb;
         8: address = occ_offset[$urandom_range(NumParts-1)];
         9: address = addr_lo_offset;
         10: address = addr_hi_offset;
+        11: address = quota_min_offset[$urandom_range(NumParts-1)];
+        12: address = quota_max_offset[$urandom_range(NumParts-1)];
         default: address = status_offset;
       endcase
       if ($urandom_range(2) == 0) begin
@@ -655,6 +704,13 @@ module ia_cfg_tb;
     // every table entry written with random strobes and read back
     for (int unsigned queue = 0; queue < NumQueues; queue++) begin
       push_write(queue_offset[queue], $urandom(), 4'($urandom()));
+    end
+    push_all_registers();
+
+    // every quota bound written with random strobes and read back
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      push_write(quota_min_offset[part], $urandom(), 4'($urandom()));
+      push_write(quota_max_offset[part], $urandom(), 4'($urandom()));
     end
     push_all_registers();
 
