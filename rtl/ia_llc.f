@@ -8,6 +8,9 @@ rtl/common/ia_rst_sync.sv
 rtl/common/ia_ram.sv
 rtl/common/ia_secded_enc.sv
 rtl/common/ia_secded_dec.sv
+rtl/cfg/ia_cfg_argmax.sv
+rtl/cfg/ia_cfg_counters.sv
+rtl/cfg/ia_cfg_errlog.sv
 rtl/cfg/ia_cfg.sv
 rtl/fe/ia_fe_rob.sv
 rtl/fe/ia_fe_rd.sv

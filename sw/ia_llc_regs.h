@@ -42,13 +42,15 @@
 #define IA_LLC_ERR_ORPHAN_WB                7u
 #define IA_LLC_ERR_HOST_PROTO               8u
 #define IA_LLC_ERR_ERRSET_FULL              9u
-#define IA_LLC_ERR_KINDS                    10u
-#define IA_LLC_ERR_KIND_MASK                0x000003FEu
+#define IA_LLC_ERR_BUF_CORR                 10u
+#define IA_LLC_ERR_BUF_UNCORR               11u
+#define IA_LLC_ERR_KINDS                    12u
+#define IA_LLC_ERR_KIND_MASK                0x00000FFEu
 
 /* ERROR LOG */
 #define IA_LLC_ERR_STATUS_OFFSET            0x0100u
 #define IA_LLC_ERR_IRQ_EN_OFFSET            0x0104u
-#define IA_LLC_ERR_IRQ_EN_RESET             0x000001D4u
+#define IA_LLC_ERR_IRQ_EN_RESET             0x000009D4u
 
 #define IA_LLC_ERR_CAPTURE_OFFSET           0x0108u
 #define IA_LLC_ERR_CAPTURE_KIND_SHIFT       0u
@@ -61,6 +63,8 @@
 #define IA_LLC_ERR_CAPTURE_SET_MASK         0x0007FF00u
 #define IA_LLC_ERR_CAPTURE_WAY_SHIFT        20u
 #define IA_LLC_ERR_CAPTURE_WAY_MASK         0x00F00000u
+#define IA_LLC_ERR_CAPTURE_UNIT_SHIFT       24u
+#define IA_LLC_ERR_CAPTURE_UNIT_MASK        0x03000000u
 #define IA_LLC_ERR_CAPTURE_VALID_SHIFT      31u
 #define IA_LLC_ERR_CAPTURE_VALID_MASK       0x80000000u
 
@@ -77,6 +81,11 @@
 #define IA_LLC_ERR_SOURCE_DATA              1u
 #define IA_LLC_ERR_SOURCE_MEMORY            2u
 #define IA_LLC_ERR_SOURCE_HOST              3u
+
+/* REPORTING UNITS, as reported in ERR_CAPTURE */
+#define IA_LLC_ERR_UNIT_SLICE               0u
+#define IA_LLC_ERR_UNIT_HOST                1u
+#define IA_LLC_ERR_UNIT_FE                  2u
 
 /* HOST-AGENT PARTITION MAP */
 #define IA_LLC_AGENTS                       8u
@@ -98,6 +107,23 @@
 #define IA_LLC_QUOTA_MASK                   0x0003FFFFu
 #define IA_LLC_QUOTA_MIN_RESET              0x00000000u
 #define IA_LLC_QUOTA_MAX_RESET              0x00020000u
+
+/* EVENT COUNTERS, 48 bits per partition and kind. Read LO first: the read
+   takes the whole count, and HI returns bits 47:32 of that same count. */
+#define IA_LLC_CNT_HIT                      0u
+#define IA_LLC_CNT_MISS                     1u
+#define IA_LLC_CNT_STASH_WT_AT_MAX          2u
+#define IA_LLC_CNT_STASH_WT_NO_WAY          3u
+#define IA_LLC_CNT_QUOTA_OVERRIDE           4u
+#define IA_LLC_CNT_KINDS                    5u
+#define IA_LLC_CNT_BASE                     0x0800u
+#define IA_LLC_CNT_LO_OFFSET(kind, part)    (IA_LLC_CNT_BASE + 0x100u * (unsigned)(kind) + 8u * (unsigned)(part))
+#define IA_LLC_CNT_HI_OFFSET(kind, part)    (IA_LLC_CNT_LO_OFFSET(kind, part) + 4u)
+#define IA_LLC_CNT_HI_MASK                  0x0000FFFFu
+#define IA_LLC_CNT_BITS                     48u
+#define IA_LLC_CNT_CLEAR_OFFSET             0x0D00u
+#define IA_LLC_CNT_CLEAR_SHIFT              0u
+#define IA_LLC_CNT_CLEAR_MASK               0x00000001u
 
 /* QUEUE-TO-PARTITION TABLE */
 #define IA_LLC_QUEUES                       256u

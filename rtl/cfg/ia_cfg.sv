@@ -1,4 +1,4 @@
-// APB4 register block: tables, scrub control, error logs and the interrupt.
+// APB4 register block: tables, quotas, scrub control, error log, counters and the interrupt.
 module ia_cfg
   import ia_llc_pkg::*;
 (
@@ -18,16 +18,22 @@ module ia_cfg
     output logic        apb_pslverr_o,
 
     // slices
-    input  logic       [NumSlices-1:0]                      init_done_i,
-    output logic       [NumQueues-1:0][       PartBits-1:0] part_table_o,
-    output logic       [NumAgents-1:0][       PartBits-1:0] agent_part_o,
-    output slice_cfg_t                                      slice_cfg_o,
-    output quota_t     [ NumParts-1:0]                      quota_min_o,
-    output quota_t     [ NumParts-1:0]                      quota_max_o,
-    input  occ_count_t [NumSlices-1:0][       NumParts-1:0] occ_i,
-    input  logic       [NumSlices-1:0]                      occ_approx_i,
-    input  err_event_t [NumSlices-1:0][SliceErrSources-1:0] err_i,
-    output logic                                            irq_o
+    input  logic        [NumSlices-1:0]                      init_done_i,
+    output logic        [NumQueues-1:0][       PartBits-1:0] part_table_o,
+    output logic        [NumAgents-1:0][       PartBits-1:0] agent_part_o,
+    output slice_cfg_t                                       slice_cfg_o,
+    output quota_t      [ NumParts-1:0]                      quota_min_o,
+    output quota_t      [ NumParts-1:0]                      quota_max_o,
+    input  occ_count_t  [NumSlices-1:0][       NumParts-1:0] occ_i,
+    input  logic        [NumSlices-1:0]                      occ_approx_i,
+    input  err_event_t  [NumSlices-1:0][SliceErrSources-1:0] err_i,
+    input  slice_stat_t [NumSlices-1:0]                      stat_i,
+
+    // block-level error sources
+    input err_event_t err_host_i,
+    input err_event_t err_fe_i,
+
+    output logic irq_o
 );
 
   `include "ia_assert.svh"
@@ -49,6 +55,8 @@ module ia_cfg
   localparam logic [15:0] OccBase = 16'h0300;
   localparam logic [15:0] QuotaMinBase = 16'h0400;
   localparam logic [15:0] QuotaMaxBase = 16'h0480;
+  localparam logic [15:0] CountBase = 16'h0800;  // 256 bytes per counter kind
+  localparam logic [15:0] CountClearOffset = 16'h0D00;
   localparam logic [15:0] QueuePartBase = 16'h1000;
 
   localparam logic [31:0] IdValue = 32'h4941_4C43;  // "IALC"
@@ -62,94 +70,89 @@ module ia_cfg
   localparam int unsigned CaptureSourceLsb = 6;
   localparam int unsigned CaptureSetLsb = 8;
   localparam int unsigned CaptureWayLsb = 20;
+  localparam int unsigned CaptureUnitLsb = 24;
   localparam int unsigned CaptureValidBit = 31;
   localparam int unsigned AddrLoLineBits = 32 - LineOffsetBits;
 
   localparam logic [15:0] ScrubIntervalReset = 16'd1024;
   localparam quota_t QuotaMaxReset = quota_t'(131072);  // whole cache, so unconstrained
   localparam int unsigned SourceBits = $clog2(SliceErrSources);
-  localparam int unsigned NumEvents = NumSlices * SliceErrSources;
-  localparam int unsigned EventCountBits = $clog2(NumEvents + 1);
+  localparam int unsigned NumCounters = 5;
+  localparam int unsigned CounterKindBits = $clog2(NumCounters);
+  localparam int unsigned CounterBits = 48;
   localparam int unsigned OccSumBits = $bits(occ_count_t) + SliceBits;
 
   typedef logic [NumErrKinds-1:0] kind_mask_t;
 
-  // Uncorrectable tag and data errors, memory write errors, orphan
+  // Uncorrectable tag, data and buffer errors, memory write errors, orphan
   // writebacks and host protocol errors interrupt out of reset.
   localparam kind_mask_t IrqEnReset = kind_mask_t'(
       (1 << ErrTagUncorr) | (1 << ErrDataUncorr) | (1 << ErrMemWrite) | (1 << ErrOrphanWb) |
-      (1 << ErrHostProto));
-
-  typedef struct packed {
-    err_kind_e             kind;
-    logic [SliceBits-1:0]  slice;
-    logic [SourceBits-1:0] source;
-    la_t                   line;
-    set_t                  set;
-    way_t                  way;
-  } capture_t;
+      (1 << ErrHostProto) | (1 << ErrBufUncorr));
 
   // APB DECODE
-  logic                                             pready_q;
-  logic                                             setup;
-  logic                                             access;
-  logic                                             write_access;
-  logic                                             capture_write;
-  logic                                             capture_clear;
-  quota_t                                           quota_mask;
-  logic       [NumErrKinds-1:0]                     write_mask;
-  logic       [           15:0]                     word_addr;
-  logic                                             hit_queue;
-  logic                                             hit_agent;
-  logic                                             hit_occ;
-  logic                                             hit_count;
-  logic                                             hit_quota_min;
-  logic                                             hit_quota_max;
-  logic       [  QueueBits-1:0]                     queue_index;
-  logic       [  AgentBits-1:0]                     agent_index;
-  logic       [   PartBits-1:0]                     occ_index;
-  logic       [   PartBits-1:0]                     quota_index;
-  logic       [            3:0]                     count_index;
-  logic                                             mapped;
-  logic                                             read_only;
-  logic       [           31:0]                     read_data;
-  logic       [           31:0]                     prdata_q;
-  logic                                             pslverr_q;
+  logic pready_q;
+  logic setup;
+  logic access;
+  logic write_access;
+  logic capture_clear;
+  kind_mask_t status_clear;
+  kind_mask_t count_clear;
+  quota_t quota_mask;
+  logic [NumErrKinds-1:0] write_mask;
+  logic [15:0] word_addr;
+  logic hit_queue;
+  logic hit_agent;
+  logic hit_occ;
+  logic hit_count;
+  logic hit_quota_min;
+  logic hit_quota_max;
+  logic hit_counter;
+  logic counter_high;
+  logic counter_read;
+  logic counter_wait_q;
+  logic counter_done;
+  logic [CounterBits-1:0] counter_value;
+  logic [CounterBits-33:0] counter_high_q;  // high bits of the last low read
+  logic counter_clear;
+  logic [QueueBits-1:0] queue_index;
+  logic [AgentBits-1:0] agent_index;
+  logic [PartBits-1:0] occ_index;
+  logic [PartBits-1:0] quota_index;
+  logic [3:0] count_index;
+  logic [CounterKindBits-1:0] counter_kind;
+  part_t counter_part;
+  logic mapped;
+  logic read_only;
+  logic [31:0] read_data;
+  logic [31:0] prdata_q;
+  logic pslverr_q;
 
   // REGISTERS
-  logic       [  NumQueues-1:0][      PartBits-1:0] part_table_q;
-  logic       [  NumAgents-1:0][      PartBits-1:0] agent_part_q;
-  quota_t     [   NumParts-1:0]                     quota_min_q;
-  quota_t     [   NumParts-1:0]                     quota_max_q;
-  logic                                             scrub_enable_q;
-  logic       [           15:0]                     scrub_interval_q;
-  logic                                             errset_clear_q;
-  kind_mask_t                                       err_status_q;
-  kind_mask_t                                       err_status_d;
-  kind_mask_t                                       irq_enable_q;
-  logic       [NumErrKinds-1:0][              15:0] err_count_q;
-  logic       [NumErrKinds-1:0][              15:0] err_count_d;
-  logic                                             capture_valid_q;
-  logic                                             capture_valid_d;
-  capture_t                                         capture_q;
-  capture_t                                         capture_d;
+  logic [NumQueues-1:0][PartBits-1:0] part_table_q;
+  logic [NumAgents-1:0][PartBits-1:0] agent_part_q;
+  quota_t [NumParts-1:0] quota_min_q;
+  quota_t [NumParts-1:0] quota_max_q;
+  logic scrub_enable_q;
+  logic [15:0] scrub_interval_q;
+  logic errset_clear_q;
+  kind_mask_t irq_enable_q;
 
-  // EVENT STAGE
-  logic       [NumErrKinds-1:0][EventCountBits-1:0] kind_events;
-  logic       [NumErrKinds-1:0][EventCountBits-1:0] kind_events_q;
-  logic                                             first_valid;
-  logic                                             first_valid_q;
-  capture_t                                         first_event;
-  capture_t                                         first_event_q;
+  // ERROR LOG
+  kind_mask_t err_status;
+  logic [NumErrKinds-1:0][15:0] err_count;
+  logic capture_valid;
+  err_capture_t capture;
 
-  logic       [ OccSumBits-1:0]                     occ_sum;
-  logic                                             unused_pprot;
+  logic [OccSumBits-1:0] occ_sum;
+  logic unused_pprot;
 
   // Protection attributes are accepted and ignored.
   assign unused_pprot = ^apb_pprot_i;
 
   // PREADY stays low in reset and for one cycle after it, so a transfer
-  // that started during reset is decoded again before it completes.
+  // that started during reset is decoded again before it completes. A
+  // counter read also holds it low until the counter RAM has answered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q <= 1'b0;
@@ -159,7 +162,7 @@ module ia_cfg
   end
 
   assign setup = apb_psel_i && (!apb_penable_i || !pready_q);
-  assign access = apb_psel_i && apb_penable_i && pready_q;
+  assign access = apb_psel_i && apb_penable_i && apb_pready_o;
   assign word_addr = {apb_paddr_i[15:2], 2'b00};
   assign quota_mask = quota_t'({{8{apb_pstrb_i[2]}}, {8{apb_pstrb_i[1]}}, {8{apb_pstrb_i[0]}}});
   assign write_mask = NumErrKinds'({{8{apb_pstrb_i[1]}}, {8{apb_pstrb_i[0]}}});
@@ -177,6 +180,13 @@ module ia_cfg
   assign count_index = word_addr[5:2];
   assign hit_count   = (word_addr[15:6] == ErrCountBase[15:6]) && (count_index != 4'(ErrNone)) &&
                        (count_index < 4'(NumErrKinds));
+
+  // Counter window: kind in bits 10:8, partition in bits 7:3, high word at bit 2
+  assign counter_kind = word_addr[8+:CounterKindBits];
+  assign counter_part = word_addr[3+:PartBits];
+  assign counter_high = word_addr[2];
+  assign hit_counter  = (word_addr[15:11] == CountBase[15:11]) &&
+                        (word_addr[10:8] < 3'(NumCounters));
 
   // OCCUPANCY SUM
   always_comb begin
@@ -204,9 +214,12 @@ module ia_cfg
       read_data[QuotaBits-1:0] = quota_min_q[quota_index];
     end else if (hit_quota_max) begin
       read_data[QuotaBits-1:0] = quota_max_q[quota_index];
+    end else if (hit_counter) begin
+      if (counter_high) read_data[CounterBits-33:0] = counter_high_q;
+      read_only = 1'b1;
     end else if (hit_count) begin
       for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-        if (count_index == 4'(kind)) read_data[15:0] = err_count_q[kind];
+        if (count_index == 4'(kind)) read_data[15:0] = err_count[kind];
       end
     end else begin
       case (word_addr)
@@ -231,32 +244,36 @@ module ia_cfg
           read_data = '0;
         end
         ErrStatusOffset: begin
-          read_data[NumErrKinds-1:0] = err_status_q;
+          read_data[NumErrKinds-1:0] = err_status;
         end
         ErrIrqEnOffset: begin
           read_data[NumErrKinds-1:0] = irq_enable_q;
         end
         ErrCaptureOffset: begin
-          if (capture_valid_q) begin
-            read_data[CaptureKindLsb+:4]            = capture_q.kind;
-            read_data[CaptureSliceLsb+:SliceBits]   = capture_q.slice;
-            read_data[CaptureSourceLsb+:SourceBits] = capture_q.source;
-            read_data[CaptureSetLsb+:MaxSetBits]    = capture_q.set;
-            read_data[CaptureWayLsb+:WayBits]       = capture_q.way;
+          if (capture_valid) begin
+            read_data[CaptureKindLsb+:4]            = capture.kind;
+            read_data[CaptureSliceLsb+:SliceBits]   = capture.slice;
+            read_data[CaptureSourceLsb+:SourceBits] = capture.source;
+            read_data[CaptureSetLsb+:MaxSetBits]    = capture.set;
+            read_data[CaptureWayLsb+:WayBits]       = capture.way;
+            read_data[CaptureUnitLsb+:2]            = capture.unit;
             read_data[CaptureValidBit]              = 1'b1;
           end
         end
         ErrAddrLoOffset: begin
-          if (capture_valid_q) begin
-            read_data = {capture_q.line[AddrLoLineBits-1:0], {LineOffsetBits{1'b0}}};
+          if (capture_valid) begin
+            read_data = {capture.line[AddrLoLineBits-1:0], {LineOffsetBits{1'b0}}};
           end
           read_only = 1'b1;
         end
         ErrAddrHiOffset: begin
-          if (capture_valid_q) begin
-            read_data[LaWidth-AddrLoLineBits-1:0] = capture_q.line[LaWidth-1:AddrLoLineBits];
+          if (capture_valid) begin
+            read_data[LaWidth-AddrLoLineBits-1:0] = capture.line[LaWidth-1:AddrLoLineBits];
           end
           read_only = 1'b1;
+        end
+        CountClearOffset: begin
+          read_data = '0;
         end
         default: begin
           mapped = 1'b0;
@@ -272,17 +289,65 @@ module ia_cfg
     end else if (setup) begin
       prdata_q  <= apb_pwrite_i ? '0 : read_data;
       pslverr_q <= !mapped || (apb_pwrite_i && read_only);
+    end else if (counter_done) begin
+      prdata_q <= counter_value[31:0];
     end
   end
 
-  assign apb_pready_o  = pready_q;
-  assign apb_prdata_o  = prdata_q;
+  // COUNTER READS
+  // The low word of a counter is read from the counter RAM, which answers
+  // one or more cycles after the setup phase. The high word is taken from
+  // the same value, so two reads give one consistent 48-bit count.
+  assign counter_read = setup && !apb_pwrite_i && hit_counter && !counter_high;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_wait_q <= 1'b0;
+      counter_high_q <= '0;
+    end else begin
+      if (counter_read) begin
+        counter_wait_q <= 1'b1;
+      end else if (counter_done) begin
+        counter_wait_q <= 1'b0;
+      end
+      if (counter_done) counter_high_q <= counter_value[CounterBits-1:32];
+    end
+  end
+
+  assign counter_clear = write_access && (word_addr == CountClearOffset) && apb_pstrb_i[0] &&
+                         apb_pwdata_i[0];
+
+  ia_cfg_counters u_counters (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .stat_i      (stat_i),
+      .clear_i     (counter_clear),
+      .read_valid_i(counter_read),
+      .read_part_i (counter_part),
+      .read_kind_i (counter_kind),
+      .read_done_o (counter_done),
+      .read_value_o(counter_value)
+  );
+
+  assign apb_pready_o = pready_q && !counter_wait_q;
+  assign apb_prdata_o = prdata_q;
   assign apb_pslverr_o = access && pslverr_q;
 
   // A write that is answered with an error changes nothing.
-  assign write_access  = access && apb_pwrite_i && !pslverr_q;
-  assign capture_write = write_access && (word_addr == ErrCaptureOffset);
-  assign capture_clear = capture_write && apb_pstrb_i[3] && apb_pwdata_i[CaptureValidBit];
+  assign write_access = access && apb_pwrite_i && !pslverr_q;
+  assign capture_clear = write_access && (word_addr == ErrCaptureOffset) && apb_pstrb_i[3] &&
+                         apb_pwdata_i[CaptureValidBit];
+  assign status_clear = (write_access && (word_addr == ErrStatusOffset)) ?
+                        (apb_pwdata_i[NumErrKinds-1:0] & write_mask) : '0;
+
+  always_comb begin
+    count_clear = '0;
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      if (write_access && hit_count && count_index == 4'(kind) && apb_pstrb_i[1:0] != '0) begin
+        count_clear[kind] = 1'b1;
+      end
+    end
+  end
 
   // TABLES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -343,142 +408,36 @@ module ia_cfg
   assign quota_min_o                = quota_min_q;
   assign quota_max_o                = quota_max_q;
 
-  // EVENT STAGE
-  // Every event of the cycle is counted, and the capture takes the lowest slice
-  // and then the lowest source. Kinds outside the enum are dropped.
-  always_comb begin
-    kind_events = '0;
-    first_valid = 1'b0;
-    first_event = '0;
-    for (int signed slice = NumSlices - 1; slice >= 0; slice--) begin
-      for (int signed source = SliceErrSources - 1; source >= 0; source--) begin
-        if (err_i[slice][source].valid && err_i[slice][source].kind != ErrNone &&
-            int'(err_i[slice][source].kind) < NumErrKinds) begin
-          for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-            if (err_i[slice][source].kind == err_kind_e'(kind)) kind_events[kind] += 1'b1;
-          end
-          first_valid        = 1'b1;
-          first_event.kind   = err_i[slice][source].kind;
-          first_event.slice  = SliceBits'(slice);
-          first_event.source = SourceBits'(source);
-          first_event.line   = err_i[slice][source].line;
-          first_event.set    = err_i[slice][source].set;
-          first_event.way    = err_i[slice][source].way;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kind_events_q <= '0;
-      first_valid_q <= 1'b0;
-    end else begin
-      kind_events_q <= kind_events;
-      first_valid_q <= first_valid;
-    end
-  end
-
-  // The staged event needs no reset because first_valid_q qualifies it.
-  always_ff @(posedge clk_i) begin
-    if (first_valid) first_event_q <= first_event;
-  end
-
   // ERROR LOG
-  // A new event wins over a clear of the same cycle: its status bit stays
-  // set, its count restarts from the events of that cycle, and it is captured.
-  always_comb begin
-    err_status_d    = err_status_q;
-    err_count_d     = err_count_q;
-    capture_valid_d = capture_valid_q;
-    capture_d       = capture_q;
+  ia_cfg_errlog u_errlog (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .err_i          (err_i),
+      .err_host_i     (err_host_i),
+      .err_fe_i       (err_fe_i),
+      .status_clear_i (status_clear),
+      .count_clear_i  (count_clear),
+      .capture_clear_i(capture_clear),
+      .status_o       (err_status),
+      .count_o        (err_count),
+      .capture_valid_o(capture_valid),
+      .capture_o      (capture)
+  );
 
-    if (write_access && (word_addr == ErrStatusOffset)) begin
-      err_status_d &= ~(apb_pwdata_i[NumErrKinds-1:0] & write_mask);
-    end
-    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-      if (write_access && hit_count && count_index == 4'(kind) && apb_pstrb_i[1:0] != '0) begin
-        err_count_d[kind] = '0;
-      end
-    end
-    if (capture_clear) begin
-      capture_valid_d = 1'b0;
-    end
-
-    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-      if (kind_events_q[kind] != '0) begin
-        err_status_d[kind] = 1'b1;
-        if (17'(err_count_d[kind]) + 17'(kind_events_q[kind]) > 17'hFFFF) begin
-          err_count_d[kind] = '1;
-        end else begin
-          err_count_d[kind] = err_count_d[kind] + 16'(kind_events_q[kind]);
-        end
-      end
-    end
-
-    if (first_valid_q && !capture_valid_d) begin
-      capture_valid_d = 1'b1;
-      capture_d       = first_event_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_status_q    <= '0;
-      err_count_q     <= '0;
-      capture_valid_q <= 1'b0;
-    end else begin
-      err_status_q    <= err_status_d;
-      err_count_q     <= err_count_d;
-      capture_valid_q <= capture_valid_d;
-    end
-  end
-
-  // Captured fields read as zero without the valid bit, so they need no reset.
-  always_ff @(posedge clk_i) begin
-    capture_q <= capture_d;
-  end
-
-  assign irq_o = |(err_status_q & irq_enable_q);
+  assign irq_o = |(err_status & irq_enable_q);
 
   // ASSERTIONS
-  `IA_ASSERT(AccessAfterSetup, access |-> $past(setup))
-  `IA_ASSERT(AccessFollowsSetup, setup |=> access && $stable(apb_paddr_i) && $stable(apb_pwrite_i)
-                                 && $stable(apb_pwdata_i) && $stable(apb_pstrb_i))
+  `IA_ASSERT(AccessAfterSetup, access |-> $past(setup) || $past(counter_wait_q))
+  `IA_ASSERT(AccessFollowsSetup, setup |=> apb_psel_i && apb_penable_i && $stable(apb_paddr_i)
+                                 && $stable(apb_pwrite_i) && $stable(apb_pwdata_i) && $stable
+                                 (apb_pstrb_i))
+  `IA_ASSERT(HeldWhileWaiting, counter_wait_q |-> apb_psel_i && apb_penable_i && !apb_pwrite_i)
   `IA_ASSERT_KNOWN(PselKnown, apb_psel_i)
   `IA_ASSERT(AccessKnown, apb_psel_i |-> !$isunknown({apb_penable_i, apb_pwrite_i, apb_paddr_i}))
-  `IA_ASSERT(CaptureHeld, capture_valid_q && !capture_write |=> capture_valid_q)
-  `IA_ASSERT(CaptureFrozen, capture_valid_q && !capture_write |=> $stable(capture_q))
+  `IA_ASSERT(CounterAnswerWhileWaiting, counter_done |-> counter_wait_q)
 
   `IA_COVER(ErrorResponse, access && pslverr_q)
-  `IA_COVER(CaptureClearMeetsEvent, capture_clear && first_valid_q)
-  `IA_COVER(StatusClearMeetsEvent,
-            write_access && word_addr == ErrStatusOffset && kind_events_q != '0)
-
-  for (genvar kind = 1; kind < NumErrKinds; kind++) begin : gen_kind_cover
-    `IA_COVER(SeveralInOneCycle, kind_events_q[kind] > EventCountBits'(1))
-  end
-
-`ifndef SYNTHESIS
-  logic any_saturated;
-
-  always_comb begin
-    any_saturated = 1'b0;
-    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-      if (err_count_q[kind] == '1) any_saturated = 1'b1;
-    end
-  end
-
-  `IA_COVER(CountSaturated, any_saturated)
-`endif
-
-  for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_event_check
-    for (genvar source = 0; source < SliceErrSources; source++) begin : gen_source
-      `IA_ASSERT(EventKindLegal,
-                 err_i[slice][source].valid |->
-                 err_i[slice][source].kind != ErrNone &&
-                 int'(err_i[slice][source].kind) < NumErrKinds)
-    end
-  end
+  `IA_COVER(CounterReadWaits, counter_wait_q && $past(counter_wait_q))
+  `IA_COVER(CounterClear, counter_clear)
 
 endmodule

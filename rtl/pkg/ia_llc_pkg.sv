@@ -303,7 +303,24 @@ package ia_llc_pkg;
   // error sources per slice: tag path, data array, memory interface, host
   localparam int unsigned SliceErrSources = 4;
 
-  localparam int unsigned NumErrKinds = 10;
+  localparam int unsigned NumErrKinds = 12;
+
+  // Units that report errors. Slice events name their slice and source too.
+  typedef enum logic [1:0] {
+    ErrUnitSlice = 2'd0,
+    ErrUnitHost  = 2'd1,
+    ErrUnitFe    = 2'd2
+  } err_unit_e;
+
+  typedef struct packed {
+    err_kind_e                          kind;
+    err_unit_e                          unit;
+    slice_t                             slice;   // slice events only
+    logic [$clog2(SliceErrSources)-1:0] source;  // slice events only
+    la_t                                line;
+    set_t                               set;
+    way_t                               way;
+  } err_capture_t;
 
   // SLICE EVENTS TO COUNTERS
   typedef enum logic [1:0] {

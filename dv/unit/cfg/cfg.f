@@ -1,4 +1,9 @@
 +incdir+rtl/common
 rtl/pkg/ia_llc_pkg.sv
+rtl/common/ia_ram.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/cfg/ia_cfg_argmax.sv
+rtl/cfg/ia_cfg_counters.sv
+rtl/cfg/ia_cfg_errlog.sv
 rtl/cfg/ia_cfg.sv
 dv/unit/cfg/ia_cfg_tb.sv

@@ -44,6 +44,8 @@ static const struct {
     ENTRY(IA_LLC_ERR_ORPHAN_WB),
     ENTRY(IA_LLC_ERR_HOST_PROTO),
     ENTRY(IA_LLC_ERR_ERRSET_FULL),
+    ENTRY(IA_LLC_ERR_BUF_CORR),
+    ENTRY(IA_LLC_ERR_BUF_UNCORR),
     ENTRY(IA_LLC_ERR_KINDS),
     ENTRY(IA_LLC_ERR_KIND_MASK),
     ENTRY(IA_LLC_ERR_STATUS_OFFSET),
@@ -60,6 +62,8 @@ static const struct {
     ENTRY(IA_LLC_ERR_CAPTURE_SET_MASK),
     ENTRY(IA_LLC_ERR_CAPTURE_WAY_SHIFT),
     ENTRY(IA_LLC_ERR_CAPTURE_WAY_MASK),
+    ENTRY(IA_LLC_ERR_CAPTURE_UNIT_SHIFT),
+    ENTRY(IA_LLC_ERR_CAPTURE_UNIT_MASK),
     ENTRY(IA_LLC_ERR_CAPTURE_VALID_SHIFT),
     ENTRY(IA_LLC_ERR_CAPTURE_VALID_MASK),
     ENTRY(IA_LLC_ERR_ADDR_LO_OFFSET),
@@ -71,6 +75,21 @@ static const struct {
     ENTRY(IA_LLC_ERR_SOURCE_DATA),
     ENTRY(IA_LLC_ERR_SOURCE_MEMORY),
     ENTRY(IA_LLC_ERR_SOURCE_HOST),
+    ENTRY(IA_LLC_ERR_UNIT_SLICE),
+    ENTRY(IA_LLC_ERR_UNIT_HOST),
+    ENTRY(IA_LLC_ERR_UNIT_FE),
+    ENTRY(IA_LLC_CNT_HIT),
+    ENTRY(IA_LLC_CNT_MISS),
+    ENTRY(IA_LLC_CNT_STASH_WT_AT_MAX),
+    ENTRY(IA_LLC_CNT_STASH_WT_NO_WAY),
+    ENTRY(IA_LLC_CNT_QUOTA_OVERRIDE),
+    ENTRY(IA_LLC_CNT_KINDS),
+    ENTRY(IA_LLC_CNT_BASE),
+    ENTRY(IA_LLC_CNT_HI_MASK),
+    ENTRY(IA_LLC_CNT_BITS),
+    ENTRY(IA_LLC_CNT_CLEAR_OFFSET),
+    ENTRY(IA_LLC_CNT_CLEAR_SHIFT),
+    ENTRY(IA_LLC_CNT_CLEAR_MASK),
     ENTRY(IA_LLC_AGENTS),
     ENTRY(IA_LLC_AGENT_PART_BASE),
     ENTRY(IA_LLC_AGENT_PART_MASK),
@@ -104,6 +123,11 @@ long long ia_llc_reg_indexed(const char *name, int index) {
   if (strcmp(name, "IA_LLC_QUOTA_MAX_OFFSET") == 0) return IA_LLC_QUOTA_MAX_OFFSET(index);
   if (strcmp(name, "IA_LLC_QUEUE_PART_OFFSET") == 0) return IA_LLC_QUEUE_PART_OFFSET(index);
   return -1;
+}
+
+/* Offset of the low (high = 0) or high (high = 1) word of a counter. */
+long long ia_llc_counter_offset(int kind, int part, int high) {
+  return high ? IA_LLC_CNT_HI_OFFSET(kind, part) : IA_LLC_CNT_LO_OFFSET(kind, part);
 }
 
 #ifdef __cplusplus

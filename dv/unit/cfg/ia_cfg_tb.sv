@@ -5,8 +5,13 @@ module ia_cfg_tb;
 
   import "DPI-C" function longint ia_llc_reg(input string name);
   import "DPI-C" function longint ia_llc_reg_indexed(input string name, input int index);
+  import "DPI-C" function longint ia_llc_counter_offset(input int kind, input int part,
+                                                        input int high);
 
-  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned WatchdogCycles = 600000;
+  localparam int unsigned NumBlockSources = 2;  // host port, front end
+  localparam int unsigned NumCounters = 5;
+  localparam longint unsigned CounterModulus = 64'h1_0000_0000_0000;
 
   // DUT SIGNALS
   logic                                            clk;
@@ -30,6 +35,9 @@ module ia_cfg_tb;
   occ_count_t [NumSlices-1:0][NumParts-1:0]        occ;
   logic [NumSlices-1:0]                            occ_approx;
   err_event_t [NumSlices-1:0][SliceErrSources-1:0] err;
+  err_event_t                                      err_host;
+  err_event_t                                      err_fe;
+  slice_stat_t [NumSlices-1:0]                     stat;
   logic                                            irq;
 
   ia_cfg u_dut (
@@ -54,6 +62,9 @@ module ia_cfg_tb;
     .occ_i        (occ),
     .occ_approx_i (occ_approx),
     .err_i        (err),
+    .stat_i       (stat),
+    .err_host_i   (err_host),
+    .err_fe_i     (err_fe),
     .irq_o        (irq)
   );
 
@@ -68,7 +79,11 @@ module ia_cfg_tb;
   longint unsigned err_status_offset, irq_en_offset, irq_en_reset, kind_mask;
   longint unsigned capture_offset, addr_lo_offset, addr_hi_offset, addr_hi_mask;
   longint unsigned cap_kind_shift, cap_slice_shift, cap_source_shift, cap_set_shift;
-  longint unsigned cap_way_shift, cap_valid_mask, count_mask;
+  longint unsigned cap_way_shift, cap_valid_mask, count_mask, cap_unit_shift;
+  longint unsigned unit_slice, unit_host, unit_fe;
+  longint unsigned cnt_clear_offset, cnt_clear_mask, cnt_hi_mask;
+  longint unsigned cnt_lo_offset[NumCounters][NumParts];
+  longint unsigned cnt_hi_offset[NumCounters][NumParts];
   longint unsigned agent_mask, occ_mask, queue_mask;
   longint unsigned quota_mask, quota_min_reset, quota_max_reset;
   longint unsigned quota_min_offset[NumParts];
@@ -127,6 +142,19 @@ module ia_cfg_tb;
     cap_way_shift       = header("IA_LLC_ERR_CAPTURE_WAY_SHIFT");
     cap_valid_mask      = header("IA_LLC_ERR_CAPTURE_VALID_MASK");
     count_mask          = header("IA_LLC_ERR_COUNT_MASK");
+    cap_unit_shift      = header("IA_LLC_ERR_CAPTURE_UNIT_SHIFT");
+    unit_slice          = header("IA_LLC_ERR_UNIT_SLICE");
+    unit_host           = header("IA_LLC_ERR_UNIT_HOST");
+    unit_fe             = header("IA_LLC_ERR_UNIT_FE");
+    cnt_clear_offset    = header("IA_LLC_CNT_CLEAR_OFFSET");
+    cnt_clear_mask      = header("IA_LLC_CNT_CLEAR_MASK");
+    cnt_hi_mask         = header("IA_LLC_CNT_HI_MASK");
+    for (int unsigned kind = 0; kind < NumCounters; kind++) begin
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        cnt_lo_offset[kind][part] = longint'(ia_llc_counter_offset(kind, part, 0));
+        cnt_hi_offset[kind][part] = longint'(ia_llc_counter_offset(kind, part, 1));
+      end
+    end
     agent_mask          = header("IA_LLC_AGENT_PART_MASK");
     occ_mask            = header("IA_LLC_OCC_MASK");
     queue_mask          = header("IA_LLC_QUEUE_PART_MASK");
@@ -159,6 +187,13 @@ module ia_cfg_tb;
     kind_by_name["IA_LLC_ERR_ORPHAN_WB"]    = ErrOrphanWb;
     kind_by_name["IA_LLC_ERR_HOST_PROTO"]   = ErrHostProto;
     kind_by_name["IA_LLC_ERR_ERRSET_FULL"]  = ErrErrsetFull;
+    kind_by_name["IA_LLC_ERR_BUF_CORR"]     = ErrBufCorr;
+    kind_by_name["IA_LLC_ERR_BUF_UNCORR"]   = ErrBufUncorr;
+    kind_by_name["IA_LLC_ERR_UNIT_SLICE"]   = ErrUnitSlice;
+    kind_by_name["IA_LLC_ERR_UNIT_HOST"]    = ErrUnitHost;
+    kind_by_name["IA_LLC_ERR_UNIT_FE"]      = ErrUnitFe;
+    kind_by_name["IA_LLC_CNT_KINDS"]        = NumCounters;
+    kind_by_name["IA_LLC_CNT_BITS"]         = 48;
     foreach (kind_by_name[name]) begin
       checks++;
       if (header(name) != kind_by_name[name]) begin
@@ -191,12 +226,21 @@ module ia_cfg_tb;
   err_event_t           m_cap;
   int unsigned          m_cap_slice;
   int unsigned          m_cap_source;
+  int unsigned          m_cap_unit;
   // events one cycle after the port, as the log sees them
   int unsigned          m_stage_count[NumErrKinds];
   logic                 m_stage_valid;
   err_event_t           m_stage_event;
   int unsigned          m_stage_slice;
   int unsigned          m_stage_source;
+  int unsigned          m_stage_unit;
+  // counters: events since reset or clear, not reduced to 48 bits
+  longint unsigned      m_total      [NumCounters][NumParts];
+  bit                   m_lo_seen;   // a low word was read since reset
+  logic [31:0]          m_lo_value;
+  longint unsigned      m_lo_lower;  // bounds of the count that low read took
+  longint unsigned      m_lo_upper;
+  bit                   m_in_wait;   // inside the access phase of a counter read
 
   task automatic model_reset();
     for (int unsigned queue = 0; queue < NumQueues; queue++) m_table[queue] = PartBits'(queue);
@@ -213,6 +257,11 @@ module ia_cfg_tb;
     m_irq_en       = NumErrKinds'(irq_en_reset);
     m_cap_valid    = 1'b0;
     m_stage_valid  = 1'b0;
+    m_lo_seen      = 1'b0;
+    m_in_wait      = 1'b0;
+    for (int unsigned kind = 0; kind < NumCounters; kind++) begin
+      for (int unsigned part = 0; part < NumParts; part++) m_total[kind][part] = 0;
+    end
     for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
       m_count[kind]       = 0;
       m_stage_count[kind] = 0;
@@ -224,15 +273,23 @@ module ia_cfg_tb;
     bit          mapped;
     bit          read_only;
     logic [31:0] value;
+    bit          counter_low;   // value is checked against the counter model instead
+    bit          counter_high;
+    int unsigned counter_kind;
+    int unsigned counter_part;
   } decode_t;
 
   function automatic decode_t model_decode(logic [15:0] address);
     decode_t result;
     logic [15:0] word;
     word             = {address[15:2], 2'b00};
-    result.mapped    = 1'b1;
-    result.read_only = 1'b0;
-    result.value     = '0;
+    result.mapped       = 1'b1;
+    result.read_only    = 1'b0;
+    result.value        = '0;
+    result.counter_low  = 1'b0;
+    result.counter_high = 1'b0;
+    result.counter_kind = 0;
+    result.counter_part = 0;
     if (word == id_offset) begin
       result.read_only = 1'b1;
       result.value     = 32'(id_value);
@@ -259,7 +316,7 @@ module ia_cfg_tb;
                        (32'(m_cap_slice) << cap_slice_shift) |
                        (32'(m_cap_source) << cap_source_shift) |
                        (32'(m_cap.set) << cap_set_shift) | (32'(m_cap.way) << cap_way_shift) |
-                       32'(cap_valid_mask);
+                       (32'(m_cap_unit) << cap_unit_shift) | 32'(cap_valid_mask);
       end
     end else if (word == addr_lo_offset) begin
       result.read_only = 1'b1;
@@ -267,6 +324,8 @@ module ia_cfg_tb;
     end else if (word == addr_hi_offset) begin
       result.read_only = 1'b1;
       result.value     = m_cap_valid ? 32'(({m_cap.line, 6'b0} >> 32) & addr_hi_mask) : '0;
+    end else if (word == cnt_clear_offset) begin
+      result.value = '0;
     end else begin
       result.mapped = 1'b0;
       for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
@@ -289,6 +348,18 @@ module ia_cfg_tb;
           result.mapped    = 1'b1;
           result.read_only = 1'b1;
           result.value     = 32'(sum & occ_mask);
+        end
+      end
+      for (int unsigned kind = 0; kind < NumCounters; kind++) begin
+        for (int unsigned part = 0; part < NumParts; part++) begin
+          if (word == cnt_lo_offset[kind][part] || word == cnt_hi_offset[kind][part]) begin
+            result.mapped       = 1'b1;
+            result.read_only    = 1'b1;
+            result.counter_low  = (word == cnt_lo_offset[kind][part]);
+            result.counter_high = (word == cnt_hi_offset[kind][part]);
+            result.counter_kind = kind;
+            result.counter_part = part;
+          end
         end
       end
       for (int unsigned part = 0; part < NumParts; part++) begin
@@ -342,6 +413,11 @@ module ia_cfg_tb;
       if (word == capture_offset && strobe[3] && (data & cap_valid_mask) != 0) begin
         m_cap_valid = 1'b0;
       end
+      if (word == cnt_clear_offset && strobe[0] && (data & cnt_clear_mask) != 0) begin
+        for (int unsigned kind = 0; kind < NumCounters; kind++) begin
+          for (int unsigned part = 0; part < NumParts; part++) m_total[kind][part] = 0;
+        end
+      end
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         if (word == agent_offset[agent] && strobe[0]) begin
           m_agent[agent] = PartBits'(data);
@@ -375,6 +451,7 @@ module ia_cfg_tb;
       m_cap        = m_stage_event;
       m_cap_slice  = m_stage_slice;
       m_cap_source = m_stage_source;
+      m_cap_unit   = m_stage_unit;
     end
 
     // stage the events at the port, lowest slice then lowest source first
@@ -389,15 +466,40 @@ module ia_cfg_tb;
             m_stage_event  = err[slice][source];
             m_stage_slice  = slice;
             m_stage_source = source;
+            m_stage_unit   = unit_slice;
           end
         end
       end
+    end
+    for (int unsigned block = 0; block < NumBlockSources; block++) begin
+      err_event_t event_value;
+      event_value = (block == 0) ? err_host : err_fe;
+      if (event_value.valid) begin
+        m_stage_count[event_value.kind]++;
+        if (!m_stage_valid) begin
+          m_stage_valid  = 1'b1;
+          m_stage_event  = event_value;
+          m_stage_slice  = 0;
+          m_stage_source = 0;
+          m_stage_unit   = (block == 0) ? unit_host : unit_fe;
+        end
+      end
+    end
+
+    // counter events of this cycle
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      if (stat[slice].hit) m_total[0][stat[slice].part]++;
+      if (stat[slice].miss) m_total[1][stat[slice].part]++;
+      if (stat[slice].stash_wt == WtAtMax) m_total[2][stat[slice].part]++;
+      if (stat[slice].stash_wt == WtNoWay) m_total[3][stat[slice].part]++;
+      if (stat[slice].quota_override) m_total[4][stat[slice].part]++;
     end
   endtask
 
   // STIMULUS
   int unsigned event_percent;  // chance of an event per source and cycle
   int unsigned event_kind;     // 0 for random kinds
+  logic [2:0]  event_sources;  // slices, host port, front end
   int unsigned cycle_count;
 
   function automatic err_event_t random_event();
@@ -414,6 +516,68 @@ module ia_cfg_tb;
                          err_kind_e'($urandom_range((1 << $bits(err_kind_e)) - 1));
     end
     return event_value;
+  endfunction
+
+  // Counter events. Modes: 0 none, 1 random partitions, 2 every slice on
+  // one partition, 3 slices sweeping the partitions in turn, 4 a few random
+  // partitions at once, 5 the adversary of largest-first flushing.
+  int unsigned stat_mode;
+  int unsigned stat_percent;
+  int unsigned stat_part;
+  part_t       stat_focus[3];
+  bit          adversary_alive[NumParts];
+  part_t       adversary_pick[NumSlices];
+  int unsigned largest_accumulator;
+
+  // The adversary peeks at the accumulators. It spreads events evenly over
+  // the partitions not flushed since its round began, so the survivors grow
+  // the most before their turn comes.
+  task automatic adversary_choose();
+    int unsigned alive_count;
+    int unsigned order[$];
+    if (u_dut.u_counters.write_due_q) adversary_alive[u_dut.u_counters.flush_part_q] = 1'b0;
+    alive_count = 0;
+    for (int unsigned part = 0; part < NumParts; part++) alive_count += adversary_alive[part];
+    if (alive_count == 0) begin
+      for (int unsigned part = 0; part < NumParts; part++) adversary_alive[part] = 1'b1;
+    end
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      if (adversary_alive[part]) order.push_back(part);
+    end
+    order.sort(part) with (int'(u_dut.u_counters.score[part]));
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      adversary_pick[slice] = part_t'(order[slice%order.size()]);
+    end
+  endtask
+
+  function automatic slice_stat_t random_stat(int unsigned slice);
+    slice_stat_t value;
+    bit          active;
+    active               = ($urandom_range(99) < stat_percent);
+    value.part           = part_t'($urandom());
+    value.hit            = 1'b0;
+    value.miss           = 1'b0;
+    value.stash_wt       = WtNone;
+    value.quota_override = 1'b0;
+    if (stat_mode == 0 || !active) return value;
+    case (stat_mode)
+      2: value.part = part_t'(stat_part);
+      3: value.part = part_t'(cycle_count * NumSlices + slice);
+      4: value.part = stat_focus[$urandom_range(2)];
+      5: value.part = adversary_pick[slice];
+      default: ;
+    endcase
+    // modes 2 and 5 drive every kind at once to reach the worst case
+    if (stat_mode == 2 || stat_mode == 5 || $urandom_range(1) == 0) value.hit = 1'b1;
+    else value.miss = 1'b1;
+    if (stat_mode == 2 || stat_mode == 5) begin
+      value.stash_wt       = ($urandom_range(1) == 0) ? WtAtMax : WtNoWay;
+      value.quota_override = 1'b1;
+    end else begin
+      value.stash_wt       = stash_wt_e'($urandom_range(2));
+      value.quota_override = ($urandom_range(3) == 0);
+    end
+    return value;
   endfunction
 
   task automatic fail(string what);
@@ -450,7 +614,7 @@ module ia_cfg_tb;
                        m_quota_max[part]));
       end
     end
-    if (pready !== m_pready) fail($sformatf("pready %b, model %b", pready, m_pready));
+    if (!m_in_wait && pready !== m_pready) fail($sformatf("pready %b, model %b", pready, m_pready));
     enabled = m_status & m_irq_en;
     if (irq !== (|enabled)) fail($sformatf("irq %b, model status %h enable %h", irq, m_status,
                                             m_irq_en));
@@ -464,6 +628,18 @@ module ia_cfg_tb;
         err[slice][source] = random_event();
       end
     end
+    if (stat_mode == 5) adversary_choose();
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      stat[slice] = random_stat(slice);
+    end
+    err_host = random_event();
+    err_fe   = random_event();
+    if (!rst_n || u_dut.u_counters.best_score > largest_accumulator) begin
+      largest_accumulator = rst_n ? u_dut.u_counters.best_score : largest_accumulator;
+    end
+    if (!event_sources[0]) err = '0;
+    if (!event_sources[1]) err_host = '0;
+    if (!event_sources[2]) err_fe = '0;
     @(posedge clk);
     model_edge(write_now, address, data, strobe, error_now);
     cycle_count++;
@@ -481,7 +657,9 @@ module ia_cfg_tb;
     DoEvents,     // event rate in data, kind in address (0 for any)
     DoInputs,     // new occupancy, status and init inputs
     DoReset,      // address 1 resets in the middle of a setup phase
-    DoSaturated   // the count of kind address must have saturated in the model
+    DoSaturated,  // the count of kind address must have saturated in the model
+    DoStats,      // counter event mode in address, rate in data
+    DoPreset      // counters of partition address set to data, bits 47:32 all ones if strobe[0]
   } op_kind_e;
 
   typedef struct {
@@ -516,11 +694,51 @@ module ia_cfg_tb;
     push(DoEvents, 16'(kind), percent);
   endfunction
 
+  function automatic void push_stats(int unsigned mode, int unsigned percent);
+    push(DoStats, 16'(mode), percent);
+  endfunction
+
+  function automatic void push_counter_read(int unsigned kind, int unsigned part);
+    push_read(cnt_lo_offset[kind][part]);
+    push_read(cnt_hi_offset[kind][part]);
+  endfunction
+
   // APB TRANSFER
+  // A counter read is checked against the bounds of the model's count: at
+  // least the events before its setup phase, at most those before it ends.
+  task automatic check_counter_read(decode_t expected, longint unsigned lower);
+    longint unsigned upper;
+    longint unsigned combined;
+    upper = m_total[expected.counter_kind][expected.counter_part];
+    checks++;
+    if (expected.counter_low) begin
+      if (((longint'(prdata) - longint'(lower)) & 64'hFFFF_FFFF) > upper - lower) begin
+        fail($sformatf("counter %0d of partition %0d: low word %h outside %h to %h",
+                       expected.counter_kind, expected.counter_part, prdata, lower, upper));
+      end
+      m_lo_seen  = 1'b1;
+      m_lo_value = prdata;
+      m_lo_lower = lower;
+      m_lo_upper = upper;
+    end else if (!m_lo_seen) begin
+      if (prdata !== '0) fail($sformatf("high word %h before any low read", prdata));
+    end else begin
+      combined = {prdata[15:0], m_lo_value};
+      if ((prdata & ~32'(cnt_hi_mask)) != 0 ||
+          ((combined - m_lo_lower) % CounterModulus) > m_lo_upper - m_lo_lower) begin
+        fail($sformatf("high word %h with low word %h is outside %h to %h", prdata, m_lo_value,
+                       m_lo_lower, m_lo_upper));
+      end
+    end
+  endtask
+
   task automatic apb_transfer(bit write, logic [15:0] address, logic [31:0] data,
                               logic [3:0] strobe);
-    decode_t expected;
-    bit      expect_error;
+    decode_t         expected;
+    bit              expect_error;
+    bit              may_wait;
+    int unsigned     waits;
+    longint unsigned lower;
 
     // setup phase
     psel    = 1'b1;
@@ -533,18 +751,34 @@ module ia_cfg_tb;
     #1;
     expected     = model_decode(address);
     expect_error = !expected.mapped || (write && expected.read_only);
+    may_wait     = !write && !expect_error && expected.counter_low;
+    lower        = m_total[expected.counter_kind][expected.counter_part];
+    m_in_wait    = may_wait;
     tick();
 
-    // access phase
+    // access phase, with wait states only for the low word of a counter
     penable = 1'b1;
     #1;
+    waits = 0;
+    while (pready !== 1'b1 && waits < 8) begin
+      tick();
+      waits++;
+    end
+    m_in_wait = 1'b0;
     checks++;
+    if (may_wait ? (waits < 1 || waits > 2) : (waits != 0)) begin
+      fail($sformatf("%s of %h took %0d wait states", write ? "write" : "read", address, waits));
+    end
     if (pslverr !== expect_error) begin
       fail($sformatf("%s of %h: pslverr %b, expected %b", write ? "write" : "read", address,
                      pslverr, expect_error));
     end
-    if (!write && !expect_error && prdata !== expected.value) begin
-      fail($sformatf("read of %h gave %h, expected %h", address, prdata, expected.value));
+    if (!write && !expect_error) begin
+      if (expected.counter_low || expected.counter_high) begin
+        check_counter_read(expected, lower);
+      end else if (prdata !== expected.value) begin
+        fail($sformatf("read of %h gave %h, expected %h", address, prdata, expected.value));
+      end
     end
     tick(write, address, data, strobe, expect_error);
 
@@ -553,6 +787,17 @@ module ia_cfg_tb;
     penable = 1'b0;
     paddr   = 16'($urandom());
     pwrite  = 1'($urandom());
+  endtask
+
+  // Sets the counters of a partition whose row was written since the last
+  // clear, with no events pending, through the RAM's backdoor.
+  task automatic preset_counters(int unsigned part, longint unsigned value);
+    logic [NumCounters*48-1:0] row;
+    for (int unsigned kind = 0; kind < NumCounters; kind++) begin
+      row[kind*48+:48]     = 48'(value + kind);
+      m_total[kind][part] = (value + kind) % CounterModulus;
+    end
+    u_dut.u_counters.u_ram.backdoor_write(part, row);
   endtask
 
   // RESET
@@ -600,10 +845,18 @@ module ia_cfg_tb;
         DoEvents: begin
           event_percent = op.data;
           event_kind    = op.address;
+          event_sources = (op.strobe == '0) ? 3'b111 : op.strobe[2:0];
         end
         DoInputs: randomize_inputs();
         DoReset: apply_reset(op.address[0]);
-        default: begin
+        DoStats: begin
+          stat_mode    = op.address;
+          stat_percent = op.data;
+          stat_part    = $urandom_range(NumParts - 1);
+          for (int unsigned index = 0; index < 3; index++) stat_focus[index] = part_t'($urandom());
+        end
+        DoPreset: preset_counters(op.address, (op.strobe[0] ? 64'hFFFF_0000_0000 : 64'h0) | op.data);
+        DoSaturated: begin
           checks++;
           if (m_count[op.address] != 16'hFFFF) fail("saturation not reached");
         end
@@ -631,15 +884,24 @@ module ia_cfg_tb;
       push_read(quota_max_offset[part]);
     end
     for (int unsigned queue = 0; queue < NumQueues; queue++) push_read(queue_offset[queue]);
+    push_read(cnt_clear_offset);
+    push_all_counters();
+  endfunction
+
+  function automatic void push_all_counters();
+    for (int unsigned kind = 0; kind < NumCounters; kind++) begin
+      for (int unsigned part = 0; part < NumParts; part++) push_counter_read(kind, part);
+    end
   endfunction
 
   // Reads and writes everywhere in the register space, mapped or not.
   function automatic void push_address_sweep(int unsigned count);
     for (int unsigned index = 0; index < count; index++) begin
       logic [15:0] address;
-      case ($urandom_range(3))
+      case ($urandom_range(4))
         0: address = 16'($urandom());
         1: address = 16'($urandom_range(16'h0600));
+        4: address = 16'(cnt_lo_offset[0][0] + $urandom_range(16'h07FF));
         2: address = 16'(queue_offset[0] - 8 + $urandom_range(16));
         default: address = 16'(queue_offset[NumQueues-2] + $urandom_range(16));
       endcase
@@ -651,7 +913,7 @@ module ia_cfg_tb;
   function automatic void push_register_traffic(int unsigned count);
     longint unsigned address;
     for (int unsigned index = 0; index < count; index++) begin
-      case ($urandom_range(13))
+      case ($urandom_range(16))
         0: address = queue_offset[$urandom_range(NumQueues-1)];
         1: address = agent_offset[$urandom_range(NumAgents-1)];
         2: address = ctrl_offset;
@@ -665,14 +927,21 @@ module ia_cfg_tb;
         10: address = addr_hi_offset;
         11: address = quota_min_offset[$urandom_range(NumParts-1)];
         12: address = quota_max_offset[$urandom_range(NumParts-1)];
+        13, 14: address = cnt_lo_offset[$urandom_range(NumCounters-1)][$urandom_range(NumParts-1)];
+        15: address = cnt_hi_offset[$urandom_range(NumCounters-1)][$urandom_range(NumParts-1)];
         default: address = status_offset;
       endcase
       if ($urandom_range(2) == 0) begin
         push_write(address, $urandom(), ($urandom_range(1) == 0) ? 4'hF : 4'($urandom()));
       end else begin
         push_read(address);
+        // the high word of a counter, mostly right after its low word
+        if (address == cnt_lo_offset[0][0] + (address & 16'h07F8) && $urandom_range(3) != 0) begin
+          push_read(address + 4);
+        end
       end
       if ($urandom_range(15) == 0) push(DoInputs);
+      if ($urandom_range(199) == 0) push_write(cnt_clear_offset, $urandom(), 4'($urandom()));
     end
   endfunction
 
@@ -690,6 +959,13 @@ module ia_cfg_tb;
     pstrb         = '0;
     pprot         = '0;
     err           = '0;
+    err_host      = '0;
+    err_fe        = '0;
+    stat          = '0;
+    event_sources = 3'b111;
+    stat_mode     = 0;
+    largest_accumulator = 0;
+    stat_percent  = 0;
     rst_n         = 1'b1;  // the first operation pulls it low
     load_header();
     randomize_inputs();
@@ -755,20 +1031,114 @@ module ia_cfg_tb;
     push_read(err_status_offset);
     push_write(irq_en_offset, '0);
 
+    // capture priority with every source of the mix reporting each cycle
+    for (int unsigned mix = 1; mix < 8; mix++) begin
+      push(DoEvents, 16'd0, 32'd100, 4'(mix));
+      repeat (4) begin
+        push_write(capture_offset, 32'(cap_valid_mask), 4'b1000);
+        push_read(capture_offset);
+        push_read(addr_lo_offset);
+        push_read(addr_hi_offset);
+      end
+    end
+    push_events(0);
+    repeat (3) push(DoIdle);
+    push_write(capture_offset, 32'(cap_valid_mask));
+    push_write(err_status_offset, 32'(kind_mask));
+
+    // block-level sources alone and with the slices
+    push(DoEvents, 16'd0, 32'd20, 4'b0010);
+    push_register_traffic(300);
+    push(DoEvents, 16'd0, 32'd20, 4'b0100);
+    push_register_traffic(300);
+    push(DoEvents, 16'd0, 32'd30, 4'b0110);
+    push_register_traffic(300);
+    push(DoEvents, 16'd0, 32'd5, 4'b0111);
+    push_register_traffic(600);
+    push_events(0);
+
+    // counters from random slices and partitions, then exact once quiet
+    push_stats(1, 60);
+    push_register_traffic(1500);
+    push_stats(0, 0);
+    repeat (80) push(DoIdle);
+    push_all_counters();
+
+    // four slices on one partition every cycle, every kind at once
+    push_stats(2, 100);
+    push_register_traffic(800);
+    push_stats(2, 100);
+    repeat (2000) push(DoIdle);
+    push_all_counters();
+
+    // the adversary, alone and with counter reads taking port cycles
+    push_stats(5, 100);
+    repeat (3000) push(DoIdle);
+    repeat (400) push_counter_read($urandom_range(NumCounters - 1), $urandom_range(NumParts - 1));
+    push_stats(0, 0);
+    repeat (80) push(DoIdle);
+    push_all_counters();
+
+    // partitions in turn, and a few partitions at once
+    push_stats(3, 100);
+    push_register_traffic(800);
+    push_stats(4, 100);
+    push_register_traffic(800);
+    push_stats(0, 0);
+    repeat (80) push(DoIdle);
+    push_all_counters();
+
+    // clear under traffic, then exact once quiet
+    push_stats(1, 80);
+    repeat (100) push(DoIdle);
+    push_write(cnt_clear_offset, 32'(cnt_clear_mask));
+    push_register_traffic(200);
+    push_write(cnt_clear_offset, 32'(cnt_clear_mask), 4'b1110);
+    push_write(cnt_clear_offset, 32'h0);
+    push_write(cnt_clear_offset, 32'(cnt_clear_mask));
+    repeat (10) push(DoIdle);
+    push_stats(0, 0);
+    repeat (80) push(DoIdle);
+    push_all_counters();
+
+    // carries across bit 32 and the wrap at 2^48, read as low and high words
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      push_stats(3, 100);
+      repeat (40) push(DoIdle);
+      push_stats(0, 0);
+      repeat (80) push(DoIdle);
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        push(DoPreset, 16'(part), 32'hFFFF_FF80 + $urandom_range(64), 4'(pass));
+      end
+      push_all_counters();
+      push_stats(3, 100);
+      repeat (6) begin
+        for (int unsigned part = 0; part < NumParts; part++) push_counter_read(0, part);
+        push_counter_read($urandom_range(NumCounters - 1), $urandom_range(NumParts - 1));
+      end
+      push_stats(0, 0);
+      repeat (80) push(DoIdle);
+      push_all_counters();
+    end
+
     // reset in the middle of traffic and of a transfer, then an access at once
     push_events(40);
     repeat (20) push(DoIdle);
     push_write(ctrl_offset, $urandom());
+    push_stats(1, 50);
     push(DoReset, 16'd1);
     push_events(0);
+    push_stats(0, 0);
     push_all_registers();
     push_events(20);
+    push_stats(1, 30);
     push_register_traffic(1000);
     push_read(id_offset);
 
     run_ops();
 
-    $display("ia_cfg: %0d cycles, %0d checks, %0d errors", cycle_count, checks, errors);
+    $display("ia_cfg: %0d cycles, %0d checks, %0d errors, largest accumulator %0d", cycle_count,
+             checks, errors, largest_accumulator);
     if (errors == 0 && checks > 10000) begin
       $display("TEST PASSED");
     end else begin
