@@ -17,7 +17,7 @@ only explains how.
               ia_slice0  ia_slice1  ia_slice2  ia_slice3 ──► memory AXI x4
                  ▲          ▲          ▲          ▲
                  └──── ia_host_port (closed) ─────┘
-   APB ──► ia_cfg (tables, logs, interrupt) ──► every slice and the front end
+   APB ──► ia_cfg (tables, quotas, logs, counters, interrupt) ──► slices, front end
 
 Units
 -----
@@ -38,7 +38,9 @@ ia_data_array      4          8 banks, 578-bit lines, SECDED per 64 bits
 ia_tracker         4          32 MSHRs, address and set CAM, waiters
 ia_mem_if          4          line buffer pool, AXI4 manager, data movers
 ia_host_port       1          host channels (held closed for now)
-ia_cfg             1          APB4 registers, tables, error logs
+ia_cfg             1          APB4 registers, tables, quota registers
+ia_cfg_errlog      1          error log and first-error capture
+ia_cfg_counters    1          per-partition event counters
 =================  =========  ==============================================
 
 Address mapping
@@ -241,10 +243,90 @@ Data               slice     32768 x 578     512 (256x256 x2,
                                              256-row group)
 Line buffer pool   slice     128 x 321       64-deep macros
 Reorder buffer     port      64 beats        64-deep macros
+Event counters     block     32 x 240        one 64x256
 =================  ========  ==============  ======================
 
 All arrays over 4,096 bits go through the RAM wrapper ``ia_ram``, which tiles
 them onto the platform's single-port fakeram macros. Smaller ones are flops.
+
+Configuration unit
+------------------
+
+``ia_cfg`` decodes the APB port and holds the tables, the quota registers and
+the control registers in flops, because the front end, the slices and the
+quota unit read them all in parallel. Read data and PSLVERR are chosen in the
+setup phase and registered, so the port drives them from flops. The error
+log and the event counters are modules of their own.
+
+Error log
+~~~~~~~~~
+
+``ia_cfg_errlog`` takes the sixteen slice sources and the two block-level
+sources (host port and front end) into one stage register. There the events
+of the cycle are counted per kind and the first one by priority is chosen for
+the capture. In the next cycle the counts are added to the saturating
+counters, the status bits are set, and the capture is loaded if it is free.
+A software clear in the same cycle loses to a new event.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The 160 counters (32 partitions x 5 kinds x 48 bits) would take 7,680 flops,
+so their totals sit in one 64 x 256 macro behind ``ia_ram``, a row per
+partition with the five counts side by side. Each partition keeps a 6-bit
+accumulator per kind in flops, which takes the events of all four slices in
+the cycle they arrive. A flush reads a partition's row, adds its
+accumulators and writes the row back in the next cycle, and the accumulators
+of that partition restart from the events of the write cycle.
+
+The port is scheduled each cycle as follows:
+
+- A cycle after a flush read writes the row back.
+- Otherwise a register read of a low counter word takes the port.
+- Otherwise the partition whose largest accumulator is largest is flushed,
+  if any accumulator is non-zero. A comparison tree picks it, the lowest
+  partition on a tie.
+
+Flushing the largest first bounds the accumulators far more tightly than a
+round robin. A round robin visits each partition every 64 cycles, and a
+partition that receives all four slices' events would then need 9-bit
+accumulators. With largest first, a flush at least every third cycle (two
+flush cycles and one register read, since reads of the low word come at
+least three cycles apart) and four events per cycle, the worst case is the
+adversary that spreads its events evenly over the partitions not yet flushed,
+and that keeps an accumulator below about 12 x H(32), or 49. The unit
+testbench runs that adversary against the live accumulators and saw a
+largest value of 40, and an assertion checks that no accumulator wraps.
+
+A register read of a low word reads the row in the first free cycle and adds
+the partition's accumulator in the next, and the 48-bit sum goes to the read
+data register and to a 16-bit snapshot that the high word reads. A read
+therefore waits one or two cycles.
+
+A clear empties every accumulator and sets a stale bit per row. A stale row
+reads as zero, and the next flush of the partition writes its accumulators
+into it and clears the bit, so a clear needs no sweep of the macro. The
+stale bits are set at reset for the same reason, and the macro needs no
+initialization.
+
+Flops
+~~~~~
+
+``make synth-unit UNIT=ia_cfg`` counts 3,931 flops in the configuration unit,
+against a budget of 3,500, and the budget is not met.
+
+=================  ======  ===============================================
+Module             Flops   Largest parts
+=================  ======  ===============================================
+ia_cfg             2,553   queue table 1,280, quota registers 1,152
+ia_cfg_counters    1,016   accumulators 960, stale bits 32
+ia_cfg_errlog        362   counts 176, capture and its stage 118
+=================  ======  ===============================================
+
+The tables and quota registers are read in parallel by other units, so they
+stay in flops. Exact counts at four events per cycle through one single-port
+macro need 160 accumulators of at least 6 bits, which alone take the unit
+over the budget.
 
 Host port
 ---------

@@ -922,7 +922,9 @@ Error log
 ~~~~~~~~~
 
 The configuration unit keeps the error log. Each slice reports error events
-with a kind, the set, the way and, where it is known, the line address.
+from four sources, and the host port and the front end each report from one
+source of their own. An event carries a kind, the set, the way and, where it
+is known, the line address.
 
 .. list-table::
    :header-rows: 1
@@ -968,16 +970,26 @@ with a kind, the set, the way and, where it is known, the line address.
      - ErrErrsetFull
      - Uncorrectable tag error with the error-set table full
      - disabled
+   * - 10
+     - ErrBufCorr
+     - Correctable error in a line buffer pool or a reorder buffer
+     - disabled
+   * - 11
+     - ErrBufUncorr
+     - Uncorrectable error in a line buffer pool or a reorder buffer
+     - enabled
 
 For each kind the log keeps a saturating 16-bit count and a status bit.
-Each event is counted and sets its status bit, even when several slices
+Each event is counted and sets its status bit, even when several sources
 report in the same cycle. Status bits are cleared by writing 1 (W1C).
 
-The first-error capture holds the kind, slice, set, way and line address of
-one event, and a valid bit. It is filled by an event while the valid bit is
-clear and stays frozen until software clears the valid bit by writing 1 to
-it. When several events arrive in the same cycle, the one from the lowest
-slice and then the lowest source is captured.
+The first-error capture holds the kind, reporting unit, slice, source, set,
+way and line address of one event, and a valid bit. It is filled by an event
+while the valid bit is clear and stays frozen until software clears the
+valid bit by writing 1 to it. When several events arrive in the same cycle,
+slice events win over the block-level sources, and among them the lowest
+slice and then the lowest source is captured. The host port comes before
+the front end.
 
 ``irq_o`` is high while any status bit whose interrupt enable is set is
 high. Clearing the status bit or the enable lowers it.
@@ -986,8 +998,9 @@ Configuration port
 ------------------
 
 The APB4 port has a 16-bit byte address and 32-bit data. Bits 1:0 of the
-address are ignored. A transfer completes without wait states, and
-``apb_pready_o`` is low while the block is held in reset and for one cycle after. PSTRB is
+address are ignored. A transfer completes without wait states, except a read
+of the low word of an event counter, which takes one or two. ``apb_pready_o``
+is also low while the block is held in reset and for one cycle after. PSTRB is
 honoured byte by byte and PPROT is ignored. An access to an unmapped address,
 or a write to a read-only register, completes with ``apb_pslverr_o`` asserted
 and changes nothing. Such a read returns zero.
@@ -999,7 +1012,9 @@ The configuration unit is an APB4 subordinate with 32-bit data and a 16-bit
 byte address. Every register is one 32-bit word, and the two low address
 bits are ignored. PREADY is low while the block is in reset and in the first
 cycle after it, and high otherwise, so every later transfer completes in its
-first access phase. Byte strobes are honoured on writes, and a field changes
+first access phase. The one exception is a read of the low word of an event
+counter (see Event counters), which holds PREADY low for one or two cycles
+of its access phase. Byte strobes are honoured on writes, and a field changes
 only where the strobe of its byte is set. PPROT is accepted and ignored. The
 port works as soon as reset is released, while the slices are still
 initializing their tag arrays.
@@ -1044,19 +1059,21 @@ Offset            Name                  Access Contents
 0x0108            ERR_CAPTURE           RO/W1C First error, fields and valid bit
 0x010C            ERR_ADDR_LO           RO     First error, address bits 31:0
 0x0110            ERR_ADDR_HI           RO     First error, address bits 39:32
-0x0144 to 0x0164  ERR_COUNT[1..9]       WC     Count per error kind
+0x0144 to 0x016C  ERR_COUNT[1..11]      WC     Count per error kind
 0x0200 to 0x021C  AGENT_PART[0..7]      RW     Partition of each host agent
 0x0300 to 0x037C  OCC[0..31]            RO     Occupancy of each partition
 0x0400 to 0x047C  QUOTA_MIN[0..31]      RW     Minimum quota of each partition
 0x0480 to 0x04FC  QUOTA_MAX[0..31]      RW     Maximum quota of each partition
 0x0500 to 0x05FC  reserved              \-     Quota registers
 0x0600 to 0x07FC  reserved              \-     Maintenance registers
-0x0800 to 0x0FFC  reserved              \-     Hit, miss and fallback counters
+0x0800 to 0x0CFC  CNT_LO/CNT_HI[k][p]   RO     Event counters, 48 bits each
+0x0D00            CNT_CLEAR             W1P    Clears every event counter
+0x0D04 to 0x0FFC  reserved              \-     Counters
 0x1000 to 0x13FC  QUEUE_PART[0..255]    RW     Queue-to-partition table
 ================= ===================== ====== ================================
 
 Every other address, including the reserved windows, 0x000C, 0x0018 to
-0x00FC, 0x0114 to 0x0140 and 0x0168 to 0x01FC, answers with PSLVERR. The
+0x00FC, 0x0114 to 0x0140 and 0x0170 to 0x01FC, answers with PSLVERR. The
 reserved windows will hold later registers, and software must not rely on
 them answering with an error.
 
@@ -1116,17 +1133,29 @@ The pulse reaches the slices in the cycle after the access phase.
 Error log
 ~~~~~~~~~
 
-Each slice reports errors from four sources, numbered as follows, and up to
-sixteen events can arrive in one cycle.
+Errors are reported by three kinds of unit. Each slice has four sources,
+numbered as follows, and the host port and the front end have one each, so
+up to eighteen events can arrive in one cycle.
 
 ====== ====================
-Source Unit
+Source Unit within a slice
 ====== ====================
 0      Tag path
 1      Data array
 2      Memory interface
 3      Host port
 ====== ====================
+
+==== ========== ==================================================
+Unit Name       Events
+==== ========== ==================================================
+0    SLICE      Events of the four sources of each slice
+1    HOST       Events of the host port itself
+2    FE         ECC events of the reorder buffers of the client ports
+==== ========== ==================================================
+
+Until the host port's own source is connected, its events arrive as those of
+slice 0, source 3.
 
 Each event carries one of these kinds. The kind is the bit position in
 ERR_STATUS and ERR_IRQ_EN and the index of ERR_COUNT.
@@ -1143,14 +1172,19 @@ Kind Name         Event                                          IRQ at reset
 7    ORPHAN_WB    Host writeback of a line that is not held      Yes
 8    HOST_PROTO   Host message that its state does not expect    Yes
 9    ERRSET_FULL  Error-set table full                           No
+10   BUF_CORR     Correctable error in a line buffer pool or a   No
+                  reorder buffer
+11   BUF_UNCORR   Uncorrectable error in a line buffer pool or a Yes
+                  reorder buffer, beat poisoned
 ==== ============ ============================================== =============
 
-An event is logged two cycles after the slice presents it. Every event is
+An event is logged two cycles after its unit presents it. Every event is
 counted in ERR_COUNT of its kind and sets its bit in ERR_STATUS, also when
-several slices and sources report in the same cycle. When ERR_CAPTURE.VALID
-is clear, the next event is captured, and if several arrive in one cycle the
-one with the lowest slice number and then the lowest source number is taken.
-The capture then stays frozen until software clears VALID.
+several units and sources report in the same cycle. When ERR_CAPTURE.VALID
+is clear, the next event is captured. If several arrive in one cycle, a
+slice event is taken first, the one with the lowest slice number and then
+the lowest source number, then a host port event and last a front end
+event. The capture then stays frozen until software clears VALID.
 
 When an event and a software clear meet in the same cycle, the event wins:
 its status bit stays set, its count restarts from the events of that cycle,
@@ -1164,7 +1198,7 @@ ERR_STATUS (0x0100)
 ======= ========== ====== ===== ==============================================
 Bits    Field      Access Reset Meaning
 ======= ========== ====== ===== ==============================================
-9:1     STATUS     W1C    0     Bit k is set by an event of kind k
+11:1    STATUS     W1C    0     Bit k is set by an event of kind k
 ======= ========== ====== ===== ==============================================
 
 ERR_IRQ_EN (0x0104)
@@ -1172,7 +1206,7 @@ ERR_IRQ_EN (0x0104)
 ======= ========== ====== ====== =============================================
 Bits    Field      Access Reset  Meaning
 ======= ========== ====== ====== =============================================
-9:1     ENABLE     RW     0x1D4  Bit k lets ERR_STATUS bit k raise IRQ
+11:1    ENABLE     RW     0x9D4  Bit k lets ERR_STATUS bit k raise IRQ
 ======= ========== ====== ====== =============================================
 
 ERR_CAPTURE (0x0108)
@@ -1181,10 +1215,12 @@ ERR_CAPTURE (0x0108)
 Bits    Field      Access Reset Meaning
 ======= ========== ====== ===== ==============================================
 3:0     KIND       RO     0     Error kind
-5:4     SLICE      RO     0     Reporting slice
-7:6     SOURCE     RO     0     Reporting source within the slice
+5:4     SLICE      RO     0     Reporting slice, zero for the other units
+7:6     SOURCE     RO     0     Reporting source within the slice, zero for
+                                the other units
 18:8    SET        RO     0     Set, where the source knows one
 23:20   WAY        RO     0     Way, where the source knows one
+25:24   UNIT       RO     0     Reporting unit (SLICE, HOST or FE)
 31      VALID      W1C    0     An event is captured
 ======= ========== ====== ===== ==============================================
 
@@ -1194,7 +1230,7 @@ offset bits read as zero. The address is the request line where the source
 knows one and is zero otherwise. Every capture field and both address
 registers read as zero while VALID is clear.
 
-ERR_COUNT[k] (0x0140 + 4k, for k from 1 to 9)
+ERR_COUNT[k] (0x0140 + 4k, for k from 1 to 11)
 
 ======= ========== ====== ===== ==============================================
 Bits    Field      Access Reset Meaning
@@ -1254,6 +1290,58 @@ QUOTA_MIN resets to 0 and QUOTA_MAX to 131,072, the line count of the full
 build, so a partition that software leaves alone is unconstrained. Any 18-bit
 value can be written. The quota unit reads both registers continuously, and
 a new value applies from the cycle after the access phase of its write.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each partition has five 48-bit event counters, one per kind below. Each
+slice reports at most one event of each kind per cycle with the partition
+of its request, so a counter can gain four in one cycle, and every event is
+counted. A counter wraps from 2^48 - 1 to 0, and software takes differences
+of successive readings. All counters read as zero after reset.
+
+==== ================= =====================================================
+Kind Name              Event
+==== ================= =====================================================
+0    HIT               Client or host request that hit
+1    MISS              Client or host request that missed
+2    STASH_WT_AT_MAX   Stash written through because its partition was at
+                       its maximum and the set held none of its lines
+3    STASH_WT_NO_WAY   Stash written through because the set had no eligible
+                       way
+4    QUOTA_OVERRIDE    Host request that took a protected way
+==== ================= =====================================================
+
+CNT_LO[k][p] (0x0800 + 0x100k + 8p) and CNT_HI[k][p] (0x0804 + 0x100k + 8p),
+for kind k from 0 to 4 and partition p from 0 to 31
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+31:0    COUNT_LO   RO     0     CNT_LO: bits 31:0 of the count
+15:0    COUNT_HI   RO     0     CNT_HI: bits 47:32 of the count taken by the
+                                last CNT_LO read
+======= ========== ====== ===== ==============================================
+
+A read of CNT_LO takes the whole 48-bit count and holds PREADY low for one or
+two cycles of its access phase. The count includes every event presented
+before the setup phase of the read and none presented in the last two cycles
+of its access phase. CNT_HI returns the upper bits of the count that the last
+CNT_LO read took, whichever counter that was, and zero if there was none
+since reset. To read a counter consistently, software reads CNT_LO and then
+CNT_HI with no other CNT_LO read in between, and it never sees a carry
+between the two words.
+
+CNT_CLEAR (0x0D00)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+0       CLEAR      W1P    0     Sets every counter of every partition to zero
+======= ========== ====== ===== ==============================================
+
+The clear takes effect at once. Events presented in the cycle of the access
+phase of the write and later are counted from zero.
 
 Reset and initialization
 ------------------------
