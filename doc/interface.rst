@@ -1425,5 +1425,4 @@ Not built in this version
 - The host directory engine. The host port stays silent as described above.
 - The quota unit. Partitions are unconstrained.
 - Maintenance operations (clean and invalidate by address range or by
-  partition), the per-partition hit and miss counters, the stash write-through
-  counters and the quota override counter.
+  partition). Their register window stays reserved.
