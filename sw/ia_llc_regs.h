@@ -107,6 +107,7 @@
 #define IA_LLC_QUOTA_MASK                   0x0003FFFFu
 #define IA_LLC_QUOTA_MIN_RESET              0x00000000u
 #define IA_LLC_QUOTA_MAX_RESET              0x00020000u
+#define IA_LLC_QUOTA_GUARD_LINES            7u
 
 /* EVENT COUNTERS, 48 bits per partition and kind. Read LO first: the read
    takes the whole count, and HI returns bits 47:32 of that same count. */
