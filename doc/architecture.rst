@@ -312,14 +312,14 @@ initialization.
 Flops
 ~~~~~
 
-``make synth-unit UNIT=ia_cfg`` counts 3,931 flops in the configuration unit,
+``make synth-unit UNIT=ia_cfg`` counts 3,915 flops in the configuration unit,
 against a budget of 3,500, and the budget is not met.
 
 =================  ======  ===============================================
 Module             Flops   Largest parts
 =================  ======  ===============================================
 ia_cfg             2,553   queue table 1,280, quota registers 1,152
-ia_cfg_counters    1,016   accumulators 960, stale bits 32
+ia_cfg_counters    1,000   accumulators 960, stale bits 32
 ia_cfg_errlog        362   counts 176, capture and its stage 118
 =================  ======  ===============================================
 

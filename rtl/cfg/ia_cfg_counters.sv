@@ -14,7 +14,7 @@ module ia_cfg_counters
 
     // register reads
     input  logic                    read_valid_i,
-    input  part_t                   read_part_i,
+    input  part_t                   read_part_i,   // held until read_done_o
     input  logic  [   KindBits-1:0] read_kind_i,
     output logic                    read_done_o,
     output logic  [CounterBits-1:0] read_value_o
@@ -63,15 +63,9 @@ module ia_cfg_counters
   logic write_due_q;  // flush row read last cycle
   part_t flush_part_q;
   logic apb_due_q;  // register row read last cycle
-  part_t apb_part_q;
-  logic [KindBits-1:0] apb_kind_q;
   logic pending_q;  // register read waiting for the port
   logic pending_d;
-  part_t pending_part_q;
-  logic [KindBits-1:0] pending_kind_q;
   logic request;
-  part_t request_part;
-  logic [KindBits-1:0] request_kind;
   count_t [NumCounters-1:0] flush_total;
 
   // EVENTS
@@ -114,9 +108,7 @@ module ia_cfg_counters
   // PORT SCHEDULE
   // A flush reads its row and writes it back in the next cycle. A register
   // read takes the first cycle with no write.
-  assign request      = read_valid_i || pending_q;
-  assign request_part = pending_q ? pending_part_q : read_part_i;
-  assign request_kind = pending_q ? pending_kind_q : read_kind_i;
+  assign request = read_valid_i || pending_q;
 
   always_comb begin
     flush_read = 1'b0;
@@ -141,7 +133,7 @@ module ia_cfg_counters
 
   assign ram_ce    = write_due_q || flush_read || apb_read;
   assign ram_we    = write_due_q;
-  assign ram_addr  = write_due_q ? flush_part_q : (apb_read ? request_part : best_part);
+  assign ram_addr  = write_due_q ? flush_part_q : (apb_read ? read_part_i : best_part);
   assign ram_wdata = flush_total;
 
   ia_ram #(
@@ -168,17 +160,9 @@ module ia_cfg_counters
     end
   end
 
-  // Row numbers are qualified by the flags above and need no reset.
+  // The row number is qualified by write_due_q and needs no reset.
   always_ff @(posedge clk_i) begin
     if (flush_read) flush_part_q <= best_part;
-    if (apb_read) begin
-      apb_part_q <= request_part;
-      apb_kind_q <= request_kind;
-    end
-    if (pending_d) begin
-      pending_part_q <= request_part;
-      pending_kind_q <= request_kind;
-    end
   end
 
   // ACCUMULATORS
@@ -216,9 +200,9 @@ module ia_cfg_counters
   always_comb begin
     read_value_o = '0;
     for (int unsigned kind = 0; kind < NumCounters; kind++) begin
-      if (apb_kind_q == KindBits'(kind)) begin
-        read_value_o = (stale_q[apb_part_q] ? '0 : ram_rdata[kind*CounterBits+:CounterBits]) +
-                       count_t'(acc_q[apb_part_q][kind]);
+      if (read_kind_i == KindBits'(kind)) begin
+        read_value_o = (stale_q[read_part_i] ? '0 : ram_rdata[kind*CounterBits+:CounterBits]) +
+                       count_t'(acc_q[read_part_i][kind]);
       end
     end
   end
@@ -228,6 +212,7 @@ module ia_cfg_counters
   // ASSERTIONS
   `IA_ASSERT(OneReadAtATime, read_valid_i |-> !pending_q && !apb_due_q)
   `IA_ASSERT(ReadKindInRange, read_valid_i |-> int'(read_kind_i) < NumCounters)
+  `IA_ASSERT(ReadHeld, (read_valid_i || pending_q) |=> $stable(read_part_i) && $stable(read_kind_i))
   `IA_ASSERT(WriteFollowsFlush, flush_read |=> write_due_q && !flush_read && !apb_read)
   `IA_ASSERT(ReadWaitsOneCycle, pending_q |-> apb_read)
 
@@ -247,7 +232,7 @@ module ia_cfg_counters
 
   `IA_COVER(ReadWaits, pending_q)
   `IA_COVER(ReadMeetsFlushOfItsRow, apb_read && write_due_q == 1'b0 && flush_read == 1'b0 && $past
-            (write_due_q) && $past(flush_part_q) == request_part)
+            (write_due_q) && $past(flush_part_q) == read_part_i)
   `IA_COVER(AccumulatorHalfFull, best_score >= acc_t'(1 << (AccBits - 1)))
   `IA_COVER(ClearDuringFlush, clear_i && write_due_q)
 
