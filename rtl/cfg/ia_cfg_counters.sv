@@ -231,8 +231,8 @@ module ia_cfg_counters
   end
 
   `IA_COVER(ReadWaits, pending_q)
-  `IA_COVER(ReadMeetsFlushOfItsRow, apb_read && write_due_q == 1'b0 && flush_read == 1'b0 && $past
-            (write_due_q) && $past(flush_part_q) == read_part_i)
+  `IA_COVER(ReadAfterFlushOfItsRow, apb_read && $past(write_due_q) && $past(flush_part_q)
+            == read_part_i)
   `IA_COVER(AccumulatorHalfFull, best_score >= acc_t'(1 << (AccBits - 1)))
   `IA_COVER(ClearDuringFlush, clear_i && write_due_q)
 
