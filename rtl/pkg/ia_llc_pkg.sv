@@ -268,6 +268,10 @@ package ia_llc_pkg;
     logic        errset_clear;    // one-cycle pulse
   } slice_cfg_t;
 
+  // A quota counts lines of the whole cache; the full build holds 131,072.
+  localparam int unsigned QuotaBits = 18;
+  typedef logic [QuotaBits-1:0] quota_t;
+
   typedef struct packed {
     logic [NumParts-1:0] at_max;   // total at or above maximum
     logic [NumParts-1:0] protect;  // total at or below minimum plus guard band
@@ -300,7 +304,24 @@ package ia_llc_pkg;
   // error sources per slice: tag path, data array, memory interface, host
   localparam int unsigned SliceErrSources = 4;
 
-  localparam int unsigned NumErrKinds = 10;
+  localparam int unsigned NumErrKinds = 12;
+
+  // Units that report errors. Slice events name their slice and source too.
+  typedef enum logic [1:0] {
+    ErrUnitSlice = 2'd0,
+    ErrUnitHost  = 2'd1,
+    ErrUnitFe    = 2'd2
+  } err_unit_e;
+
+  typedef struct packed {
+    err_kind_e                          kind;
+    err_unit_e                          unit;
+    slice_t                             slice;   // slice events only
+    logic [$clog2(SliceErrSources)-1:0] source;  // slice events only
+    la_t                                line;
+    set_t                               set;
+    way_t                               way;
+  } err_capture_t;
 
   // SLICE EVENTS TO COUNTERS
   typedef enum logic [1:0] {

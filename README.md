@@ -134,8 +134,6 @@ as a known issue without failing the run.
 - A host request that must snoop is replayed after the answers and can lose
   the line to another request in between, so a host request has no bound on
   its wait under contention.
-- Host port errors still travel in the host error slot of slice 0. When
-  slice 0 reports a host error in the same cycle, the port's event is lost.
 - `rtl/slice/ia_slice_pipe.sv` is 1,260 lines, past the team's split point.
 - The quota unit is not built, so partitions are unconstrained and the victim
   partition target is not measured. The stash fallback counters, the
