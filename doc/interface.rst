@@ -1178,7 +1178,7 @@ Source Unit within a slice
 0      Tag path
 1      Data array
 2      Memory interface
-3      Host port
+3      Host directory
 ====== ====================
 
 ==== ========== ==================================================
