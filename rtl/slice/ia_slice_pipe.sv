@@ -1231,7 +1231,8 @@ module ia_slice_pipe
   `IA_ASSERT(RequestInSlice, req_valid_i && req_ready_o |-> slice_of(req_masked.line) == slice_t'(SliceId))
   `IA_ASSERT(SingleHitWay, p2_valid_q && !p2_err_q |-> !(p2_hit_q && p2_pend_q))
   `IA_ASSERT(HitReadOnlyWhenReady, dat_a_valid_o |-> dat_a_ready_i)
-  `IA_ASSERT(AllocOnlyWithFreeEntry, alloc_valid_o |-> trk_free_i != '0)
+  `IA_ASSERT(AllocOnlyWithFreeEntry,
+             alloc_valid_o |-> (trk_free_i != '0) || (alloc_host_o && trk_host_free_i))
   `IA_ASSERT(TakeOnlyOffered, ((pool_take_o & ~pool_cand_valid_i) == '0))
   `IA_ASSERT(AckNeverDropped, ack_push |-> ack_ok)
   `IA_ASSERT(InstallOfPendingWay,

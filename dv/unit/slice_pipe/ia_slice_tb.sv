@@ -1160,11 +1160,16 @@ module ia_slice_tb;
   int         host_wbcmp_count;
   int         host_fill_count;
   int         host_victim_count;
+  int         host_reserved_count;
+  int         host_full_cycles;
   bit         client_done;
 
   always @(posedge clk) begin
     if (rst_n && dut.alloc_valid && dut.alloc.kind == TrkHostFill) host_fill_count++;
     if (rst_n && dut.u_pipe.evict_valid) host_victim_count++;
+    if (rst_n && dut.alloc_valid && dut.alloc_host && dut.alloc_idx == trk_idx_t'(TrackerEntries - 1))
+      host_reserved_count++;
+    if (rst_n && host_on && dut.trk_free == '0) host_full_cycles++;
   end
 
   // a GO whose beats are still arriving
@@ -1457,6 +1462,37 @@ module ia_slice_tb;
     end
   endtask
 
+  // Thirty-two client read misses to other sets under a slow memory fill the
+  // tracker, so host data must take the entry reserved for it.
+  task automatic host_pressure(int rounds);
+    int unsigned saved;
+    saved       = mem_latency;
+    mem_latency = 400;
+    for (int r = 0; r < rounds; r++) begin
+      for (int i = 0; i < 32; i++) begin
+        fork
+          automatic int n = i;
+          automatic int round = r;
+          begin
+            la_t  l;
+            tid_t tid;
+            int   k;
+            int   prior;
+            l     = make_line(5000 + round * 32 + n, 200 + n % 16);
+            tid   = tid_t'(32 + n);
+            k     = key(3'd6, tid);
+            prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+            send_req(OpRead, l, 3'd6, tid, '0, 1'b0);
+            wait_rsp(3'd6, tid, prior + 1, "read under tracker pressure");
+            if (rsp_data[k] !== golden_read(l)) fail($sformatf("read of line %h under tracker pressure: data mismatch", l));
+          end
+        join_none
+      end
+      wait fork;
+    end
+    mem_latency = saved;
+  endtask
+
   function automatic bit host_quiet();
     if (hreq_q.size() != 0 || hwb_q.size() != 0 || hrsp_q.size() != 0 || go_open
         || beat_q.size() != 0)
@@ -1484,6 +1520,8 @@ module ia_slice_tb;
     host_fill_count  = 0;
     host_victim_count = 0;
     host_data_msgs   = 0;
+    host_reserved_count = 0;
+    host_full_cycles    = 0;
     host_on          = 1'b1;
     stall_pct        = 10;
     client_done = 1'b0;
@@ -1491,12 +1529,18 @@ module ia_slice_tb;
       begin
         // agents keep acknowledging and answering while the client runs
         for (int n = 0; n < steps || !client_done; n++) begin
-          host_agent_step(n < steps);
+          host_agent_step(1'b1);
           @(posedge clk);
         end
       end
       begin
-        host_client(steps / 8);
+        fork
+          host_client(steps / 8);
+          begin
+            settle(steps / 2);
+            host_pressure(6);
+          end
+        join
         client_done = 1'b1;
       end
     join
@@ -1529,6 +1573,8 @@ module ia_slice_tb;
     $display("  GO %0d, back-invalidates %0d, WbCmp %0d, host fills %0d, host-held victims %0d, data messages %0d",
              host_go_count, host_bi_count, host_wbcmp_count, host_fill_count, host_victim_count,
              host_data_msgs);
+    $display("  host data in the reserved tracker entry %0d, cycles with the tracker full %0d",
+             host_reserved_count, host_full_cycles);
     if (host_go_count == 0 || host_bi_count == 0 || host_wbcmp_count == 0 || host_fill_count == 0
         || host_victim_count == 0 || host_data_msgs == 0)
       fail("host traffic missed a GO, back-invalidate, WbCmp, host fill or host-held victim");
