@@ -1493,6 +1493,91 @@ module ia_slice_tb;
     mem_latency = saved;
   endtask
 
+  // An agent holds a line modified when its tag entry is lost to an
+  // uncorrectable error. Its DirtyEvict then finds the line neither resident
+  // nor held: the data goes to memory, WbCmp answers it and ErrOrphanWb is
+  // logged.
+  task automatic case_host_tag_error();
+    la_t        h;
+    hreq_msg_t  rq;
+    hwb_msg_t   wb;
+    host_line_t e;
+    line_data_t value;
+    int         waited;
+    $display("case: uncorrectable tag error on a line a host agent holds modified");
+    h = make_line(3900, 48);
+    errors_expected = 1'b1;
+    host_errors_expected = 1'b1;
+    tag_events.delete();
+    host_events.delete();
+
+    rq.agent = 3'd2;
+    rq.op    = HreqRdOwn;
+    rq.line  = h;
+    e        = hget(2, h);
+    e.req_out = 1'b1;
+    hl[2][h]  = e;
+    hreq_q.push_back(rq);
+    waited = 0;
+    while (!hget(2, h).go_seen && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hget(2, h).go_seen) fail("RdOwn of the line was not granted");
+    e         = hget(2, h);
+    e.go_seen = 1'b0;
+    e.st      = HostM;
+    value     = random_line();
+    e.val     = value;
+    hl[2][h]  = e;
+    note_value(h, value);
+    begin
+      hrsp_msg_t ack;
+      ack.agent = 3'd2;
+      ack.op    = HrspGoAck;
+      ack.line  = h;
+      hrsp_q.push_back(ack);
+    end
+    settle(20);
+
+    // the fill took way 0 of the empty set
+    flip_tag_bit(48, 0, TagEntryTagBit + 2);
+    flip_tag_bit(48, 0, TagEntryTagBit + 6);
+
+    wb.agent = 3'd2;
+    wb.op    = HwbDirtyEvict;
+    wb.line  = h;
+    e        = hget(2, h);
+    e.wb_out = 1'b1;
+    e.st     = HostI;
+    hl[2][h] = e;
+    hwb_q.push_back(wb);
+    send_beats(2, h, value);
+    waited = 0;
+    while (hget(2, h).wb_out && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (hget(2, h).wb_out) fail("orphan DirtyEvict was not answered with WbCmp");
+    settle(200);
+    if (!saw_event(ErrTagUncorr, 48)) fail("no uncorrectable tag error reported");
+    begin
+      bit found;
+      found = 1'b0;
+      foreach (host_events[i]) if (host_events[i].kind == ErrOrphanWb && host_events[i].line == h) found = 1'b1;
+      if (!found) fail("no ErrOrphanWb for the writeback of the lost line");
+    end
+    if (mem_read(h) !== value) fail("orphan writeback data did not reach memory");
+    if (hdat_credit != HdatCreditsTb) fail("orphan writeback beats not freed");
+
+    cfg.errset_clear = 1'b1;
+    @(posedge clk);
+    cfg.errset_clear = 1'b0;
+    settle(10);
+    errors_expected      = 1'b0;
+    host_errors_expected = 1'b0;
+  endtask
+
   function automatic bit host_quiet();
     if (hreq_q.size() != 0 || hwb_q.size() != 0 || hrsp_q.size() != 0 || go_open
         || beat_q.size() != 0)
@@ -1608,6 +1693,7 @@ module ia_slice_tb;
     end
 
     if ($test$plusargs("host_only")) begin
+      case_host_tag_error();
       case_host(20000, 24);
       settle(200);
     end else begin
@@ -1629,6 +1715,7 @@ module ia_slice_tb;
     settle(200);
     case_miss_throughput();
     settle(200);
+    case_host_tag_error();
     case_host(20000, 24);
     settle(200);
     end
@@ -1647,16 +1734,19 @@ module ia_slice_tb;
 
   // error events are expected only inside the error cases
   bit         errors_expected;
+  bit         host_errors_expected;
   err_event_t tag_events[$];
+  err_event_t host_events[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < SliceErrSources; s++) begin
-        if (err[s].valid && !(errors_expected && s == 0)) begin
+        if (err[s].valid && !(errors_expected && s == 0) && !(host_errors_expected && s == 3)) begin
           fail($sformatf("error event kind %0d on source %0d", err[s].kind, s));
         end
       end
       if (err[0].valid && errors_expected) tag_events.push_back(err[0]);
+      if (err[3].valid && host_errors_expected) host_events.push_back(err[3]);
     end
   end
 
