@@ -1161,12 +1161,14 @@ module ia_slice_tb;
   int         host_fill_count;
   int         host_victim_count;
   int         host_reserved_count;
+  way_t       host_fill_way[la_t];
   int         host_full_cycles;
   bit         client_done;
 
   always @(posedge clk) begin
     if (rst_n && dut.alloc_valid && dut.alloc.kind == TrkHostFill) host_fill_count++;
     if (rst_n && dut.u_pipe.evict_valid) host_victim_count++;
+    if (rst_n && dut.alloc_valid && dut.alloc.kind == TrkHostFill) host_fill_way[dut.alloc.line] = dut.alloc.way;
     if (rst_n && dut.alloc_valid && dut.alloc_host && dut.alloc_idx == trk_idx_t'(TrackerEntries - 1))
       host_reserved_count++;
     if (rst_n && host_on && dut.trk_free == '0) host_full_cycles++;
@@ -1540,9 +1542,9 @@ module ia_slice_tb;
     end
     settle(20);
 
-    // the fill took way 0 of the empty set
-    flip_tag_bit(48, 0, TagEntryTagBit + 2);
-    flip_tag_bit(48, 0, TagEntryTagBit + 6);
+    if (!host_fill_way.exists(h)) fail("RdOwn of the line did not fill it");
+    flip_tag_bit(48, host_fill_way[h], TagEntryTagBit + 2);
+    flip_tag_bit(48, host_fill_way[h], TagEntryTagBit + 6);
 
     wb.agent = 3'd2;
     wb.op    = HwbDirtyEvict;
