@@ -14,8 +14,8 @@ module ia_mem_if (
   output ia_llc_pkg::pool_idx_t [1:0]            pool_cand_o,
   input  logic [1:0]                             pool_take_i,
   output logic                                   pool_freed_o,
-  input  logic [2:0]                             pool_free_i,
-  input  ia_llc_pkg::pool_idx_t [2:0]            pool_free_idx_i,
+  input  logic                                   pool_free_i,
+  input  ia_llc_pkg::pool_idx_t                  pool_free_idx_i,
 
   // tracker entry fields
   input  ia_llc_pkg::pool_idx_t [ia_llc_pkg::TrackerEntries-1:0] entry_fill_pool_i,
@@ -140,12 +140,20 @@ module ia_mem_if (
   endfunction
 
   // POOL ALLOCATION
+  // Free ports: the tracker's fill release, the two out engines and the
+  // memory writer, each freeing the entry it has read for the last time.
+  localparam int unsigned FreePorts = 4;
+
   logic [Lanes-1:0]      lane_fire;
   logic [Lanes-1:0]      lane_last;
   pool_idx_t [Lanes-1:0] lane_entry;
   logic [Lanes-1:0]      lane_entry_ok;
+  logic [FreePorts-1:0]  free_req;
+  pool_idx_t [FreePorts-1:0] free_idx;
 
-  ia_pool_alloc u_alloc (
+  ia_pool_alloc #(
+    .FreePorts(FreePorts)
+  ) u_alloc (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .lane_fire_i      (lane_fire),
@@ -155,8 +163,8 @@ module ia_mem_if (
     .pool_cand_valid_o(pool_cand_valid_o),
     .pool_cand_o      (pool_cand_o),
     .pool_take_i      (pool_take_i),
-    .pool_free_i      (pool_free_i),
-    .pool_free_idx_i  (pool_free_idx_i),
+    .pool_free_i      (free_req),
+    .pool_free_idx_i  (free_idx),
     .pool_freed_o     (pool_freed_o)
   );
 
@@ -448,34 +456,57 @@ module ia_mem_if (
   // READERS
   // Reader 0 and 1 are the two engines toward the data array and the
   // response port, reader 2 feeds memory writes. They share the banks left
-  // over by the writers, in an order that rotates every cycle.
+  // over by the writers. The memory writer goes first, because in steady
+  // stashing every line leaves through it, but an engine that has lost its
+  // bank to the memory writer EngineWaitLimit times without a grant goes ahead
+  // of it. The engines alternate between themselves.
   localparam int unsigned Readers = 3;
   localparam int unsigned OutEngines = 2;
   localparam int unsigned MemReader = 2;
+  localparam int unsigned EngineWaitLimit = 4;
+  localparam int unsigned WaitBits = $clog2(EngineWaitLimit + 1);
+
+  typedef logic [$clog2(Readers)-1:0] reader_t;
 
   logic [Readers-1:0]      rd_req;
   pool_idx_t [Readers-1:0] rd_entry;
   logic [Readers-1:0]      rd_half;
   logic [Readers-1:0]      rd_gnt;
   trk_idx_t [OutEngines-1:0] out_land_idx;
-  logic [1:0]              reader_turn_q;
+  logic                    engine_turn_q;
+  logic [OutEngines-1:0][WaitBits-1:0] engine_wait_q;
+  logic [OutEngines-1:0]   engine_urgent;
+  reader_t [Readers-1:0]   reader_order;
   logic [Banks-1:0]        reader_free;
   logic [Banks-1:0]        bank_taken;
   logic                    mwr_req;
   logic                    mwr_half;
+  logic [OutEngines-1:0]   out_free;
+  pool_idx_t [OutEngines-1:0] out_free_idx;
+  logic                    mwr_free;
 
   assign reader_free = ~(top_busy | lane_busy | mg_busy |
                          (b_fire ? (Banks'(1) << bank_of_entry(b_entry)) : '0));
 
-  // place of each reader in this cycle's order
-  logic [Readers-1:0][1:0] reader_rank;
-
+  // order of the readers in this cycle
   always_comb begin
-    for (int unsigned reader = 0; reader < Readers; reader++) begin
-      if (2'(reader) >= reader_turn_q) begin
-        reader_rank[reader] = 2'(reader) - reader_turn_q;
-      end else begin
-        reader_rank[reader] = 2'(reader) + 2'(Readers) - reader_turn_q;
+    int unsigned place;
+    reader_t     engine;
+    place = 0;
+    for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
+      engine = reader_t'(engine_step) ^ reader_t'(engine_turn_q);
+      if (engine_urgent[engine]) begin
+        reader_order[place] = engine;
+        place++;
+      end
+    end
+    reader_order[place] = reader_t'(MemReader);
+    place++;
+    for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
+      engine = reader_t'(engine_step) ^ reader_t'(engine_turn_q);
+      if (!engine_urgent[engine]) begin
+        reader_order[place] = engine;
+        place++;
       end
     end
   end
@@ -483,23 +514,36 @@ module ia_mem_if (
   always_comb begin
     bank_taken = '0;
     rd_gnt     = '0;
-    for (int unsigned step = 0; step < Readers; step++) begin
-      for (int unsigned reader = 0; reader < Readers; reader++) begin
-        if ((reader_rank[reader] == 2'(step)) && rd_req[reader] &&
-            reader_free[bank_of_entry(rd_entry[reader])] &&
-            !bank_taken[bank_of_entry(rd_entry[reader])]) begin
-          rd_gnt[reader] = 1'b1;
-          bank_taken[bank_of_entry(rd_entry[reader])] = 1'b1;
-        end
+    for (int unsigned place = 0; place < Readers; place++) begin
+      if (rd_req[reader_order[place]] &&
+          reader_free[bank_of_entry(rd_entry[reader_order[place]])] &&
+          !bank_taken[bank_of_entry(rd_entry[reader_order[place]])]) begin
+        rd_gnt[reader_order[place]] = 1'b1;
+        bank_taken[bank_of_entry(rd_entry[reader_order[place]])] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < OutEngines; engine++) begin : gen_engine_wait
+    assign engine_urgent[engine] = (engine_wait_q[engine] == WaitBits'(EngineWaitLimit));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        engine_wait_q[engine] <= '0;
+      end else if (!rd_req[engine] || rd_gnt[engine]) begin
+        engine_wait_q[engine] <= '0;
+      end else if (!engine_urgent[engine] && rd_gnt[MemReader] &&
+                   (bank_of_entry(rd_entry[MemReader]) == bank_of_entry(rd_entry[engine]))) begin
+        engine_wait_q[engine] <= engine_wait_q[engine] + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reader_turn_q <= '0;
+      engine_turn_q <= 1'b0;
     end else begin
-      reader_turn_q <= (reader_turn_q == 2'(Readers - 1)) ? '0 : reader_turn_q + 1'b1;
+      engine_turn_q <= !engine_turn_q;
     end
   end
 
@@ -622,6 +666,8 @@ module ia_mem_if (
     .land_data_i      (rd_fixed[OutEngines-1:0]),
     .land_strb_i      (out_land_strb),
     .land_poison_i    (rd_poison[OutEngines-1:0]),
+    .data_free_o      (out_free),
+    .data_free_idx_o  (out_free_idx),
     .waiter_port_i    (waiter_port_i),
     .waiter_tid_i     (waiter_tid_i),
     .answered_o       (answered_o),
@@ -659,6 +705,7 @@ module ia_mem_if (
   assign rd_half[MemReader]     = mwr_half;
   assign mwj_steps_left = mwj_steps_q &
                           ~(rd_gnt[MemReader] ? (mwj_steps_q[0] ? 2'b01 : 2'b10) : 2'b00);
+  assign mwr_free       = rd_gnt[MemReader] && (mwj_steps_left == '0);
   assign mw_ready_o     = (mwj_steps_left == '0) && (!aw_valid_q || mem_aw_ready_i);
   assign mw_take        = mw_valid_i && mw_ready_o;
 
@@ -718,6 +765,10 @@ module ia_mem_if (
 
   assign mem_aw_valid_o = aw_valid_q;
   assign mem_aw_o       = aw_q;
+
+  // ENTRIES READ FOR THE LAST TIME
+  assign free_req = {mwr_free, out_free, pool_free_i};
+  assign free_idx = {mwj_entry_q, out_free_idx, pool_free_idx_i};
 
   // WRITE RESPONSES
   assign mem_b_ready_o = live_q;
@@ -844,6 +895,10 @@ module ia_mem_if (
   `IA_ASSERT(VictimTagInRange, dat_b_rsp_valid_i |-> (dat_b_rsp_i.tag >> TrackerBits) == '0)
   `IA_ASSERT(ReaderGrantsOnFreeBanks, (bank_taken & ~reader_free) == '0)
   `IA_ASSERT(ReaderGrantsOnePerBank, $countones(rd_gnt) == $countones(bank_taken))
+  `IA_ASSERT(UrgentEngineServedFirst, engine_urgent[0] && rd_req[0] && reader_free[bank_of_entry(rd_entry[0])] &&
+             !(engine_urgent[1] && engine_turn_q && rd_gnt[1] &&
+               bank_of_entry(rd_entry[1]) == bank_of_entry(rd_entry[0])) |-> rd_gnt[0])
+  `IA_COVER(EngineAheadOfMemWriter, engine_urgent != '0 && rd_req[MemReader])
   `IA_ASSERT_HANDSHAKE(MemArHandshake, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o)
   `IA_ASSERT_HANDSHAKE(MemAwHandshake, mem_aw_valid_o, mem_aw_ready_i, mem_aw_o)
   `IA_ASSERT_HANDSHAKE(MemWHandshake, mem_w_valid_o, mem_w_ready_i, mem_w_o)

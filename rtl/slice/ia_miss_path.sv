@@ -141,8 +141,8 @@ module ia_miss_path #(
   logic      waiter_free;
   trk_idx_t  waiter_free_idx;
 
-  logic [2:0]      pool_free;
-  pool_idx_t [2:0] pool_free_idx;
+  logic            pool_free;
+  pool_idx_t       pool_free_idx;
 
   mem_ax_t aw_raw;
   mem_ax_t ar_raw;

@@ -1,5 +1,7 @@
 // Free list of the line buffer pool with its lane and pipeline candidates.
-module ia_pool_alloc (
+module ia_pool_alloc #(
+  parameter int unsigned FreePorts = 4
+) (
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
 
@@ -15,8 +17,8 @@ module ia_pool_alloc (
   input  logic [1:0]                             pool_take_i,
 
   // entries given back
-  input  logic [2:0]                             pool_free_i,
-  input  ia_llc_pkg::pool_idx_t [2:0]            pool_free_idx_i,
+  input  logic [FreePorts-1:0]                   pool_free_i,
+  input  ia_llc_pkg::pool_idx_t [FreePorts-1:0]  pool_free_idx_i,
   output logic                                   pool_freed_o
 );
 
@@ -32,6 +34,7 @@ module ia_pool_alloc (
   localparam int unsigned Slots = WdLanes + 2;  // lane candidates first, then the pipe's
   localparam pool_idx_t HostEntry = pool_idx_t'(PoolEntries - 1);
   localparam logic [PoolBits-1:0] ClientCap = PoolBits'(PoolClientCap);
+  localparam int unsigned FreeCountBits = $clog2(FreePorts + 1);
 
   typedef logic [PoolBankBits-1:0] bank_t;
   typedef logic [Banks-1:0] bank_vec_t;
@@ -174,18 +177,18 @@ module ia_pool_alloc (
   // FREE LIST
   logic [Entries-1:0] freed;
   logic [Entries-1:0] client_freed;
-  logic [1:0]         client_frees;
+  logic [FreeCountBits-1:0] client_frees;
 
   always_comb begin
     freed        = '0;
     client_freed = '0;
     client_frees = '0;
-    for (int unsigned port = 0; port < 3; port++) begin
+    for (int unsigned port = 0; port < FreePorts; port++) begin
       if (pool_free_i[port]) begin
         freed[pool_free_idx_i[port]] = 1'b1;
         if (client_q[pool_free_idx_i[port]]) begin
           client_freed[pool_free_idx_i[port]] = 1'b1;
-          client_frees += 2'd1;
+          client_frees += FreeCountBits'(1);
         end
       end
     end
@@ -247,6 +250,7 @@ module ia_pool_alloc (
   `IA_ASSERT(HostEntryNeverFree, !free_q[HostEntry] && (held[HostEntry] == 1'b0))
   `IA_ASSERT(FreeNotHeld, (free_q & held) == '0)
   `IA_ASSERT(FreedWasBusy, (freed & (free_q | held)) == '0)
+  `IA_ASSERT(FreedOnce, $countones(freed) == $countones(pool_free_i))
   `IA_ASSERT(TakeOnlyValid, (pool_take_i & ~pool_cand_valid_o) == '0)
   `IA_ASSERT(LaneTakeOnlyValid, (lane_take & ~cand_valid_q[Lanes-1:0]) == '0)
   `IA_ASSERT(LaneBanksDisjoint, (lane_held[0] & lane_held[1]) == '0)

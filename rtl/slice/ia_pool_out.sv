@@ -33,6 +33,10 @@ module ia_pool_out #(
   input  logic [Engines-1:0][ia_llc_pkg::BeatBytes-1:0] land_strb_i,
   input  logic [Engines-1:0]                     land_poison_i,
 
+  // client data entries read for the last time
+  output logic [Engines-1:0]                     data_free_o,
+  output ia_llc_pkg::pool_idx_t [Engines-1:0]    data_free_idx_o,
+
   // coalesced waiters
   input  ia_llc_pkg::port_t [ia_llc_pkg::TrackerEntries-1:0] waiter_port_i,
   input  ia_llc_pkg::tid_t [ia_llc_pkg::TrackerEntries-1:0]  waiter_tid_i,
@@ -90,6 +94,7 @@ module ia_pool_out #(
   step_vec_t [Engines-1:0]       r_steps_q;
   pool_idx_t [Engines-1:0]       r_src_q;
   pool_idx_t [Engines-1:0]       r_data_q;
+  logic [Engines-1:0]            r_client_q;  // the job's last row is client data
   logic [Engines-1:0]            land_valid_q;
   slot_t [Engines-1:0]           land_slot_q;
   logic [Engines-1:0][1:0]       land_step_q;
@@ -112,6 +117,9 @@ module ia_pool_out #(
       steps_left[engine]  = r_steps_q[engine] &
                             ~(step_vec_t'(rd_gnt_i[engine]) << step_now[engine]);
       engine_free[engine] = (steps_left[engine] == '0);
+      data_free_o[engine] = r_active_q[engine] && r_client_q[engine] && rd_gnt_i[engine] &&
+                            (steps_left[engine] == '0);
+      data_free_idx_o[engine] = rd_entry_o[engine];
     end
   end
 
@@ -146,6 +154,7 @@ module ia_pool_out #(
       r_steps_q    <= '0;
       r_src_q      <= '0;
       r_data_q     <= '0;
+      r_client_q   <= '0;
       land_valid_q <= '0;
       land_slot_q  <= '0;
       land_step_q  <= '0;
@@ -160,6 +169,9 @@ module ia_pool_out #(
           r_steps_q[engine]  <= job_steps;
           r_src_q[engine]    <= job_src_pool_i;
           r_data_q[engine]   <= job_data_pool_i;
+          // Only fills have full strobes, so any other job reads client data
+          // as its source, and a merge reads it in its last two steps.
+          r_client_q[engine] <= job_merge_i || !job_full_strb_i;
         end else begin
           r_steps_q[engine]  <= steps_left[engine];
           r_active_q[engine] <= (steps_left[engine] != '0);

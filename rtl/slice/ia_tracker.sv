@@ -94,8 +94,8 @@ module ia_tracker #(
   input  ia_llc_pkg::trk_idx_t                        waiter_free_idx_i,
 
   // pool entries given back at release
-  output logic [2:0]                                  pool_free_o,
-  output ia_llc_pkg::pool_idx_t [2:0]                 pool_free_idx_o
+  output logic                                        pool_free_o,
+  output ia_llc_pkg::pool_idx_t                       pool_free_idx_o
 );
 
   import ia_llc_pkg::*;
@@ -129,10 +129,6 @@ module ia_tracker #(
 
   function automatic logic kind_holds_way(trk_kind_e kind);
     return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit};
-  endfunction
-
-  function automatic logic kind_has_data(trk_kind_e kind);
-    return kind inside {TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkWriteThrough};
   endfunction
 
   // ENTRY STATE
@@ -658,13 +654,10 @@ module ia_tracker #(
   assign release_o      = rel_valid_q;
   assign release_line_o = rel_line_q;
 
-  // pool entries owned by the released entry
-  assign pool_free_o[0]     = rel_load && kind_fills(rel_info.kind);
-  assign pool_free_idx_o[0] = rel_info.fill_pool;
-  assign pool_free_o[1]     = rel_load && rel_info.victim_valid;
-  assign pool_free_idx_o[1] = rel_info.victim_pool;
-  assign pool_free_o[2]     = rel_load && kind_has_data(rel_info.kind);
-  assign pool_free_idx_o[2] = rel_info.data_pool;
+  // The fill entry can be read by two jobs, so it lives until release. Victim
+  // and client data entries are freed by their readers in the pool.
+  assign pool_free_o     = rel_load && kind_fills(rel_info.kind);
+  assign pool_free_idx_o = rel_info.fill_pool;
 
   for (genvar e = 0; e < Entries; e++) begin : gen_fields
     assign entry_fill_pool_o[e]   = info_q[e].fill_pool;

@@ -252,6 +252,8 @@ module ia_miss_path_tb;
     bit              inst_done;
     bit              write_done;
     bit              mem_write_done;
+    bit              victim_freed;   // victim entry freed by the memory writer
+    bit              data_freed;     // client data entry freed by its reader
     bit              fill_seen;
     bit              victim_in;
     logic [1:0]      fill_poison;
@@ -1089,18 +1091,70 @@ module ia_miss_path_tb;
   la_t pending_victim_line;
   bit  pending_victim;
 
+  // EARLY FREES
+  // Victim and client data entries are freed by the pool reader that reads
+  // them for the last time, ahead of the release. The free ports are sampled
+  // at the clock edge, so they line up with the pool freed pulse.
+  localparam int unsigned EarlyFreePorts = 3;
+
+  logic [EarlyFreePorts-1:0]      early_free_q;
+  pool_idx_t [EarlyFreePorts-1:0] early_idx_q;
+
+  always @(posedge clk) begin
+    early_free_q <= u_dut.u_mem_if.free_req[EarlyFreePorts:1];
+    early_idx_q  <= u_dut.u_mem_if.free_idx[EarlyFreePorts:1];
+  end
+
+  function automatic bit kind_has_data(trk_kind_e kind);
+    return kind inside {TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkWriteThrough};
+  endfunction
+
+  function automatic bit observe_early_frees();
+    bit any;
+    any = 1'b0;
+    for (int unsigned port = 0; port < EarlyFreePorts; port++) begin
+      bit owner_found;
+      if (!early_free_q[port]) continue;
+      any         = 1'b1;
+      owner_found = 1'b0;
+      expect_true(pool_busy[early_idx_q[port]],
+                  $sformatf("pool entry %0d freed early while not in use", early_idx_q[port]));
+      for (int unsigned idx = 0; idx < TrackerEntries && !owner_found; idx++) begin
+        if (!rec[idx].live) continue;
+        if (rec[idx].info.victim_valid && !rec[idx].victim_freed &&
+            rec[idx].info.victim_pool == early_idx_q[port]) begin
+          expect_true(port == EarlyFreePorts - 1, "victim entry freed by an out engine");
+          expect_true(rec[idx].victim_in, "victim entry freed before its data arrived");
+          rec[idx].victim_freed = 1'b1;
+          owner_found           = 1'b1;
+        end else if (kind_has_data(rec[idx].info.kind) && !rec[idx].data_freed &&
+                     rec[idx].info.data_pool == early_idx_q[port]) begin
+          expect_true((port == EarlyFreePorts - 1) == (rec[idx].info.kind == TrkWriteThrough),
+                      "client data entry freed by the wrong reader");
+          rec[idx].data_freed = 1'b1;
+          client_held--;
+          owner_found = 1'b1;
+        end
+      end
+      expect_true(owner_found, $sformatf("pool entry %0d freed early by no victim or data owner",
+                                         early_idx_q[port]));
+      pool_busy[early_idx_q[port]] = 1'b0;
+    end
+    return any;
+  endfunction
+
   task automatic observe_release();
     bit freed_expected;
-    freed_expected = 1'b0;
+    freed_expected = observe_early_frees();
     if (!release_pulse) begin
       expect_true(!pending_victim, "victim line release pulse missing");
-      expect_true(!pool_freed, "pool entry freed with no release");
+      expect_true(pool_freed == freed_expected, "pool freed pulse does not match the early frees");
       return;
     end
     if (pending_victim) begin
       expect_true(release_line == pending_victim_line, "victim release names the wrong line");
       pending_victim = 1'b0;
-      expect_true(!pool_freed, "pool freed pulse on a victim announcement");
+      expect_true(pool_freed == freed_expected, "pool freed pulse on a victim announcement");
       return;
     end
     for (int unsigned idx = 0; idx < TrackerEntries; idx++) begin
@@ -1124,15 +1178,12 @@ module ia_miss_path_tb;
         freed_expected = 1'b1;
       end
       if (info.victim_valid) begin
-        pool_busy[info.victim_pool] = 1'b0;
-        freed_expected = 1'b1;
+        expect_true(rec[idx].victim_freed, "released before its victim entry was freed");
         pending_victim      = 1'b1;
         pending_victim_line = info.victim_line;
       end
-      if (info.kind inside {TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkWriteThrough}) begin
-        pool_busy[info.data_pool] = 1'b0;
-        client_held--;
-        freed_expected = 1'b1;
+      if (kind_has_data(info.kind)) begin
+        expect_true(rec[idx].data_freed, "released before its client data entry was freed");
       end
       rec[idx].live = 1'b0;
       trace(info.line, "release");
@@ -1408,9 +1459,13 @@ module ia_miss_path_tb;
         reset_models();
         resets++;
         #1 rst_n = 1'b1;
-        // a request in the first cycle after reset
-        op_q.push_back(new_op(1'b0, 0));
-        op_q[op_q.size()-1].write = 1'b0;
+        // a read in the first cycle after reset, with a key of its own
+        directed_op = new_op(1'b0, 0);
+        if (directed_op.write) begin
+          directed_op.write = 1'b0;
+          directed_op.key   = free_keys.pop_front();
+        end
+        op_q.push_back(directed_op);
         ops_issued++;
       end
       advance_pipe();
@@ -1528,8 +1583,10 @@ module ia_miss_path_tb;
     end else begin
       real rate;
       rate = real'(window_fills) / real'(window_end - window_start);
-      $display("MEASURED miss throughput %0.3f lines per cycle per slice at %0d cycles memory latency (target 0.5)",
+      $display("MEASURED miss throughput %0.4f lines per cycle per slice at %0d cycles memory latency (target 0.5)",
                rate, mem_latency);
+      // the tracker is sized for one fill every two cycles
+      if (2 * window_fills < window_end - window_start) fail("miss throughput below 0.5 lines per cycle");
     end
     if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $error("TEST FAILED (%0d errors, %0d checks)", errors, checks);
