@@ -1,6 +1,6 @@
 // Line reads out of the pool toward the data array write port and the response port.
 module ia_pool_out #(
-  parameter int unsigned Slots   = 4,
+  parameter int unsigned Slots   = 3,
   parameter int unsigned Engines = 2
 ) (
   input  logic                                   clk_i,
@@ -188,8 +188,6 @@ module ia_pool_out #(
   // A presented slot stays selected until it is taken.
   logic  w_lock_q;
   slot_t w_lock_slot_q;
-  logic  rsp_lock_q;
-  slot_t rsp_lock_slot_q;
 
   logic [Slots-1:0] s_ready;
   logic             w_any;
@@ -218,7 +216,7 @@ module ia_pool_out #(
   end
 
   assign w_sel   = w_lock_q ? w_lock_slot_q : w_pick;
-  assign rsp_sel = rsp_lock_q ? rsp_lock_slot_q : rsp_pick;
+  assign rsp_sel = rsp_pick;
 
   // DATA ARRAY WRITE
   logic w_fire;
@@ -232,7 +230,15 @@ module ia_pool_out #(
   assign w_fire             = dat_w_valid_o && dat_w_ready_i;
 
   // RESPONSES
-  logic        rsp_fire;
+  // A response moves from its slot into the output register, so the front end
+  // sees only register outputs. The tracker hears of the answer when the
+  // register is taken.
+  logic        rsp_take;
+  logic        out_valid_q;
+  slice_rsp_t  out_q;
+  trk_idx_t    out_idx_q;
+  logic        out_last_q;
+  slice_rsp_t  rsp_next;
   waiter_vec_t rsp_waiters;
   waiter_vec_t waiter_low;
   trk_idx_t    waiter_idx;
@@ -252,29 +258,46 @@ module ia_pool_out #(
 
   assign rsp_last = rsp_first ? (rsp_waiters == '0) : ((rsp_waiters & ~waiter_low) == '0);
 
-  assign rsp_valid_o   = rsp_any;
-  assign rsp_o.port    = rsp_first ? s_port_q[rsp_sel] : waiter_port_i[waiter_idx];
-  assign rsp_o.tid     = rsp_first ? s_tid_q[rsp_sel] : waiter_tid_i[waiter_idx];
-  assign rsp_o.poison  = s_poison_q[rsp_sel];
-  assign rsp_o.data    = s_data_q[rsp_sel];
-  assign rsp_fire      = rsp_valid_o && rsp_ready_i;
+  assign rsp_next.port   = rsp_first ? s_port_q[rsp_sel] : waiter_port_i[waiter_idx];
+  assign rsp_next.tid    = rsp_first ? s_tid_q[rsp_sel] : waiter_tid_i[waiter_idx];
+  assign rsp_next.poison = s_poison_q[rsp_sel];
+  assign rsp_next.data   = s_data_q[rsp_sel];
+  assign rsp_take        = rsp_any && (!out_valid_q || rsp_ready_i);
 
-  assign answered_o        = rsp_fire && rsp_last;
-  assign answered_idx_o    = s_idx_q[rsp_sel];
-  assign waiter_free_o     = rsp_fire && !rsp_first;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_idx_q   <= '0;
+      out_last_q  <= 1'b0;
+    end else if (rsp_take) begin
+      out_valid_q <= 1'b1;
+      out_idx_q   <= s_idx_q[rsp_sel];
+      out_last_q  <= rsp_last;
+    end else if (rsp_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  // The payload is qualified by the valid bit and needs no reset.
+  always_ff @(posedge clk_i) begin
+    if (rsp_take) out_q <= rsp_next;
+  end
+
+  assign rsp_valid_o = out_valid_q;
+  assign rsp_o       = out_q;
+
+  assign answered_o        = out_valid_q && rsp_ready_i && out_last_q;
+  assign answered_idx_o    = out_idx_q;
+  assign waiter_free_o     = rsp_take && !rsp_first;
   assign waiter_free_idx_o = waiter_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_lock_q        <= 1'b0;
-      w_lock_slot_q   <= '0;
-      rsp_lock_q      <= 1'b0;
-      rsp_lock_slot_q <= '0;
+      w_lock_q      <= 1'b0;
+      w_lock_slot_q <= '0;
     end else begin
-      w_lock_q        <= dat_w_valid_o && !dat_w_ready_i;
-      w_lock_slot_q   <= w_sel;
-      rsp_lock_q      <= rsp_valid_o && !rsp_ready_i;
-      rsp_lock_slot_q <= rsp_sel;
+      w_lock_q      <= dat_w_valid_o && !dat_w_ready_i;
+      w_lock_slot_q <= w_sel;
     end
   end
 
@@ -320,14 +343,14 @@ module ia_pool_out #(
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         s_rows_q[slot] <= s_rows_q[slot] - landings(slot_t'(slot));
         if (w_fire && (w_sel == slot_t'(slot))) s_write_q[slot] <= 1'b0;
-        if (rsp_fire && (rsp_sel == slot_t'(slot))) begin
+        if (rsp_take && (rsp_sel == slot_t'(slot))) begin
           if (rsp_last) s_rsp_q[slot] <= 1'b0;
           if (rsp_first) s_first_q[slot] <= 1'b0;
           else s_waiters_q[slot] <= rsp_waiters & ~waiter_low;
         end
         if (s_valid_q[slot] && (s_rows_q[slot] == '0) &&
             !(s_write_q[slot] && !(w_fire && (w_sel == slot_t'(slot)))) &&
-            !(s_rsp_q[slot] && !(rsp_fire && rsp_last && (rsp_sel == slot_t'(slot))))) begin
+            !(s_rsp_q[slot] && !(rsp_take && rsp_last && (rsp_sel == slot_t'(slot))))) begin
           s_valid_q[slot] <= 1'b0;
         end
         if (job_take && (slot_free == slot_t'(slot))) begin
@@ -392,7 +415,7 @@ module ia_pool_out #(
   `IA_ASSERT(JobHasWork, job_take |-> job_rsp_i || job_write_i)
   `IA_ASSERT(ReaderOnBusySlot, r_active_q[0] |-> s_valid_q[r_slot_q[0]])
   `IA_ASSERT(SecondReaderOnBusySlot, r_active_q[1] |-> s_valid_q[r_slot_q[1]])
-  `IA_ASSERT(RspHasWaiter, rsp_valid_o |-> rsp_first || (rsp_waiters != '0))
+  `IA_ASSERT(RspHasWaiter, rsp_any |-> rsp_first || (rsp_waiters != '0))
   `IA_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `IA_ASSERT_KNOWN(DatWriteValidKnown, dat_w_valid_o)
 
