@@ -38,6 +38,10 @@ module ia_data_array
   localparam int unsigned WaitBits = 3;
   localparam int unsigned WriteWaitLimit = 4;  // cycles a queued write yields to reads
   localparam int unsigned BWaitLimit = 4;  // cycles a queued port B read yields to port A
+  // Each write entry has a RAM of its own, so a load never waits for an
+  // accept. It is given eight rows so that the wrapper maps it to macros
+  // rather than flops, and only row 0 is used.
+  localparam int unsigned WriteRamDepth = 8;
 
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [LineIdxBits-1:0] line_idx_t;
@@ -119,17 +123,20 @@ module ia_data_array
 
   // Writes wait in two line-wide entries. Each keeps a mask of the queued
   // reads of its line that were accepted before it.
+  // The coded data of each entry is in a RAM, and the strobes stay in flops.
   logic                    w_valid_q [WriteEntries];
   logic                    w_busy_q  [WriteEntries];  // merge read issued
   line_key_t               w_key_q   [WriteEntries];
-  logic [LineBits-1:0]     w_data_q  [WriteEntries];
   logic [LineBytes-1:0]    w_strb_q  [WriteEntries];
-  logic [BeatsPerLine-1:0] w_poison_q[WriteEntries];
   logic                    w_full_q  [WriteEntries];
   wait_t                   w_age_q   [WriteEntries];
   a_mask_t                 w_wait_a_q[WriteEntries];
   b_mask_t                 w_wait_b_q[WriteEntries];
   write_idx_t              w_oldest_q;
+
+  // An entry is staged once its RAM has been read, and its RAM output then
+  // holds the line until the entry leaves. Only a staged entry can issue.
+  logic [WriteEntries-1:0] staged_q;
 
   // LANE STATE
   // Lane A carries port A reads and merge reads: macro, raw register, correct.
@@ -145,7 +152,7 @@ module ia_data_array
   write_idx_t la2_widx_q;
   line_code_t la2_raw_q;
 
-  // Lane B carries port B reads: macro, correct into the output register.
+  // Lane B carries port B reads: macro, raw output register, correct.
   logic       lb1_valid_q;
   line_key_t  lb1_key_q;
   dat_tag_t   lb1_tag_q;
@@ -182,8 +189,8 @@ module ia_data_array
 
   // WRITE ELIGIBILITY
   // A write goes when every older read and older write of its line has gone.
-  // A full write needs the shared encoder, which a merge write holds in its
-  // third cycle.
+  // A full write waits while a merge write goes in its third cycle, because
+  // the banks take one write per cycle.
   logic [WriteEntries-1:0] w_ready_to_go;
   logic [WriteEntries-1:0] w_expired;
 
@@ -195,6 +202,7 @@ module ia_data_array
       older_same_line = w_valid_q[other] && w_oldest_q == other &&
                         w_key_q[other] == w_key_q[entry];
       w_ready_to_go[entry] = w_valid_q[entry] && !w_busy_q[entry] &&
+                             staged_q[entry] &&
                              w_wait_a_q[entry] == '0 && w_wait_b_q[entry] == '0 &&
                              !older_same_line &&
                              !(merge_write && merge_bank == w_key_q[entry].bank) &&
@@ -449,11 +457,91 @@ module ia_data_array
   end
 
   always_ff @(posedge clk_i) begin
-    if (w_accept) begin
-      w_data_q[w_alloc_idx]   <= w_req_i.data;
-      w_strb_q[w_alloc_idx]   <= w_req_i.strb;
-      w_poison_q[w_alloc_idx] <= w_req_i.poison;
+    if (w_accept) w_strb_q[w_alloc_idx] <= w_req_i.strb;
+  end
+
+  // WRITE DATA RAMS
+  // An accepted line is coded and written in its cycle, and read back in the
+  // next one.
+  line_code_t                          w_in_code;
+  line_code_t [WriteEntries-1:0]       staged_code;
+  logic [WriteEntries-1:0]             load_go;
+  logic [WriteEntries-1:0][LineBits-1:0]     staged_data;
+  logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_poison;
+  line_code_t [WriteEntries-1:0]       staged_line;  // corrected and coded again
+
+  // An error in the write data is corrected, or poisons its beat, on the way
+  // to the bank. It is not logged.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_corr;
+  logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_uncorr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_w_in_enc
+    assign w_in_code[beat].data   = w_req_i.data[beat*BeatBits+:BeatBits];
+    assign w_in_code[beat].poison = w_req_i.poison[beat];
+
+    ia_data_beat_enc u_enc (
+      .data_i  (w_req_i.data[beat*BeatBits+:BeatBits]),
+      .poison_i(w_req_i.poison[beat]),
+      .check_o (w_in_code[beat].check)
+    );
+  end
+
+  for (genvar entry = 0; entry < WriteEntries; entry++) begin : gen_write_ram
+    logic accept_here;
+
+    assign accept_here  = w_accept && (w_alloc_idx == write_idx_t'(entry));
+    assign load_go[entry] = w_valid_q[entry] && !staged_q[entry];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        staged_q[entry] <= 1'b0;
+      end else if (load_go[entry]) begin
+        staged_q[entry] <= 1'b1;
+      end else if (w_leaving[entry]) begin
+        staged_q[entry] <= 1'b0;
+      end
     end
+
+    // Error injection in simulation goes through this instance's backdoor
+    // tasks, as gen_write_ram[entry].u_ram.backdoor_flip(0, bit), where bit
+    // indexes the beat_code_t pair as in the banks.
+    ia_ram #(
+      .Depth(WriteRamDepth),
+      .Width(LineCodeBits)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .ce_i   (accept_here || load_go[entry]),
+      .we_i   (accept_here),
+      .addr_i ('0),
+      .wdata_i(w_in_code),
+      .rdata_o(staged_code[entry])
+    );
+
+    for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_dec
+      ia_data_beat_dec u_dec (
+        .data_i  (staged_code[entry][beat].data),
+        .check_i (staged_code[entry][beat].check),
+        .poison_i(staged_code[entry][beat].poison),
+        .data_o  (staged_data[entry][beat*BeatBits+:BeatBits]),
+        .poison_o(staged_poison[entry][beat]),
+        .corr_o  (staged_corr[entry][beat]),
+        .uncorr_o(staged_uncorr[entry][beat])
+      );
+
+      assign staged_line[entry][beat].data   = staged_data[entry][beat*BeatBits+:BeatBits];
+      assign staged_line[entry][beat].poison = staged_poison[entry][beat];
+
+      ia_data_beat_enc u_enc (
+        .data_i  (staged_data[entry][beat*BeatBits+:BeatBits]),
+        .poison_i(staged_poison[entry][beat]),
+        .check_o (staged_line[entry][beat].check)
+      );
+    end
+
+    `IA_ASSERT(LoadNeverWithAccept, !(accept_here && load_go[entry]))
+    `IA_ASSERT(StagedEntryValid, staged_q[entry] |-> w_valid_q[entry])
   end
 
   // READY
@@ -493,27 +581,25 @@ module ia_data_array
   end
 
   // WRITE DATA
-  // One encoder serves both a full write and the merged line of a partial
-  // write in its third cycle.
+  // A full write takes the coded line of its entry. The merged line of a
+  // partial write is coded in its third cycle.
   logic [LineBits-1:0]     merged_data;
   logic [BeatsPerLine-1:0] merged_poison;
-  logic [LineBits-1:0]     encode_data;
-  logic [BeatsPerLine-1:0] encode_poison;
+  line_code_t              merged_line;
   line_code_t              encoded_line;
   line_key_t               write_key;
 
-  assign encode_data   = merge_write ? merged_data : w_data_q[write_idx];
-  assign encode_poison = merge_write ? merged_poison : w_poison_q[write_idx];
-  assign write_key     = merge_write ? la2_key_q : w_key_q[write_idx];
+  assign encoded_line = merge_write ? merged_line : staged_line[write_idx];
+  assign write_key    = merge_write ? la2_key_q : w_key_q[write_idx];
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_beat_enc
-    assign encoded_line[beat].data   = encode_data[beat*BeatBits+:BeatBits];
-    assign encoded_line[beat].poison = encode_poison[beat];
+    assign merged_line[beat].data   = merged_data[beat*BeatBits+:BeatBits];
+    assign merged_line[beat].poison = merged_poison[beat];
 
     ia_data_beat_enc u_enc (
-      .data_i  (encode_data[beat*BeatBits+:BeatBits]),
-      .poison_i(encode_poison[beat]),
-      .check_o (encoded_line[beat].check)
+      .data_i  (merged_data[beat*BeatBits+:BeatBits]),
+      .poison_i(merged_poison[beat]),
+      .check_o (merged_line[beat].check)
     );
   end
 
@@ -613,9 +699,9 @@ module ia_data_array
   logic [LineBytes-1:0]    merge_strb;
   logic [BeatsPerLine-1:0] merge_new_poison;
 
-  assign merge_new_data   = w_data_q[la2_widx_q];
+  assign merge_new_data   = staged_data[la2_widx_q];
   assign merge_strb       = w_strb_q[la2_widx_q];
-  assign merge_new_poison = w_poison_q[la2_widx_q];
+  assign merge_new_poison = staged_poison[la2_widx_q];
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
@@ -630,27 +716,12 @@ module ia_data_array
   end
 
   // PORT A RESPONSE
-  logic        a_rsp_valid_q;
-  dat_rd_rsp_t a_rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_rsp_valid_q <= 1'b0;
-    end else begin
-      a_rsp_valid_q <= la2_valid_q && !la2_merge_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (la2_valid_q && !la2_merge_q) begin
-      a_rsp_q.tag    <= la2_tag_q;
-      a_rsp_q.data   <= la2_data;
-      a_rsp_q.poison <= la2_poison;
-    end
-  end
-
-  assign a_rsp_valid_o = a_rsp_valid_q;
-  assign a_rsp_o       = a_rsp_q;
+  // The corrected line leaves in the cycle after the raw register, and the
+  // receiver registers it.
+  assign a_rsp_valid_o  = la2_valid_q && !la2_merge_q;
+  assign a_rsp_o.tag    = la2_tag_q;
+  assign a_rsp_o.data   = la2_data;
+  assign a_rsp_o.poison = la2_poison;
 
   // LANE B
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -668,49 +739,62 @@ module ia_data_array
     end
   end
 
-  line_code_t              lb1_raw;
-  logic [LineBits-1:0]     lb1_data;
-  logic [BeatsPerLine-1:0] lb1_poison;
-  logic [BeatsPerLine-1:0] lb1_corr;
-  logic [BeatsPerLine-1:0] lb1_uncorr;
-
-  assign lb1_raw = bank_rdata[lb1_key_q.bank];
-
-  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_lane_b_dec
-    ia_data_beat_dec u_dec (
-      .data_i  (lb1_raw[beat].data),
-      .check_i (lb1_raw[beat].check),
-      .poison_i(lb1_raw[beat].poison),
-      .data_o  (lb1_data[beat*BeatBits+:BeatBits]),
-      .poison_o(lb1_poison[beat]),
-      .corr_o  (lb1_corr[beat]),
-      .uncorr_o(lb1_uncorr[beat])
-    );
-  end
-
+  // The raw row is registered ahead of the decoders, which keeps the macro
+  // output off the error hold register. The register also holds the
+  // response until it is taken.
   logic        b_rsp_valid_q;
-  dat_rd_rsp_t b_rsp_q;
+  logic        lb2_new_q;  // first cycle of the held response
+  line_code_t  lb2_raw_q;
+  line_key_t   lb2_key_q;
+  dat_tag_t    lb2_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_rsp_valid_q <= 1'b0;
-    end else if (lb1_valid_q) begin
-      b_rsp_valid_q <= 1'b1;
-    end else if (b_rsp_ready_i) begin
-      b_rsp_valid_q <= 1'b0;
+      lb2_new_q     <= 1'b0;
+    end else begin
+      lb2_new_q <= lb1_valid_q;
+      if (lb1_valid_q) begin
+        b_rsp_valid_q <= 1'b1;
+      end else if (b_rsp_ready_i) begin
+        b_rsp_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lb1_valid_q) begin
-      b_rsp_q.tag    <= lb1_tag_q;
-      b_rsp_q.data   <= lb1_data;
-      b_rsp_q.poison <= lb1_poison;
+      lb2_raw_q <= bank_rdata[lb1_key_q.bank];
+      lb2_key_q <= lb1_key_q;
+      lb2_tag_q <= lb1_tag_q;
     end
   end
 
+  logic [LineBits-1:0]     lb2_data;
+  logic [BeatsPerLine-1:0] lb2_poison;
+  logic [BeatsPerLine-1:0] lb2_corr;
+  logic [BeatsPerLine-1:0] lb2_uncorr;
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_lane_b_dec
+    ia_data_beat_dec u_dec (
+      .data_i  (lb2_raw_q[beat].data),
+      .check_i (lb2_raw_q[beat].check),
+      .poison_i(lb2_raw_q[beat].poison),
+      .data_o  (lb2_data[beat*BeatBits+:BeatBits]),
+      .poison_o(lb2_poison[beat]),
+      .corr_o  (lb2_corr[beat]),
+      .uncorr_o(lb2_uncorr[beat])
+    );
+  end
+
+  dat_rd_rsp_t b_rsp;
+
+  assign b_rsp.tag    = lb2_tag_q;
+  assign b_rsp.data   = lb2_data;
+  assign b_rsp.poison = lb2_poison;
+
   assign b_rsp_valid_o = b_rsp_valid_q;
-  assign b_rsp_o       = b_rsp_q;
+  assign b_rsp_o       = b_rsp;
 
   // WRITE DONE
   logic         w_done_q;
@@ -751,10 +835,10 @@ module ia_data_array
     lane_a_event.way   = la2_key_q.way;
 
     lane_b_event       = '0;
-    lane_b_event.valid = lb1_valid_q && (lb1_corr != '0 || lb1_uncorr != '0);
-    lane_b_event.kind  = (lb1_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
-    lane_b_event.set   = set_t'({lb1_key_q.upper, lb1_key_q.bank});
-    lane_b_event.way   = lb1_key_q.way;
+    lane_b_event.valid = lb2_new_q && (lb2_corr != '0 || lb2_uncorr != '0);
+    lane_b_event.kind  = (lb2_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
+    lane_b_event.set   = set_t'({lb2_key_q.upper, lb2_key_q.bank});
+    lane_b_event.way   = lb2_key_q.way;
 
     if (lane_a_event.valid) begin
       err_d = lane_a_event;
@@ -804,6 +888,8 @@ module ia_data_array
   `IA_ASSERT(LaneBLandsFree, lb1_valid_q |-> !b_rsp_valid_q || b_rsp_ready_i)
   `IA_ASSERT(MergeEntryBusy, merge_write |-> w_valid_q[la2_widx_q] && w_busy_q[la2_widx_q])
   `IA_ASSERT(AResponseKnown, a_rsp_valid_o |-> !$isunknown(a_rsp_o.tag))
+  `IA_ASSERT(WriteIssuesStaged, (full_write || merge_read) |-> staged_q[write_idx])
+  `IA_ASSERT(MergeUsesStaged, merge_write |-> staged_q[la2_widx_q])
   `IA_COVER(FastPathRead, a_fast)
   `IA_COVER(ExpiredWrite, exp_write_any)
   `IA_COVER(ExpiredBRead, b_go_expired)
@@ -811,5 +897,6 @@ module ia_data_array
   `IA_COVER(ReadWaitsForWrite, a_push && a_new_wait != '0)
   `IA_COVER(WriteWaitsForRead, w_accept && (w_new_wait_a != '0 || w_new_wait_b != '0))
   `IA_COVER(HitReadAndWriteTogether, a_go && full_write)
+  `IA_COVER(LoadBesideAccept, load_go != '0 && w_accept)
 
 endmodule

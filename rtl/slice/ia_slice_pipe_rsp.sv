@@ -42,12 +42,13 @@ module ia_slice_pipe_rsp
   assign dat_rsp.poison = dat_rsp_i.poison;
   assign dat_rsp.data   = dat_rsp_i.data;
 
-  // The queue head goes first; a fresh response only bypasses an empty queue.
+  // Hit data arrives straight from the data array's decoders, so every
+  // response is registered in the queue before it leaves.
   logic       hit_valid;
   slice_rsp_t hit_rsp;
 
-  assign hit_valid = queue_valid || dat_rsp_valid_i;
-  assign hit_rsp   = queue_valid ? queue_head : dat_rsp;
+  assign hit_valid = queue_valid;
+  assign hit_rsp   = queue_head;
 
   // SOURCE CHOICE
   // The source of an offered response is held until it is taken, so the
@@ -83,8 +84,8 @@ module ia_slice_pipe_rsp
     end
   end
 
-  assign queue_pop  = take_hit && fire && queue_valid;
-  assign queue_push = dat_rsp_valid_i && !(take_hit && fire && !queue_valid);
+  assign queue_pop  = take_hit && fire;
+  assign queue_push = dat_rsp_valid_i;
 
   ia_fifo #(
     .Depth(Depth),

@@ -1,7 +1,7 @@
 // Testbench of the RAM wrapper in flop and macro builds of several shapes.
 module ia_ram_tb;
 
-  localparam int unsigned NumConfigs = 11;
+  localparam int unsigned NumConfigs = 12;
   localparam int unsigned WatchdogCycles = 200000;
 
   logic                  clk;
@@ -35,6 +35,9 @@ module ia_ram_tb;
     .clk_i(clk), .done_o(done[9]), .errors_o(errors[9]), .checks_o(checks[9]));
   ia_ram_check #(.Depth(300), .Width(20), .ExpectedColumns(1), .ExpectedPadded(32)) u_odd_groups (
     .clk_i(clk), .done_o(done[10]), .errors_o(errors[10]), .checks_o(checks[10]));
+  // A data array write entry: eight rows, just over the flop limit.
+  ia_ram_check #(.Depth(8), .Width(578), .ExpectedColumns(5), .ExpectedPadded(578)) u_write_entry (
+    .clk_i(clk), .done_o(done[11]), .errors_o(errors[11]), .checks_o(checks[11]));
 
   initial begin
     int total_errors;

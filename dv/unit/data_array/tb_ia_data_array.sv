@@ -10,7 +10,7 @@ module tb_ia_data_array;
   localparam int unsigned SetBits = $clog2(SetsPerSlice);
   localparam int unsigned NumLines = SetsPerSlice * NumWays;
   localparam int unsigned WatchdogCycles = 400000;
-  localparam int unsigned FastLatency = 3;
+  localparam int unsigned FastLatency = 2;
 
   logic         clk;
   logic         rst_n;
@@ -91,6 +91,7 @@ module tb_ia_data_array;
   logic [BeatsPerLine-1:0] model_poison[NumLines];
   logic [BeatsPerLine-1:0] model_known [NumLines];
   int unsigned             writes_open [NumLines];
+  int unsigned             writes_open_total;
 
   typedef struct {
     logic [LineBits-1:0]     data;
@@ -147,6 +148,7 @@ module tb_ia_data_array;
       end
     end
     writes_open[line]++;
+    writes_open_total++;
   endtask
 
   task automatic compare(string port, dat_rd_rsp_t rsp, expect_t entry);
@@ -197,6 +199,7 @@ module tb_ia_data_array;
                        w_done_info.set, w_done_info.way));
       end else begin
         writes_open[line]--;
+        writes_open_total--;
       end
       writes_done++;
       last_w_done_tick = tick_count;
@@ -281,7 +284,8 @@ module tb_ia_data_array;
     int unsigned guard;
     guard = 0;
     while ((a_todo.size() != 0 || b_todo.size() != 0 || w_todo.size() != 0 || a_valid ||
-            b_valid || w_valid || a_expect.size() != 0 || b_expect.size() != 0) &&
+            b_valid || w_valid || a_expect.size() != 0 || b_expect.size() != 0 ||
+            writes_open_total != 0) &&
            guard < 2000) begin
       tick();
       guard++;
@@ -297,6 +301,7 @@ module tb_ia_data_array;
         writes_open[line] = 0;
       end
     end
+    writes_open_total = 0;
   endtask
 
   task automatic expect_errors(err_kind_e kind, int unsigned line, int unsigned count);
@@ -386,12 +391,12 @@ module tb_ia_data_array;
   task automatic prefill();
     for (int unsigned line = 0; line < NumLines; line++) begin
       w_todo.push_back(make_write(line, 0));
-      if (w_todo.size() > 4) tick();
+      while (w_todo.size() > 4) tick();
     end
     drain();
     for (int unsigned line = 0; line < NumLines; line++) begin
       a_todo.push_back(make_read(line));
-      if (a_todo.size() > 4) tick();
+      while (a_todo.size() > 4) tick();
     end
     drain();
     $display("prefill: %0d lines written and read back", NumLines);
@@ -410,9 +415,11 @@ module tb_ia_data_array;
                      FastLatency));
     end
 
-    // a hit read and a queued write in other banks go in the same cycle
+    // a hit read and a queued write in other banks go in the same cycle, once
+    // the write data has been loaded from its RAM
     line_w = 2 * NumWays + 7;
     w_todo.push_back(make_write(line_w, 0));
+    tick();
     tick();
     a_todo.push_back(make_read(line_a));
     tick();
@@ -562,6 +569,7 @@ module tb_ia_data_array;
           clean_line = line;
         end
       end
+      writes_open_total = 0;
       repeat (2) @(negedge clk);
       if (a_ready !== 1'b0 || b_ready !== 1'b0 || w_ready !== 1'b0) fail("ready high in reset");
       if (a_rsp_valid !== 1'b0 || b_rsp_valid !== 1'b0 || w_done !== 1'b0 || err.valid !== 1'b0)
@@ -694,6 +702,58 @@ module tb_ia_data_array;
     end
   endtask
 
+  // Bit errors in the write data RAM, injected after the accept and before
+  // the load read: one bit is corrected, two bits in one word poison the
+  // beat. Neither is logged.
+  task automatic flip_write_ram(int unsigned position);
+    int unsigned entry;
+    entry = 2;
+    for (int unsigned index = 0; index < 2; index++) begin
+      if (dut.w_valid_q[index] && !dut.staged_q[index]) entry = index;
+    end
+    case (entry)
+      0: dut.gen_write_ram[0].u_ram.backdoor_flip(0, position);
+      1: dut.gen_write_ram[1].u_ram.backdoor_flip(0, position);
+      default: fail("no write entry waits for its load");
+    endcase
+  endtask
+
+  task automatic test_write_ram_errors();
+    dat_wr_req_t write;
+    int unsigned line;
+    int unsigned word;
+    int unsigned beat;
+    int unsigned position;
+
+    b_ready_percent = 100;
+    for (int unsigned trial = 0; trial < 24; trial++) begin
+      line = next_random() % NumLines;
+      word = next_random() % 4;
+      beat = trial % 2;
+      drain();
+      write = make_write(line, (trial % 4 == 1) ? 1 : 0);
+      w_todo.push_back(write);
+      w_fire = 1'b0;
+      while (!w_fire) tick();
+
+      case (trial % 4)
+        0: position = data_bit(beat, word, next_random() % 64);
+        1: position = check_bit(beat, word, next_random() % 8);
+        2: position = poison_bit(beat);
+        default: position = data_bit(beat, word, 5);
+      endcase
+      flip_write_ram(position);
+      if (trial % 4 == 3) begin
+        flip_write_ram(data_bit(beat, word, 50));
+        model_poison[line][beat] = 1'b1;
+      end
+
+      a_todo.push_back(make_read(line));
+      drain();
+      expect_errors(ErrDataCorr, line, 0);
+    end
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -712,6 +772,7 @@ module tb_ia_data_array;
       model_known[line]  = '0;
       writes_open[line]  = 0;
     end
+    writes_open_total = 0;
 
     rst_n = 1'b0;
     @(negedge clk);
@@ -725,6 +786,7 @@ module tb_ia_data_array;
     test_reset_in_traffic();
     test_errors();
     test_error_burst();
+    test_write_ram_errors();
 
     $display("port A reads %0d, port B reads %0d, writes %0d, errors %0d", a_checked, b_checked,
              writes_done, errors);
