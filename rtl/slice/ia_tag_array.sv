@@ -24,7 +24,7 @@ module ia_tag_array
   localparam int unsigned SetBits = $clog2(SetsPerSlice);
   localparam int unsigned RowsPerBank = SetsPerSlice / NumBanks;
   localparam int unsigned RowBits = $clog2(RowsPerBank);
-  localparam int unsigned BufferEntries = 4;
+  localparam int unsigned BufferEntries = 2;
   localparam int unsigned BufferIdxBits = $clog2(BufferEntries);
   localparam int unsigned BufferCountBits = $clog2(BufferEntries + 1);
 
