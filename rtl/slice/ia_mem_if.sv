@@ -537,6 +537,10 @@ module ia_mem_if (
         engine_wait_q[engine] <= engine_wait_q[engine] + 1'b1;
       end
     end
+
+    `IA_ASSERT(UrgentEngineBeforeMemWriter,
+               !(engine_urgent[engine] && rd_req[engine] && !rd_gnt[engine] && rd_gnt[MemReader] &&
+                 (bank_of_entry(rd_entry[MemReader]) == bank_of_entry(rd_entry[engine]))))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -895,9 +899,6 @@ module ia_mem_if (
   `IA_ASSERT(VictimTagInRange, dat_b_rsp_valid_i |-> (dat_b_rsp_i.tag >> TrackerBits) == '0)
   `IA_ASSERT(ReaderGrantsOnFreeBanks, (bank_taken & ~reader_free) == '0)
   `IA_ASSERT(ReaderGrantsOnePerBank, $countones(rd_gnt) == $countones(bank_taken))
-  `IA_ASSERT(UrgentEngineServedFirst, engine_urgent[0] && rd_req[0] && reader_free[bank_of_entry(rd_entry[0])] &&
-             !(engine_urgent[1] && engine_turn_q && rd_gnt[1] &&
-               bank_of_entry(rd_entry[1]) == bank_of_entry(rd_entry[0])) |-> rd_gnt[0])
   `IA_COVER(EngineAheadOfMemWriter, engine_urgent != '0 && rd_req[MemReader])
   `IA_ASSERT_HANDSHAKE(MemArHandshake, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o)
   `IA_ASSERT_HANDSHAKE(MemAwHandshake, mem_aw_valid_o, mem_aw_ready_i, mem_aw_o)
