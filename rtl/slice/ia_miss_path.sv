@@ -47,8 +47,8 @@ module ia_miss_path #(
   output logic                                   release_o,
   output ia_llc_pkg::la_t                        release_line_o,
   output logic                                   pool_freed_o,
-  output logic [2:0]                             pool_free_o,
-  output ia_llc_pkg::pool_idx_t [2:0]            pool_free_idx_o,
+  output logic [ia_llc_pkg::PoolFreePorts-1:0]   pool_free_o,
+  output ia_llc_pkg::pool_idx_t [ia_llc_pkg::PoolFreePorts-1:0] pool_free_idx_o,
 
   // host data beats into the pool
   input  logic [ia_llc_pkg::PoolBanks-1:0]       hb_next_bank_i,
@@ -153,8 +153,8 @@ module ia_miss_path #(
   logic      waiter_free;
   trk_idx_t  waiter_free_idx;
 
-  logic [2:0]      pool_free;
-  pool_idx_t [2:0] pool_free_idx;
+  logic            pool_free;
+  pool_idx_t       pool_free_idx;
 
   mem_ax_t aw_raw;
   mem_ax_t ar_raw;
@@ -248,6 +248,8 @@ module ia_miss_path #(
     .pool_freed_o       (pool_freed_o),
     .pool_free_i        (pool_free),
     .pool_free_idx_i    (pool_free_idx),
+    .pool_freeing_o     (pool_free_o),
+    .pool_freeing_idx_o (pool_free_idx_o),
     .hb_next_bank_i     (hb_next_bank_i),
     .hb_valid_i         (hb_valid_i),
     .hb_entry_i         (hb_entry_i),
@@ -322,8 +324,6 @@ module ia_miss_path #(
     .err_o              (err_o)
   );
 
-  assign pool_free_o     = pool_free;
-  assign pool_free_idx_o = pool_free_idx;
 
   // Address bits above the physical width are driven as zero.
   always_comb begin

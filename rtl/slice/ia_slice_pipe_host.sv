@@ -56,8 +56,8 @@ module ia_slice_pipe_host
   output logic                          hb_half_o,
   output logic                          hb_poison_o,
   output logic          [BeatBits-1:0]  hb_data_o,
-  input  logic          [2:0]           pool_free_i,
-  input  pool_idx_t     [2:0]           pool_free_idx_i,
+  input  logic          [PoolFreePorts-1:0] pool_free_i,
+  input  pool_idx_t     [PoolFreePorts-1:0] pool_free_idx_i,
 
   // eviction of a host-held way by the same pass
   input  logic                          evict_valid_i,
