@@ -69,6 +69,8 @@ inline int entry_state(uint64_t word) { return static_cast<int>((word >> 18) & 3
 inline int entry_part(uint64_t word) { return static_cast<int>((word >> 4) & 31); }
 inline int entry_rrpv(uint64_t word) { return static_cast<int>((word >> 2) & 3); }
 inline bool entry_disabled(uint64_t word) { return ((word >> 1) & 1) != 0; }
+inline bool entry_owner(uint64_t word) { return ((word >> 9) & 1) != 0; }
+inline uint32_t entry_sharers(uint64_t word) { return static_cast<uint32_t>((word >> 10) & 0xFF); }
 inline uint64_t entry_tag(uint64_t word) { return (word >> 20) & ((1ULL << 21) - 1); }
 inline bool entry_counts(uint64_t word) { return !entry_disabled(word) && entry_state(word) != kStateI; }
 

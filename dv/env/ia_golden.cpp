@@ -86,6 +86,7 @@ void Golden::close_write(uint32_t wid, uint64_t cycle) {
   open_count_--;
   std::sort(rec.bytes.begin(), rec.bytes.end());
   rec.bytes.erase(std::unique(rec.bytes.begin(), rec.bytes.end()), rec.bytes.end());
+  if (rec.port >= 0 && !holders_.empty()) check_holders_write(rec, cycle);
   for (uint64_t addr : rec.bytes) {
     if (addr == trace_addr) {
       Log::get().info("trace %010llx: write %u closed at %llu", static_cast<unsigned long long>(addr), wid,
@@ -138,6 +139,7 @@ bool Golden::check_byte(uint64_t addr, uint8_t value, uint64_t ar_cycle, uint64_
     Log::get().info("trace %010llx: read with AR at %llu returns %02x", static_cast<unsigned long long>(addr),
                     static_cast<unsigned long long>(ar_cycle), value);
   }
+  if (!host_reading && !holders_.empty()) check_holders_read(addr & ~63ULL, ar_cycle, now);
   // newest write whose B came before the AR is the floor
   for (const auto& v : list) {
     const WriteRec& rec = writes_[v.wid];
@@ -202,6 +204,63 @@ uint64_t Golden::last_unclean(uint64_t line_addr, int half) const {
   if (it == lines_.end()) return 0;
   if (it->second.poison[half] != Poison::kClean) return ~0ULL;
   return it->second.unclean_cycle[half];
+}
+
+// HOST COPIES
+// One writer or many readers: a client write is ordered after every host copy is invalidated, and a client read
+// of an owned line after the owner is downgraded. A copy held through the whole window of the access breaks this.
+void Golden::host_hold(uint64_t line_addr, int agent, bool exclusive, uint64_t since) {
+  auto& row = holders_[mask(line_addr) & ~63ULL];
+  if (row[agent].since == 0) {
+    row[agent].since = since;
+  }
+  row[agent].exclusive = exclusive;
+}
+
+void Golden::host_release(uint64_t line_addr, int agent) {
+  auto it = holders_.find(mask(line_addr) & ~63ULL);
+  if (it == holders_.end()) return;
+  it->second[agent] = Holder{false, 0};
+  for (const auto& h : it->second) {
+    if (h.since != 0) return;
+  }
+  holders_.erase(it);
+}
+
+void Golden::check_holders_read(uint64_t line_addr, uint64_t ar_cycle, uint64_t now) {
+  auto it = holders_.find(line_addr);
+  if (it == holders_.end()) return;
+  for (int a = 0; a < kNumAgents; a++) {
+    const Holder& h = it->second[a];
+    if (h.since == 0 || !h.exclusive || h.since >= ar_cycle) continue;
+    if (reported_[line_addr] == ar_cycle) return;
+    reported_[line_addr] = ar_cycle;
+    Log::get().error("line %010llx: a client read (AR at %llu, data at %llu) completed while agent %d held the line "
+                     "in E or M from %llu without a downgrade",
+                     static_cast<unsigned long long>(line_addr), static_cast<unsigned long long>(ar_cycle),
+                     static_cast<unsigned long long>(now), a, static_cast<unsigned long long>(h.since));
+    return;
+  }
+}
+
+void Golden::check_holders_write(const WriteRec& rec, uint64_t now) {
+  uint64_t last = ~0ULL;
+  for (uint64_t addr : rec.bytes) {
+    uint64_t line_addr = addr & ~63ULL;
+    if (line_addr == last) continue;
+    last = line_addr;
+    auto it = holders_.find(line_addr);
+    if (it == holders_.end()) continue;
+    for (int a = 0; a < kNumAgents; a++) {
+      const Holder& h = it->second[a];
+      if (h.since == 0 || h.since >= rec.issue) continue;
+      Log::get().error("line %010llx: a client write of port %d (presented at %llu, B at %llu) completed while agent "
+                       "%d held a copy from %llu without a back-invalidate",
+                       static_cast<unsigned long long>(line_addr), rec.port, static_cast<unsigned long long>(rec.issue),
+                       static_cast<unsigned long long>(now), a, static_cast<unsigned long long>(h.since));
+      break;
+    }
+  }
 }
 
 }  // namespace ia

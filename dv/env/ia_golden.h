@@ -48,6 +48,14 @@ class Golden {
   };
   void reset_base(const std::unordered_map<uint64_t, BaseLine>& base);
 
+  // HOST COPIES
+  // An agent holds the line from cycle since; exclusive for E or M.
+  void host_hold(uint64_t line_addr, int agent, bool exclusive, uint64_t since);
+  void host_release(uint64_t line_addr, int agent);
+  void host_release_all() { holders_.clear(); }
+  // set while the host model checks its own data, which the client rules below do not cover
+  bool host_reading = false;
+
   uint64_t mask(uint64_t addr) const { return addr & cfg_.pa_mask(); }
   uint64_t trace_addr = ~0ULL;  // debug: print every event of this byte
   uint8_t base_byte(uint64_t addr) const;
@@ -77,7 +85,16 @@ class Golden {
   LineState& line(uint64_t line_addr);
   bool superseded(const WriteRec& older, const WriteRec& newer) const;
 
+  struct Holder {
+    bool exclusive;
+    uint64_t since;
+  };
+  void check_holders_read(uint64_t line_addr, uint64_t ar_cycle, uint64_t now);
+  void check_holders_write(const WriteRec& rec, uint64_t now);
+
   const BuildCfg& cfg_;
+  std::unordered_map<uint64_t, std::array<Holder, kNumAgents>> holders_;
+  std::unordered_map<uint64_t, uint64_t> reported_;  // line of the last holder error, to report it once
   std::unordered_map<uint64_t, LineState> lines_;
   std::unordered_map<uint64_t, BaseLine> base_;
   std::vector<WriteRec> writes_;

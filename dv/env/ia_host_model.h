@@ -52,48 +52,148 @@ enum : int { kRspI = 0, kRspS = 1, kRspIFwdM = 2, kRspSFwdM = 3, kGoAck = 4 };
 enum : int { kSnpInv = 0, kSnpData = 1 };
 enum : int { kGoS = 0, kGoE = 1, kWbCmp = 2 };
 
+// inbound buffer sizes of the host package
+constexpr int kHreqCredits = 8;
+constexpr int kHwbCredits = 8;
+constexpr int kHrspCredits = 8;
+constexpr int kHdatCredits = 16;
+constexpr int kMaxLinkCredits = 63;
+
+// Link model settings; the defaults move every message at once.
+struct HostLinkCfg {
+  std::array<int, 3> outbound_credits = {4, 4, 4};  // DBI, DRSP, DDAT
+  double p_deliver = 1.0;   // chance per cycle that a waiting outbound message reaches its agent
+  double p_send = 1.0;      // chance per cycle that an inbound channel with a credit sends
+  double p_beat_swap = 0.3; // a writeback or forward sends half 1 first
+  int beat_gap = 2;         // beats follow their message by up to this many cycles
+  bool dbi_first = false;   // back-invalidates are delivered ahead of waiting DRSP and DDAT
+  bool drsp_first = false;  // DRSP and DDAT are delivered ahead of waiting back-invalidates
+};
+
 class HostModel {
  public:
   HostModel(Golden& golden, Rng& rng, Cover& cover) : golden_(golden), rng_(rng), cover_(cover) {}
 
-  // credits the link grants on each outbound channel, at most 63
-  int outbound_credits = 4;
+  HostLinkCfg cfg;
+  // The link level rises in this cycle; the testbench sets it at each reset.
+  uint64_t link_rise_cycle = 0;
+  // messages to these agents wait in the link until released
+  std::array<bool, kNumAgents> hold_delivery{};
 
   void sample(const HostPinsIn& in, uint64_t cycle);
   void drive(HostPinsOut& out, uint64_t cycle);
+  bool link_level(uint64_t cycle) const { return cycle >= link_rise_cycle; }
   void reset();
 
-  // requests from an agent; refused (false) while the agent has one outstanding for the line
+  // AGENT ACTIONS
+  // Each is refused (false) where the agent rules forbid it.
   bool read_shared(int agent, uint64_t line);
   bool read_own(int agent, uint64_t line);
-  bool evict(int agent, uint64_t line);
+  // DirtyEvict from M, CleanEvict from S or E, or a silent drop of S or E
+  bool evict(int agent, uint64_t line, bool silent = false);
   // an agent holding E or M stores to its copy
-  bool store(int agent, uint64_t addr, uint8_t value, uint64_t cycle);
+  bool store(int agent, uint64_t addr, uint8_t value);
+  bool store_line(int agent, uint64_t line);
 
+  // MESSAGES OUTSIDE THE AGENT RULES
+  void send_raw_request(int agent, int op, uint64_t line);
+  // The agent waits for WbCmp as for its own writeback, because the block answers every writeback.
+  void send_raw_writeback(int agent, int op, uint64_t line, const std::array<uint8_t, kLineBytes>* data);
+  void send_raw_response(int agent, int op, uint64_t line);
+  // driven for one cycle whatever the levels and credits
+  void force_pins(const HostPinsOut& pins);
+  // The next BISnpInv to a clean copy is answered with RspS before its RspI.
+  bool wrong_answer_once = false;
+
+  // STATE AND CHECKS
   HostState state(int agent, uint64_t line) const;
-  void check_single_writer() const;
+  bool busy(int agent, uint64_t line) const;
   bool link_up() const { return link_up_; }
+  uint64_t link_up_cycle() const { return link_up_cycle_; }
+  uint64_t block_rise_cycle() const { return block_rise_cycle_; }
   bool idle() const;
+  // every credit of both directions is back with its owner
+  bool credits_full() const;
+  std::vector<uint64_t> held_lines(int agent) const;
+  uint64_t last_activity() const { return last_activity_; }
+  uint64_t oldest_pending(uint64_t now) const;
+  void check_single_writer() const;
+  // The copy of every held clean line is checked as a read at now.
+  void check_copies(uint64_t now);
+  // Reports a request or writeback outstanding longer than limit cycles.
+  bool check_stalled(uint64_t now, uint64_t limit);
+  void describe(FILE* out) const;
+
+  uint64_t requests_done = 0;
+  uint64_t writebacks_done = 0;
+  uint64_t snoops_answered = 0;
+  uint64_t wrong_answers_sent = 0;
 
  private:
   struct Line {
     HostState state = HostState::kI;
     std::array<uint8_t, kLineBytes> data{};
-    bool pending = false;       // request or writeback outstanding
-    bool pending_wb = false;
-    int pending_op = -1;
+    bool poison[2] = {false, false};
+    // agent view, as messages are delivered
+    bool req = false;
+    int req_op = -1;
+    uint64_t req_queued = 0;
+    uint64_t req_sent = 0;
     bool go_seen = false;
     int go_op = -1;
-    int data_beats = 0;
-    uint64_t issue_cycle = 0;
-    std::vector<HostMsg> deferred_snoops;  // answered after WbCmp
+    int beats = 0;  // bit per half
+    std::array<uint8_t, kLineBytes> incoming{};
+    bool incoming_poison[2] = {false, false};
+    bool ack_queued = false;
+    bool wb = false;
+    int wb_op = -1;
+    uint64_t wb_queued = 0;
+    bool bi_held = false;  // answered after WbCmp
+    HostMsg bi;
+    bool bi_answer_queued = false;
     uint32_t wid = 0;
-    bool dirty_write_open = false;
+    bool write_open = false;
+    // pin view, as messages cross the link
+    bool pin_req = false;
+    bool pin_go = false;
+    uint64_t pin_go_cycle = 0;
+    int pin_beats = 0;
+    bool pin_ack = false;
+    bool pin_wb = false;
+    int pin_wb_beats_left = 0;
+    bool pin_bi = false;
+  };
+
+  struct OutMsg {
+    HostMsg msg;
+    std::vector<HostData> beats;
+    bool tracked;
+    bool answers_bi = false;
+  };
+
+  struct Inbound {
+    int kind;  // 0 DBI, 1 DRSP, 2 DDAT
+    HostMsg msg;
+    HostData data;
+  };
+
+  struct TimedData {
+    HostData data;
+    uint64_t ready;
+    bool writeback;
   };
 
   Line& entry(int agent, uint64_t line) { return agents_[agent][line]; }
-  void answer_snoop(const HostMsg& snoop, uint64_t cycle);
+  const Line* find(int agent, uint64_t line) const;
+  void pin_checks(const HostPinsIn& in, uint64_t cycle);
+  void check_data(const HostData& d, const Line& l, uint64_t cycle);
+  void deliver(const Inbound& item, uint64_t cycle);
+  void answer_snoop(int agent, const HostMsg& snoop, uint64_t cycle);
   void finish_go(int agent, uint64_t line, uint64_t cycle);
+  std::vector<HostData> beats_of(int agent, uint64_t line, const Line& l) const;
+  void queue_beats(const std::vector<HostData>& beats, uint64_t cycle, bool writeback);
+  void close_write(Line& l, uint64_t line);
+  void release(int agent, uint64_t line, Line& l);
 
   Golden& golden_;
   Rng& rng_;
@@ -102,12 +202,17 @@ class HostModel {
   std::array<std::map<uint64_t, Line>, kNumAgents> agents_;
   bool link_up_ = false;
   bool block_level_ = false;
-  int credits_hreq_ = 0, credits_hwb_ = 0, credits_hrsp_ = 0, credits_hdat_ = 0;
-  int owed_dbi_ = 0, owed_drsp_ = 0, owed_ddat_ = 0;  // credits to return to the block
-  int given_dbi_ = 0, given_drsp_ = 0, given_ddat_ = 0;
-  std::deque<HostMsg> hreq_q_, hwb_q_, hrsp_q_;
-  std::deque<HostData> hdat_q_;
+  uint64_t link_up_cycle_ = 0;
+  uint64_t block_rise_cycle_ = 0;
+  std::array<int, 4> credits_{};  // HREQ, HWB, HRSP, HDAT credits held from the block
+  std::array<int, 3> owed_{};     // DBI, DRSP, DDAT credits still to return to the block
+  std::array<int, 3> given_{};    // credits the block holds
+  std::deque<OutMsg> hreq_q_, hwb_q_, hrsp_q_;
+  std::deque<TimedData> hdat_q_;
+  std::deque<Inbound> dbi_in_, drsp_in_;  // DRSP and DDAT share one queue, in arrival order
+  std::deque<HostPinsOut> forced_;
   uint64_t cycle_ = 0;
+  uint64_t last_activity_ = 0;
   HostPinsOut out_;
 };
 

@@ -248,7 +248,9 @@ void Tb::step() {
   if (in_reset) {
     for (auto& c : cout_) c = ClientPinsOut();
     for (auto& m : mout_) m = MemPinsOut();
+    // the link model can leave its reset before the block
     hout_ = HostPinsOut();
+    hout_.link_ready_i = host.link_level(cycle);
     aout_ = ApbPinsOut();
   } else {
     for (int p = 0; p < kNumPorts; p++) client[p]->drive(cout_[p], cycle);
@@ -264,6 +266,7 @@ void Tb::step() {
   if ((cycle & 15) == 0) {
     uint64_t horizon = cycle;
     for (const auto& c : client) horizon = std::min(horizon, c->oldest_read(cycle));
+    horizon = std::min(horizon, host.oldest_pending(cycle));
     golden.prune(horizon);
   }
 
@@ -277,6 +280,11 @@ void Tb::step() {
   }
   if (cycle > max_cycles) {
     Log::get().error("cycle watchdog: test ran past %llu cycles", static_cast<unsigned long long>(max_cycles));
+    stop = true;
+  }
+  if (!in_reset && (cycle & 1023) == 0 && !host.check_stalled(cycle, stall_limit)) {
+    Log::get().error("watchdog: a host request or writeback got no answer in %llu cycles",
+                     static_cast<unsigned long long>(stall_limit));
     stop = true;
   }
   if (!in_reset && ready_seen && !idle()) {
@@ -313,6 +321,8 @@ void Tb::assert_reset(int cycles) {
   for (auto& c : client) c->reset();
   for (auto& m : mem) m->reset();
   host.reset();
+  int64_t link_rise = static_cast<int64_t>(cycle) + cycles + link_offset;
+  host.link_rise_cycle = static_cast<uint64_t>(std::max<int64_t>(link_rise, 0));
   apb_driver.reset();
   for (auto& c : cout_) c = ClientPinsOut();
   for (auto& m : mout_) m = MemPinsOut();

@@ -77,6 +77,8 @@ class Tb {
   uint64_t stall_limit = 20000;
   uint64_t max_cycles = 400000;
   uint64_t reset_release = 0;
+  // the host link level rises this many cycles after the block's reset release, earlier when negative
+  int64_t link_offset = 0;
   uint64_t first_ready = 0;
   bool ready_seen = false;
 

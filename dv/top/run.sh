@@ -81,7 +81,7 @@ run_one() {
     return
   fi
   (cd "$BUILD_DIR/logs" && timeout "$TEST_TIMEOUT" "$bin" +test="$test" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +case_dir="$ROOT/dv/tests/cases" \
     +verilator+coverage+file+"$BUILD_DIR/logs/$build.$test.$seed.dat") > "$log" 2>&1
   local rc=$?
   if [ $rc -ne 0 ] && ! grep -q '^TEST .*: FAIL' "$log"; then
@@ -92,7 +92,7 @@ run_one() {
   fi
 }
 export -f run_one
-export BUILD_DIR TEST_TIMEOUT
+export BUILD_DIR TEST_TIMEOUT ROOT
 
 status=0
 if [ "$STAGE" = build ] || [ "$STAGE" = all ]; then

@@ -1,0 +1,1033 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <map>
+#include <tuple>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "ia_llc_regs.h"
+#include "ia_test_util.h"
+
+namespace ia {
+namespace {
+
+constexpr uint64_t kLinkLimit = 2000;
+constexpr uint64_t kHostDrain = 60000;
+
+unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+const char* state_name(HostState s) {
+  switch (s) {
+    case HostState::kS:
+      return "S";
+    case HostState::kE:
+      return "E";
+    case HostState::kM:
+      return "M";
+    default:
+      return "I";
+  }
+}
+
+// LINK BRING-UP
+// Waits for both link levels and for the initial credits of both directions.
+bool wait_link(Tb& tb, uint64_t limit = kLinkLimit) {
+  uint64_t start = tb.cycle;
+  while (!tb.stop && !tb.host.credits_full() && tb.cycle - start < limit) tb.step();
+  if (!tb.host.link_up()) {
+    Log::get().error("host link not up %llu cycles after the client ports were ready (host_link_ready_o never rose)",
+                     ull(limit));
+    tb.stop = true;
+    return false;
+  }
+  if (!tb.host.credits_full()) {
+    tb.host.describe(stdout);
+    Log::get().error("initial host credits incomplete %llu cycles after the link came up", ull(limit));
+    tb.stop = true;
+    return false;
+  }
+  return true;
+}
+
+bool host_up(Tb& tb) { return bring_up(tb) && wait_link(tb); }
+
+// Runs until the clients and the host agents have nothing outstanding.
+bool host_drain(Tb& tb, uint64_t limit = kHostDrain) {
+  uint64_t start = tb.cycle;
+  while (!tb.stop && !(tb.idle() && tb.host.idle())) {
+    tb.step();
+    if (tb.cycle - start > limit) {
+      tb.host.describe(stdout);
+      tb.host.check_stalled(tb.cycle, 0);
+      Log::get().error("host traffic still outstanding %llu cycles after the last request", ull(limit));
+      tb.stop = true;
+    }
+  }
+  // credits come back a few cycles after the last message
+  tb.steps(40);
+  return !tb.stop;
+}
+
+// QUIET-POINT CHECKS
+// Every host-held line is resident with its sharer bit, and an E or M holder is the only sharer and the owner.
+// The walk of the tag arrays also checks the owner flag from the other side.
+void check_directory(Tb& tb, const char* when) {
+  for (int a = 0; a < kNumAgents && !tb.stop; a++) {
+    for (uint64_t line : tb.host.held_lines(a)) {
+      uint64_t word = 0;
+      HostState s = tb.host.state(a, line);
+      int way = tb.find_way(line, &word);
+      if (way < 0 || entry_state(word) == kStateP) {
+        Log::get().error("%s: agent %d holds line %09llx in %s, but the line is not resident", when, a, ull(line),
+                         state_name(s));
+        continue;
+      }
+      uint32_t sharers = entry_sharers(word);
+      if (!((sharers >> a) & 1)) {
+        Log::get().error("%s: agent %d holds line %09llx in %s, but its sharer bit is clear (sharers %02x)", when, a,
+                         ull(line), state_name(s), sharers);
+      }
+      if ((s == HostState::kE || s == HostState::kM) && (!entry_owner(word) || sharers != (1U << a))) {
+        Log::get().error("%s: agent %d holds line %09llx in %s, but the entry has owner %d and sharers %02x", when, a,
+                         ull(line), state_name(s), entry_owner(word), sharers);
+      }
+    }
+  }
+  int bits = tb.build.set_bits();
+  for (int slice = 0; slice < kNumSlices && !tb.stop; slice++) {
+    for (int set = 0; set < tb.build.sets_per_slice; set++) {
+      auto row = tb.tag_row(slice, static_cast<uint64_t>(set));
+      for (int w = 0; w < kNumWays; w++) {
+        uint64_t word = row[w];
+        if (!entry_counts(word)) continue;
+        uint32_t sharers = entry_sharers(word);
+        if (!entry_owner(word)) continue;
+        uint64_t line = la_of(entry_tag(word), static_cast<uint64_t>(set), slice, bits);
+        if (sharers == 0 || (sharers & (sharers - 1)) != 0) {
+          Log::get().error("%s: line %09llx (slice %d set %d way %d) has the owner flag with sharers %02x", when,
+                           ull(line), slice, set, w, sharers);
+          continue;
+        }
+        int owner = __builtin_ctz(sharers);
+        if (tb.host.state(owner, line) == HostState::kS) {
+          Log::get().error("%s: line %09llx records agent %d as owner, but the agent holds it in S", when, ull(line),
+                           owner);
+        }
+      }
+    }
+  }
+}
+
+void check_host_quiet(Tb& tb, const char* when) {
+  if (tb.stop) return;
+  tb.host.check_single_writer();
+  tb.host.check_copies(tb.cycle);
+  check_directory(tb, when);
+  compare_recount(tb, when);
+  if (!tb.host.credits_full()) {
+    tb.host.describe(stdout);
+    Log::get().error("%s: the host credits of both directions are not all back", when);
+  }
+}
+
+void expect_host_errors(Tb& tb, const char* when, uint32_t proto, uint32_t orphan) {
+  uint32_t got_proto = err_count(tb, IA_LLC_ERR_HOST_PROTO);
+  uint32_t got_orphan = err_count(tb, IA_LLC_ERR_ORPHAN_WB);
+  if (got_proto != proto || got_orphan != orphan) {
+    Log::get().error("%s: ErrHostProto %u and ErrOrphanWb %u logged, expected %u and %u", when, got_proto, got_orphan,
+                     proto, orphan);
+  }
+}
+
+// RANDOM HOST TRAFFIC
+struct HostMix {
+  double p_act = 0.04;      // per agent and cycle
+  int max_outstanding = 6;  // per agent
+  std::vector<uint64_t> lines;
+};
+
+int outstanding(const Tb& tb, int agent, const std::vector<uint64_t>& lines) {
+  int n = 0;
+  for (uint64_t line : lines) n += tb.host.busy(agent, line);
+  return n;
+}
+
+void host_action(Tb& tb, int agent, uint64_t line) {
+  HostModel& host = tb.host;
+  Rng& rng = tb.rng;
+  switch (host.state(agent, line)) {
+    case HostState::kI:
+      if (rng.chance(0.5)) {
+        host.read_shared(agent, line);
+      } else {
+        host.read_own(agent, line);
+      }
+      break;
+    case HostState::kS:
+      if (rng.chance(0.4)) {
+        host.read_own(agent, line);
+      } else if (rng.chance(0.5)) {
+        host.evict(agent, line, rng.chance(0.4));
+      }
+      break;
+    case HostState::kE:
+    case HostState::kM:
+      if (rng.chance(0.6)) {
+        if (rng.chance(0.3)) {
+          host.store_line(agent, line);
+        } else {
+          for (int k = rng.range(1, 8); k > 0; k--) {
+            host.store(agent, (line << 6) + rng.below(64), static_cast<uint8_t>(rng.next()));
+          }
+        }
+      } else {
+        host.evict(agent, line, rng.chance(0.2));
+      }
+      break;
+  }
+}
+
+void host_mix_step(Tb& tb, const HostMix& mix, std::vector<int>& counts) {
+  for (int a = 0; a < kNumAgents; a++) {
+    if (!tb.rng.chance(mix.p_act)) continue;
+    if (counts[a] >= mix.max_outstanding) {
+      counts[a] = outstanding(tb, a, mix.lines);
+      if (counts[a] >= mix.max_outstanding) continue;
+    }
+    uint64_t line = mix.lines[tb.rng.below(mix.lines.size())];
+    if (tb.host.busy(a, line)) continue;
+    host_action(tb, a, line);
+    counts[a] += tb.host.busy(a, line);
+  }
+}
+
+std::vector<uint64_t> region_lines(const TrafficCfg& cfg, uint64_t count, uint64_t stride) {
+  std::vector<uint64_t> lines;
+  for (uint64_t k = 0; k < count; k++) lines.push_back((cfg.region_base >> 6) + (k * stride) % cfg.region_lines);
+  return lines;
+}
+
+// Clients and agents together; every 64 cycles the agents' copies and the single-writer rule are checked.
+void run_host_mix(Tb& tb, const TrafficCfg& cfg, int bursts_per_port, const HostMix& mix, uint64_t limit) {
+  std::array<int, kNumPorts> issued{};
+  std::vector<int> counts(kNumAgents, 0);
+  uint64_t start = tb.cycle;
+  while (!tb.stop) {
+    bool more = false;
+    for (int p = 0; p < kNumPorts; p++) {
+      if (issued[p] >= bursts_per_port) continue;
+      more = true;
+      if (tb.client[p]->pending() < 6) {
+        tb.client[p]->push(tb.traffic.make(p, tb.rng.chance(cfg.p_write), cfg));
+        issued[p]++;
+      }
+    }
+    if (!more) break;
+    host_mix_step(tb, mix, counts);
+    tb.step();
+    if ((tb.cycle & 63) == 0) {
+      tb.host.check_single_writer();
+      tb.host.check_copies(tb.cycle);
+    }
+    if (tb.cycle - start > limit) {
+      Log::get().error("host and client traffic did not finish in %llu cycles", ull(limit));
+      tb.stop = true;
+    }
+  }
+  host_drain(tb);
+}
+
+void host_stats(Tb& tb, const char* name) {
+  std::printf("%s: %llu host requests, %llu writebacks, %llu back-invalidates answered\n", name,
+              ull(tb.host.requests_done), ull(tb.host.writebacks_done), ull(tb.host.snoops_answered));
+  if (tb.host.requests_done == 0) Log::get().error("%s: no host request completed", name);
+}
+
+void random_link(Tb& tb, bool tight) {
+  for (int k = 0; k < 3; k++) tb.host.cfg.outbound_credits[k] = tight ? tb.rng.range(1, 3) : tb.rng.range(2, 16);
+  tb.host.cfg.p_deliver = tight ? 0.3 : 0.8;
+  tb.host.cfg.p_send = tight ? 0.5 : 0.9;
+  tb.host.cfg.beat_gap = tight ? 6 : 2;
+}
+
+// Three rounds of host and client traffic, each ending at a quiet point with the directory, copies,
+// occupancy and credits checked.
+void host_rounds(Tb& tb, TrafficCfg cfg, HostMix mix, int bursts, double client_ready, double mem_ready, bool tight,
+                 const char* name) {
+  random_link(tb, tight);
+  if (!host_up(tb)) return;
+  set_backpressure(tb, client_ready, mem_ready);
+  for (auto& m : tb.mem) {
+    m->latency = 20;
+    m->jitter = 30;
+  }
+  for (int round = 0; round < 3 && !tb.stop; round++) {
+    run_host_mix(tb, cfg, bursts, mix, 400000);
+    check_host_quiet(tb, name);
+  }
+  expect_host_errors(tb, name, 0, 0);
+  host_stats(tb, name);
+}
+
+void test_host_rand_mix(Tb& tb) {
+  TrafficCfg cfg;
+  cfg.region_lines = 1024;
+  HostMix mix;
+  mix.lines = region_lines(cfg, 256, 4);
+  host_rounds(tb, cfg, mix, 120, 1.0, 1.0, false, "host_rand_mix");
+}
+
+void test_host_rand_bp(Tb& tb) {
+  TrafficCfg cfg;
+  cfg.region_lines = 1024;
+  HostMix mix;
+  mix.lines = region_lines(cfg, 256, 4);
+  host_rounds(tb, cfg, mix, 120, 0.6, 0.5, true, "host_rand_bp");
+}
+
+void test_host_rand_hot(Tb& tb) {
+  TrafficCfg cfg;
+  cfg.region_lines = 64;
+  cfg.p_stash = 0.1;
+  HostMix mix;
+  mix.p_act = 0.08;
+  mix.lines = region_lines(cfg, 64, 1);
+  host_rounds(tb, cfg, mix, 150, 1.0, 0.8, false, "host_rand_hot");
+}
+
+// More lines than the reduced cache holds, so host-held lines are evicted with back-invalidates.
+void test_host_rand_evict(Tb& tb) {
+  TrafficCfg cfg;
+  cfg.region_lines = 24000;
+  cfg.p_full_line = 0.6;
+  HostMix mix;
+  mix.p_act = 0.06;
+  mix.max_outstanding = 8;
+  mix.lines = region_lines(cfg, 2048, 11);
+  host_rounds(tb, cfg, mix, 250, 1.0, 0.7, false, "host_rand_evict");
+}
+
+// CASE FILES
+struct CaseEvent {
+  uint64_t at = 0;
+  std::string who;   // host, nic, reset-release
+  int index = 0;     // agent or port
+  std::string what;  // message, access or block/link
+  std::string line;
+};
+
+struct CaseFile {
+  std::map<std::string, std::pair<uint64_t, uint64_t>> lines;  // set, tag
+  std::string only_way;
+  std::vector<std::pair<std::string, bool>> resident;  // name, dirty
+  std::vector<std::tuple<int, std::string, std::string>> held;
+  std::vector<CaseEvent> events;
+  std::string deliver_first;
+  int sweep_first = 0, sweep_last = 0;
+  std::vector<std::string> expects;
+};
+
+// The run script names the folder of the case files with +case_dir.
+bool load_case(const std::string& name, CaseFile& c) {
+  const char* arg = Verilated::threadContextp()->commandArgsPlusMatch("case_dir=");
+  std::string dir = (arg && *arg) ? std::string(arg).substr(std::strlen("+case_dir=")) : std::string();
+  if (dir.empty()) {
+    Log::get().error("no +case_dir given for case %s", name.c_str());
+    return false;
+  }
+  std::string path = dir + "/" + name + ".txt";
+  std::ifstream in(path);
+  if (!in) {
+    Log::get().error("case file %s not found", path.c_str());
+    return false;
+  }
+  std::string text;
+  int at_count = 0;
+  while (std::getline(in, text)) {
+    auto hash = text.find('#');
+    if (hash != std::string::npos) text.resize(hash);
+    std::istringstream words(text);
+    std::string op;
+    if (!(words >> op)) continue;
+    bool ok = true;
+    if (op == "line") {
+      std::string name_, kw1, kw2;
+      uint64_t set = 0, tag = 0;
+      ok = static_cast<bool>(words >> name_ >> kw1 >> set >> kw2 >> tag) && kw1 == "set" && kw2 == "tag";
+      c.lines[name_] = {set, tag};
+    } else if (op == "setup") {
+      std::string kind;
+      words >> kind;
+      if (kind == "only-way") {
+        ok = static_cast<bool>(words >> c.only_way);
+      } else if (kind == "resident") {
+        std::string n, how;
+        ok = static_cast<bool>(words >> n >> how) && (how == "clean" || how == "dirty");
+        c.resident.push_back({n, how == "dirty"});
+      } else if (kind == "host") {
+        int agent = 0;
+        std::string st, n;
+        ok = static_cast<bool>(words >> agent >> st >> n);
+        c.held.emplace_back(agent, st, n);
+      } else {
+        ok = false;
+      }
+    } else if (op == "at") {
+      CaseEvent e;
+      ok = static_cast<bool>(words >> e.at >> e.who);
+      if (ok && e.who == "reset-release") {
+        ok = static_cast<bool>(words >> e.what);
+      } else if (ok) {
+        ok = static_cast<bool>(words >> e.index >> e.what >> e.line);
+      }
+      e.index = ok ? e.index : 0;
+      c.events.push_back(e);
+      at_count++;
+    } else if (op == "deliver") {
+      std::string first, kw, second;
+      ok = static_cast<bool>(words >> first >> kw >> second) && kw == "before";
+      c.deliver_first = first;
+    } else if (op == "sweep") {
+      ok = static_cast<bool>(words >> c.sweep_first >> c.sweep_last);
+    } else if (op == "expect") {
+      std::string check;
+      ok = static_cast<bool>(words >> check);
+      c.expects.push_back(check);
+    } else {
+      ok = false;
+    }
+    if (!ok) {
+      Log::get().error("case %s: cannot read the line '%s'", name.c_str(), text.c_str());
+      return false;
+    }
+  }
+  if (at_count < 2) {
+    Log::get().error("case %s: fewer than two timed statements", name.c_str());
+    return false;
+  }
+  return true;
+}
+
+uint64_t case_line(const Tb& tb, const CaseFile& c, const std::string& name) {
+  auto it = c.lines.find(name);
+  if (it == c.lines.end()) {
+    Log::get().error("case: line %s is not declared", name.c_str());
+    return 0;
+  }
+  return la_of(it->second.second, it->second.first, 0, tb.build.set_bits());
+}
+
+// Leaves line the only usable way of its set. The set is filled, the other fifteen ways are disabled by
+// double-bit tag errors, and the error-set table and the error log are cleared again.
+bool only_way(Tb& tb, uint64_t line) {
+  auto [slice, set] = slice_set(tb, line);
+  auto fillers = set_lines(tb, slice, set, kNumWays + 1, 0x1F000);
+  read_line(tb, 1, line);
+  for (uint64_t f : fillers) {
+    if (f != line) read_line(tb, 2, f);
+  }
+  read_line(tb, 1, line);
+  auto row = tb.tag_row(slice, set);
+  int keep = tb.find_way(line);
+  if (keep < 0) {
+    Log::get().error("only-way setup: line %09llx is not resident", ull(line));
+    return false;
+  }
+  for (int w = 0; w < kNumWays; w++) {
+    if (w == keep || !entry_counts(row[w])) continue;
+    tb.tag_flip(slice, set, w, 20);
+    tb.tag_flip(slice, set, w, 21);
+  }
+  // a hit in the set reads the row and finds the damaged entries
+  read_line(tb, 3, line);
+  tb.steps(200);
+  row = tb.tag_row(slice, set);
+  int usable = 0;
+  for (int w = 0; w < kNumWays; w++) usable += !entry_disabled(row[w]);
+  tb.apb_write(IA_LLC_ERRSET_CLEAR_OFFSET, 1);
+  tb.steps(10);
+  clear_error_log(tb);
+  tb.irq_seen = false;
+  if (usable != 1 || tb.find_way(line) != keep) {
+    Log::get().error("only-way setup: %d usable ways in the set of line %09llx, way %d holds it", usable, ull(line),
+                     tb.find_way(line));
+    return false;
+  }
+  return true;
+}
+
+// A partial write of eight bytes at a random place in the line.
+AxiBurst partial_write(Tb& tb, uint64_t line, int id) {
+  AxiBurst b;
+  b.write = true;
+  b.id = id;
+  b.addr = (line << 6) + 8 * tb.rng.below(8);
+  b.len = 0;
+  b.size = 3;
+  tb.traffic.fill_write(b, 0.0);
+  return b;
+}
+
+void issue_event(Tb& tb, const CaseFile& c, const CaseEvent& e) {
+  uint64_t line = case_line(tb, c, e.line);
+  if (e.who == "host") {
+    bool ok = false;
+    if (e.what == "RdShared") ok = tb.host.read_shared(e.index, line);
+    if (e.what == "RdOwn") ok = tb.host.read_own(e.index, line);
+    if (e.what == "DirtyEvict" || e.what == "CleanEvict") ok = tb.host.evict(e.index, line);
+    if (!ok) Log::get().error("case: agent %d cannot send %s for %s in its state", e.index, e.what.c_str(), e.line.c_str());
+  } else if (e.who == "nic") {
+    if (e.what == "read") {
+      tb.client[e.index]->push(tb.traffic.full_line(false, line, 9));
+    } else if (e.what == "write") {
+      tb.client[e.index]->push(partial_write(tb, line, 9));
+    } else if (e.what == "stash") {
+      tb.client[e.index]->push(tb.traffic.full_line(true, line, 9, 1 << kUserStashBit));
+    } else {
+      Log::get().error("case: unknown client access %s", e.what.c_str());
+    }
+  }
+}
+
+// One run of a case at one shift of its second timed statement.
+void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
+  int64_t block_at = 0, link_at = 0;
+  bool link_case = false;
+  std::vector<CaseEvent> events = c.events;
+  int timed = 0;
+  for (auto& e : events) {
+    if (timed++ == 1) e.at = static_cast<uint64_t>(static_cast<int64_t>(e.at) + shift);
+    if (e.who == "reset-release") {
+      link_case = true;
+      (e.what == "block" ? block_at : link_at) = static_cast<int64_t>(e.at);
+    }
+  }
+  tb.host.cfg = HostLinkCfg();
+  tb.host.cfg.dbi_first = c.deliver_first == "DBI";
+  tb.host.cfg.drsp_first = c.deliver_first == "DRSP" || c.deliver_first == "DDAT";
+  tb.link_offset = link_case ? link_at - block_at : 0;
+  if (!host_up(tb)) return;
+  uint64_t reset_release = tb.reset_release;
+
+  if (!c.only_way.empty() && !only_way(tb, case_line(tb, c, c.only_way))) return;
+  for (const auto& r : c.resident) {
+    uint64_t line = case_line(tb, c, r.first);
+    if (r.second) {
+      write_line(tb, 2, line);
+    } else {
+      read_line(tb, 2, line);
+    }
+  }
+  for (const auto& h : c.held) {
+    int agent = std::get<0>(h);
+    uint64_t line = case_line(tb, c, std::get<2>(h));
+    const std::string& st = std::get<1>(h);
+    bool ok = st == "S" ? tb.host.read_shared(agent, line) : tb.host.read_own(agent, line);
+    host_drain(tb);
+    if (st == "M") ok = ok && tb.host.store_line(agent, line);
+    HostState want = st == "S" ? HostState::kS : st == "E" ? HostState::kE : HostState::kM;
+    if (!ok || tb.host.state(agent, line) != want) {
+      Log::get().error("case setup: agent %d holds %s in %s, expected %s", agent, std::get<2>(h).c_str(),
+                       state_name(tb.host.state(agent, line)), st.c_str());
+      return;
+    }
+  }
+  if (tb.stop) return;
+
+  // timed statements; those of a link case count from the block's reset release
+  uint64_t base = link_case ? reset_release - static_cast<uint64_t>(block_at) : tb.cycle + 1;
+  std::stable_sort(events.begin(), events.end(), [](const CaseEvent& a, const CaseEvent& b) { return a.at < b.at; });
+  for (const auto& e : events) {
+    if (e.who == "reset-release") continue;
+    while (!tb.stop && tb.cycle < base + e.at) tb.step();
+    issue_event(tb, c, e);
+  }
+  host_drain(tb);
+  if (tb.stop) return;
+
+  for (const auto& check : c.expects) {
+    if (check == "no-protocol-error") {
+      expect_host_errors(tb, name, 0, 0);
+    } else if (check == "inclusion") {
+      check_directory(tb, name);
+    } else if (check == "single-writer") {
+      tb.host.check_single_writer();
+    } else if (check == "data") {
+      tb.host.check_copies(tb.cycle);
+      for (const auto& kv : c.lines) read_line(tb, 6, case_line(tb, c, kv.first));
+    } else if (check == "credits") {
+      if (!tb.host.credits_full()) {
+        tb.host.describe(stdout);
+        Log::get().error("%s: host credits not all back at the end", name);
+      }
+    } else if (check != "complete") {
+      Log::get().error("%s: unknown check %s", name, check.c_str());
+    }
+  }
+}
+
+// The arbiter cycle of a statement is not visible at the pins, so the sweep is widened by four cycles on each side
+// to cover the path difference between the host and client inputs.
+void run_case(Tb& tb, const char* file, const char* name) {
+  CaseFile c;
+  if (!load_case(file, c)) return;
+  for (int shift = c.sweep_first - 4; shift <= c.sweep_last + 4 && !tb.stop; shift++) {
+    run_case_once(tb, c, shift, name);
+    tb.cover.hit(std::string("host.case.") + file);
+  }
+}
+
+void test_host_case_victim_older_pass(Tb& tb) { run_case(tb, "model_victim_older_pass", "host_case_victim_older_pass"); }
+void test_host_case_victim_merge(Tb& tb) { run_case(tb, "model_victim_merge", "host_case_victim_merge"); }
+void test_host_case_wb_behind_victim(Tb& tb) {
+  run_case(tb, "model_writeback_behind_victim", "host_case_wb_behind_victim");
+}
+void test_host_case_link_credits_reset(Tb& tb) {
+  run_case(tb, "model_link_credits_reset", "host_case_link_credits_reset");
+}
+
+// DIRECTED TESTS
+// A client write back-invalidates an M holder whose DirtyEvict of the line is on its way, at offsets of
+// -6 to 6 cycles. The writeback is absorbed and answered, and the agent answers RspI after WbCmp.
+void test_host_bi_cross_wb(Tb& tb) {
+  tb.host.cfg.p_deliver = 1.0;
+  if (!host_up(tb)) return;
+  const uint64_t base = 0x2400000 >> 6;
+  for (int offset = -6; offset <= 6 && !tb.stop; offset++) {
+    uint64_t line = base + static_cast<uint64_t>(offset + 6) * 13;
+    int agent = (offset + 6) % kNumAgents;
+    tb.host.read_own(agent, line);
+    host_drain(tb);
+    tb.host.store_line(agent, line);
+    bool full = (offset & 1) != 0;
+    for (int t = -6; t <= 6 && !tb.stop; t++) {
+      if (t == 0) tb.client[offset & 7]->push(full ? tb.traffic.full_line(true, line, 3) : partial_write(tb, line, 3));
+      if (t == offset) tb.host.evict(agent, line);
+      tb.step();
+    }
+    host_drain(tb);
+    read_line(tb, 5, line);
+  }
+  check_host_quiet(tb, "host_bi_cross_wb");
+  expect_host_errors(tb, "host_bi_cross_wb", 0, 0);
+  if (tb.cover.count("host.bi_crosses_writeback") == 0 && tb.cover.count("host.bi_held_for_wbcmp") == 0) {
+    std::printf("host_bi_cross_wb: no back-invalidate met an outstanding writeback\n");
+  }
+}
+
+// A stash from port 0 or 1 to a line that an agent holds modified.
+void test_host_stash_modified(Tb& tb) {
+  if (!host_up(tb)) return;
+  const uint64_t base = 0x2800000 >> 6;
+  for (int k = 0; k < 16 && !tb.stop; k++) {
+    uint64_t line = base + static_cast<uint64_t>(k) * 37;
+    int agent = k % kNumAgents;
+    tb.host.read_own(agent, line);
+    host_drain(tb);
+    if (k & 1) {
+      tb.host.store_line(agent, line);
+    } else {
+      tb.host.store(agent, (line << 6) + static_cast<uint64_t>(k), 0x5A);
+    }
+    tb.client[k & 1]->push(tb.traffic.full_line(true, line, 4, 1 << kUserStashBit));
+    host_drain(tb);
+    if (tb.host.state(agent, line) != HostState::kI) {
+      Log::get().error("agent %d still holds line %09llx in %s after a stash to it", agent, ull(line),
+                       state_name(tb.host.state(agent, line)));
+    }
+    read_line(tb, 4 + (k & 3), line);
+  }
+  check_host_quiet(tb, "host_stash_modified");
+  expect_host_errors(tb, "host_stash_modified", 0, 0);
+}
+
+// A dirty line that agents hold in S takes an uncorrectable data error in half 0 and is then evicted. The
+// back-invalidates are answered, the victim goes to memory with that half poisoned, and reads get SLVERR there.
+void test_host_dirty_victim_uncorr(Tb& tb) {
+  if (!host_up(tb)) return;
+  clear_error_log(tb);
+  const int slice = 1;
+  const uint64_t set = 77;
+  auto lines = set_lines(tb, slice, set, kNumWays + 4, 0x2200);
+  uint64_t victim = lines[0];
+  write_line(tb, 0, victim);
+  tb.host.read_shared(2, victim);
+  tb.host.read_shared(5, victim);
+  host_drain(tb);
+  int way = tb.find_way(victim);
+  if (way < 0) {
+    Log::get().error("line %09llx is not resident after its write", ull(victim));
+    return;
+  }
+  auto bits = data_word_bits(0, 1);
+  tb.data_flip(slice, set, way, bits[3]);
+  tb.data_flip(slice, set, way, bits[9]);
+  tb.golden.poison_half(victim << 6, 0, true, tb.cycle);
+  // misses fill the set until the victim is chosen
+  for (size_t k = 1; k < lines.size() && !tb.stop && tb.find_way(victim) >= 0; k++) {
+    tb.client[k % kNumPorts]->push(tb.traffic.full_line(true, lines[k], 2));
+    host_drain(tb);
+  }
+  if (tb.find_way(victim) >= 0) {
+    Log::get().error("line %09llx was not evicted by %zu misses in its set", ull(victim), lines.size() - 1);
+    return;
+  }
+  for (int a : {2, 5}) {
+    if (tb.host.state(a, victim) != HostState::kI) Log::get().error("agent %d kept the evicted line", a);
+  }
+  uint64_t slverr_before = slverr_beats(tb);
+  read_line(tb, 6, victim);
+  uint64_t beats = slverr_beats(tb) - slverr_before;
+  if (beats == 0) Log::get().error("no SLVERR on a read of the evicted line with a poisoned half");
+  if (err_count(tb, IA_LLC_ERR_DATA_UNCORR) == 0) Log::get().error("no ErrDataUncorr for the dirty victim");
+  check_host_quiet(tb, "host_dirty_victim_uncorr");
+  expect_host_errors(tb, "host_dirty_victim_uncorr", 0, 0);
+}
+
+// Every way of one set is held by agents, and sixteen client write misses to the set evict them all while the
+// link delivers slowly, so every way waits for its back-invalidates at once. The reserved entries let it drain.
+void test_host_set_all_bi(Tb& tb) {
+  tb.host.cfg.outbound_credits = {kMaxLinkCredits, 8, 8};
+  if (!host_up(tb)) return;
+  const int slice = 2;
+  const uint64_t set = 140;
+  auto held = set_lines(tb, slice, set, kNumWays, 0x3300);
+  auto misses = set_lines(tb, slice, set, kNumWays, 0x3400);
+  for (int w = 0; w < kNumWays; w++) {
+    int agent = w % kNumAgents;
+    if (w & 1) {
+      tb.host.read_own(agent, held[w]);
+    } else {
+      tb.host.read_shared(agent, held[w]);
+      tb.host.read_shared((agent + 3) % kNumAgents, held[w]);
+    }
+  }
+  host_drain(tb);
+  for (int w = 1; w < kNumWays; w += 2) tb.host.store_line(w % kNumAgents, held[w]);
+  // hold every back-invalidate until all misses are in, with host requests to the set behind them
+  tb.host.hold_delivery.fill(true);
+  for (int w = 0; w < kNumWays; w++) tb.client[w % kNumPorts]->push(tb.traffic.full_line(true, misses[w], 6));
+  tb.steps(600);
+  tb.host.hold_delivery.fill(false);
+  host_drain(tb);
+  for (int w = 0; w < kNumWays; w++) {
+    for (int a = 0; a < kNumAgents; a++) {
+      if (tb.host.state(a, held[w]) != HostState::kI && tb.find_way(held[w]) < 0) {
+        Log::get().error("agent %d holds line %09llx that is no longer resident", a, ull(held[w]));
+      }
+    }
+  }
+  for (int w = 0; w < kNumWays; w++) read_line(tb, w % kNumPorts, held[w]);
+  // host requests to the set while every way is locked
+  for (int w = 0; w < 8; w++) tb.host.read_shared(w, misses[w]);
+  tb.host.hold_delivery.fill(true);
+  for (int w = 8; w < kNumWays; w++) tb.client[w % kNumPorts]->push(tb.traffic.full_line(true, held[w], 7));
+  tb.steps(300);
+  tb.host.hold_delivery.fill(false);
+  host_drain(tb);
+  check_host_quiet(tb, "host_set_all_bi");
+  expect_host_errors(tb, "host_set_all_bi", 0, 0);
+  if (tb.cover.count("host.snoop_inv") < kNumWays) {
+    Log::get().error("%llu back-invalidates answered, expected at least %d", ull(tb.cover.count("host.snoop_inv")),
+                     kNumWays);
+  }
+}
+
+// The link level rises before, with and after the block's, and requests move at once.
+void test_host_link_order(Tb& tb) {
+  const uint64_t line = 0x2C00000 >> 6;
+  uint64_t block_after = 0;
+  std::vector<int64_t> offsets = {-8, -1, 0, 1, 8};
+  for (size_t k = 0; k < offsets.size() + 3 && !tb.stop; k++) {
+    // the last three runs place the link level around the block's, measured in the first run
+    int64_t offset = k < offsets.size() ? offsets[k] : static_cast<int64_t>(block_after) - 1 + static_cast<int64_t>(k - offsets.size());
+    tb.link_offset = offset;
+    tb.host.cfg = HostLinkCfg();
+    tb.host.cfg.outbound_credits = {1 + static_cast<int>(k), kMaxLinkCredits, 2};
+    tb.assert_reset(kResetCycles);
+    // a request waits in the agent before the link is up and goes out in the first cycle it can
+    tb.host.read_own(static_cast<int>(k) % kNumAgents, line + k);
+    tb.wait_ready(kInitLimit);
+    if (!wait_link(tb)) return;
+    if (k == 0) block_after = tb.host.block_rise_cycle() - tb.reset_release;
+    uint64_t init = static_cast<uint64_t>(tb.build.sets_per_slice / 8);
+    if (tb.host.block_rise_cycle() < tb.reset_release + init) {
+      Log::get().error("host_link_ready_o rose %llu cycles after reset, before the %llu-cycle tag initialization",
+                       ull(tb.host.block_rise_cycle() - tb.reset_release), ull(init));
+    }
+    host_drain(tb);
+    tb.client[2]->push(tb.traffic.full_line(false, line + k, 1));
+    host_drain(tb);
+    check_host_quiet(tb, "host_link_order");
+    expect_host_errors(tb, "host_link_order", 0, 0);
+  }
+  std::printf("host_link_order: the block raised its level %llu cycles after reset\n", ull(block_after));
+}
+
+// Block reset in mid-traffic with agents active; the link model is reset with it.
+void test_host_reset_mid(Tb& tb) {
+  TrafficCfg cfg;
+  cfg.region_lines = 1024;
+  HostMix mix;
+  mix.lines = region_lines(cfg, 256, 4);
+  random_link(tb, false);
+  if (!host_up(tb)) return;
+  std::vector<int> counts(kNumAgents, 0);
+  for (int round = 0; round < 3 && !tb.stop; round++) {
+    uint64_t stop_at = tb.cycle + 1500 + tb.rng.below(1500);
+    while (!tb.stop && tb.cycle < stop_at) {
+      for (int p = 0; p < kNumPorts; p++) {
+        if (tb.client[p]->pending() < 6) tb.client[p]->push(tb.traffic.make(p, tb.rng.chance(0.5), cfg));
+      }
+      host_mix_step(tb, mix, counts);
+      tb.step();
+    }
+    std::fill(counts.begin(), counts.end(), 0);
+    if (!host_up(tb)) return;
+    tb.cover.hit("host.reset_mid_traffic");
+  }
+  run_host_mix(tb, cfg, 100, mix, 200000);
+  check_host_quiet(tb, "host_reset_mid");
+  expect_host_errors(tb, "host_reset_mid", 0, 0);
+  host_stats(tb, "host_reset_mid");
+}
+
+// Each kind of unexpected message is logged, dropped, and writebacks are still answered.
+void test_host_unexpected(Tb& tb) {
+  // messages and a credit while the link level is low
+  tb.link_offset = 1000000;
+  if (!bring_up(tb)) return;
+  tb.steps(100);
+  clear_error_log(tb);
+  HostPinsOut pins;
+  pins.hreq_valid = true;
+  pins.hreq = {1, kRdShared, 0x3000000 >> 6};
+  tb.host.force_pins(pins);
+  HostPinsOut credit;
+  credit.ddat_credit = true;
+  tb.host.force_pins(credit);
+  tb.steps(20);
+  uint32_t low = err_count(tb, IA_LLC_ERR_HOST_PROTO);
+  if (low < 2) Log::get().error("ErrHostProto %u after a message and a credit while the link level was low", low);
+  tb.cover.hit("host.unexpected.level_low");
+
+  tb.link_offset = 0;
+  if (!host_up(tb)) return;
+  clear_error_log(tb);
+  const uint64_t base = 0x3100000 >> 6;
+  uint32_t proto = 0, orphan = 0;
+
+  // GOAck with no grant pending
+  tb.host.send_raw_response(0, kGoAck, base);
+  host_drain(tb);
+  expect_host_errors(tb, "GOAck with no grant", ++proto, orphan);
+  tb.cover.hit("host.unexpected.goack");
+
+  // a response with no back-invalidate outstanding
+  read_line(tb, 0, base + 1);
+  tb.host.send_raw_response(1, kRspI, base + 1);
+  host_drain(tb);
+  expect_host_errors(tb, "RspI with no back-invalidate", ++proto, orphan);
+  tb.cover.hit("host.unexpected.response");
+
+  // RspS to a BISnpInv, followed by the right answer
+  tb.host.read_shared(2, base + 2);
+  host_drain(tb);
+  tb.host.wrong_answer_once = true;
+  write_line(tb, 3, base + 2);
+  host_drain(tb);
+  if (tb.host.wrong_answers_sent != 1) Log::get().error("the agent sent no RspS to a BISnpInv");
+  expect_host_errors(tb, "RspS to BISnpInv", ++proto, orphan);
+  tb.cover.hit("host.unexpected.rsps_to_inv");
+
+  // an orphan DirtyEvict of a line neither resident nor held is written to memory and answered
+  std::array<uint8_t, kLineBytes> data{};
+  for (auto& b : data) b = static_cast<uint8_t>(tb.rng.next());
+  uint64_t orphan_line = base + 3;
+  uint32_t wid = tb.golden.open_write(-10, 0, tb.cycle);
+  for (int b = 0; b < kLineBytes; b++) tb.golden.write_byte(wid, (orphan_line << 6) + b, data[b]);
+  tb.host.send_raw_writeback(4, kDirtyEvict, orphan_line, &data);
+  host_drain(tb);
+  tb.golden.close_write(wid, tb.cycle);
+  expect_host_errors(tb, "orphan DirtyEvict", proto, ++orphan);
+  read_line(tb, 1, orphan_line);
+  tb.cover.hit("host.unexpected.orphan_wb");
+
+  // a writeback of a resident line the agent does not hold is dropped, and its data discarded
+  read_line(tb, 0, base + 4);
+  std::array<uint8_t, kLineBytes> junk{};
+  junk.fill(0xEE);
+  tb.host.send_raw_writeback(5, kDirtyEvict, base + 4, &junk);
+  host_drain(tb);
+  expect_host_errors(tb, "DirtyEvict of a line the agent does not hold", ++proto, orphan);
+  read_line(tb, 2, base + 4);
+  tb.cover.hit("host.unexpected.writeback");
+
+  if (tb.host.writebacks_done != 2) {
+    Log::get().error("%llu WbCmp for the two unexpected writebacks", ull(tb.host.writebacks_done));
+  }
+  check_host_quiet(tb, "host_unexpected");
+}
+
+// DR4: a host RdShared meets a client read of the same line that is served without allocation. The host request
+// must not join that fill; it allocates in its own pass once the only way of the set is free again.
+void test_host_no_join_fill(Tb& tb) {
+  if (!host_up(tb)) return;
+  const uint64_t set = 9;
+  for (int round = 0; round < 6 && !tb.stop; round++) {
+    uint64_t lock = la_of(0x500 + 2 * static_cast<uint64_t>(round), set, 0, tb.build.set_bits());
+    uint64_t line = la_of(0x501 + 2 * static_cast<uint64_t>(round), set, 0, tb.build.set_bits());
+    if (!host_up(tb) || !only_way(tb, lock)) return;
+    // the only way is locked by a back-invalidate that the link holds back
+    tb.host.read_shared(3, lock);
+    host_drain(tb);
+    tb.host.hold_delivery[3] = true;
+    tb.client[0]->push(tb.traffic.full_line(true, lock, 1));
+    tb.steps(60);
+    tb.client[4]->push(tb.traffic.full_line(false, line, 2));
+    tb.steps(static_cast<uint64_t>(round));
+    tb.host.read_shared(6, line);
+    tb.steps(300);
+    tb.host.hold_delivery[3] = false;
+    host_drain(tb);
+    if (tb.host.state(6, line) != HostState::kS) {
+      Log::get().error("agent 6 did not get line %09llx", ull(line));
+    }
+    check_host_quiet(tb, "host_no_join_fill");
+    write_line(tb, 5, line);
+    host_drain(tb);
+    if (tb.host.state(6, line) != HostState::kI) {
+      Log::get().error("a client write left agent 6 holding line %09llx without a back-invalidate", ull(line));
+    }
+    expect_host_errors(tb, "host_no_join_fill", 0, 0);
+  }
+}
+
+// R2-2: a DirtyEvict one cycle behind the client miss that chose its line as the victim, over a sweep of offsets.
+void test_host_wb_behind_miss(Tb& tb) {
+  if (!host_up(tb)) return;
+  const uint64_t set = 21;
+  for (int offset = -2; offset <= 6 && !tb.stop; offset++) {
+    uint64_t held = la_of(0x700 + 2 * static_cast<uint64_t>(offset + 2), set, 0, tb.build.set_bits());
+    uint64_t miss = la_of(0x701 + 2 * static_cast<uint64_t>(offset + 2), set, 0, tb.build.set_bits());
+    if (!host_up(tb) || !only_way(tb, held)) return;
+    tb.host.read_own(1, held);
+    host_drain(tb);
+    tb.host.store_line(1, held);
+    for (int t = -2; t <= 6 && !tb.stop; t++) {
+      if (t == 0) tb.client[4]->push(tb.traffic.full_line(false, miss, 3));
+      if (t == offset) tb.host.evict(1, held);
+      tb.step();
+    }
+    host_drain(tb);
+    expect_host_errors(tb, "host_wb_behind_miss", 0, 0);
+    read_line(tb, 5, held);
+    check_host_quiet(tb, "host_wb_behind_miss");
+  }
+}
+
+// DR1, host half: a host RdOwn and a client write of one line reach the block a few cycles apart, and a host-held
+// victim is read again at once.
+void test_host_dr1(Tb& tb) {
+  if (!host_up(tb)) return;
+  const uint64_t base = 0x3400000 >> 6;
+  for (int offset = -4; offset <= 4 && !tb.stop; offset++) {
+    uint64_t line = base + static_cast<uint64_t>(offset + 4) * 19;
+    read_line(tb, 0, line);
+    int agent = (offset + 4) % kNumAgents;
+    for (int t = -4; t <= 4 && !tb.stop; t++) {
+      if (t == 0) tb.client[offset & 7]->push(partial_write(tb, line, 5));
+      if (t == offset) tb.host.read_own(agent, line);
+      tb.step();
+    }
+    host_drain(tb);
+    tb.host.store_line(agent, line);
+    read_line(tb, 3, line);
+  }
+  // a host-held victim read again by the host at once
+  const uint64_t set = 33;
+  for (int offset = 0; offset <= 4 && !tb.stop; offset++) {
+    uint64_t held = la_of(0x900 + 2 * static_cast<uint64_t>(offset), set, 0, tb.build.set_bits());
+    uint64_t miss = la_of(0x901 + 2 * static_cast<uint64_t>(offset), set, 0, tb.build.set_bits());
+    if (!host_up(tb) || !only_way(tb, held)) return;
+    tb.host.read_own(2, held);
+    host_drain(tb);
+    tb.host.store_line(2, held);
+    tb.client[1]->push(tb.traffic.full_line(false, miss, 3));
+    tb.steps(static_cast<uint64_t>(offset));
+    tb.host.read_shared(4, held);
+    host_drain(tb);
+    read_line(tb, 7, held);
+    check_host_quiet(tb, "host_dr1");
+  }
+  expect_host_errors(tb, "host_dr1", 0, 0);
+}
+
+// DR7, host half: the tag entry of a line an agent holds modified is lost to an uncorrectable error. The agent's
+// DirtyEvict is then an orphan, written to memory and answered, and the set's misses are poisoned until cleared.
+void test_host_dr7(Tb& tb) {
+  if (!host_up(tb)) return;
+  clear_error_log(tb);
+  const uint64_t line = la_of(0x1234, 50, 3, tb.build.set_bits());
+  auto [slice, set] = slice_set(tb, line);
+  tb.host.read_own(0, line);
+  host_drain(tb);
+  tb.host.store_line(0, line);
+  int way = tb.find_way(line);
+  if (way < 0) {
+    Log::get().error("line %09llx held in M is not resident", ull(line));
+    return;
+  }
+  tb.tag_flip(slice, set, way, 22);
+  tb.tag_flip(slice, set, way, 30);
+  read_line(tb, 2, set_lines(tb, slice, set, 1, 0x1300)[0]);
+  tb.steps(200);
+  if (err_count(tb, IA_LLC_ERR_TAG_UNCORR) != 1) Log::get().error("no ErrTagUncorr for the damaged entry");
+  tb.host.evict(0, line);
+  host_drain(tb);
+  expect_host_errors(tb, "host_dr7", 0, 1);
+  if (tb.host.writebacks_done != 1) Log::get().error("the orphan DirtyEvict got no WbCmp");
+  // the set is listed, so the miss is filled with poison
+  tb.golden.poison_half(line << 6, 0, true, tb.cycle);
+  tb.golden.poison_half(line << 6, 1, true, tb.cycle);
+  uint64_t slverr_before = slverr_beats(tb);
+  read_line(tb, 4, line);
+  if (slverr_beats(tb) - slverr_before != 2) Log::get().error("a miss in the listed set did not return poison");
+  // after the table is cleared and the poisoned copy evicted, memory holds the agent's data
+  tb.apb_write(IA_LLC_ERRSET_CLEAR_OFFSET, 1);
+  for (uint64_t filler : set_lines(tb, slice, set, kNumWays + 2, 0x1400)) write_line(tb, filler % kNumPorts, filler);
+  if (tb.find_way(line) < 0) {
+    tb.golden.clear_poison(line << 6, tb.cycle);
+    read_line(tb, 5, line);
+  }
+  check_host_quiet(tb, "host_dr7");
+}
+
+const TestTable kTests = {
+    {"host_rand_mix", test_host_rand_mix},
+    {"host_rand_bp", test_host_rand_bp},
+    {"host_rand_hot", test_host_rand_hot},
+    {"host_rand_evict", test_host_rand_evict},
+    {"host_case_victim_older_pass", test_host_case_victim_older_pass},
+    {"host_case_victim_merge", test_host_case_victim_merge},
+    {"host_case_wb_behind_victim", test_host_case_wb_behind_victim},
+    {"host_case_link_credits_reset", test_host_case_link_credits_reset},
+    {"host_bi_cross_wb", test_host_bi_cross_wb},
+    {"host_stash_modified", test_host_stash_modified},
+    {"host_dirty_victim_uncorr", test_host_dirty_victim_uncorr},
+    {"host_set_all_bi", test_host_set_all_bi},
+    {"host_link_order", test_host_link_order},
+    {"host_reset_mid", test_host_reset_mid},
+    {"host_unexpected", test_host_unexpected},
+    {"host_no_join_fill", test_host_no_join_fill},
+    {"host_wb_behind_miss", test_host_wb_behind_miss},
+    {"host_dr1", test_host_dr1},
+    {"host_dr7", test_host_dr7},
+};
+
+}  // namespace
+}  // namespace ia
