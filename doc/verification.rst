@@ -46,8 +46,18 @@ the clock, and then lets each model drive its inputs for the next cycle.
        writes per line. Write data can be held back and stored only with its
        B response, so a read issued too early returns the old line
    * - Host link model
-     - Link-ready level, credits per channel and one cache per agent (I, S, E,
-       M) that follows the host agent rules
+     - Link-ready level with a settable rise time (before, with or after the
+       block's), credits in both directions with a settable grant per
+       outbound channel, delivery to the agents delayed at random or held
+       back per agent, inbound data beats sent up to a few cycles behind
+       their message and in either half order
+   * - Host agents (x8)
+     - One cache per agent in I, S, E or M that follows the host agent rules:
+       one request or writeback per line, GOAck after GO and both beats, an
+       answer to every back-invalidate (held behind its own writeback until
+       WbCmp), silent drops of S and E, stores that open a write in the
+       golden memory, random RdShared, RdOwn, DirtyEvict and CleanEvict.
+       Every message of the block is checked on arrival (see below)
    * - APB driver
      - APB4 transfers with byte strobes, using the register header
    * - RAM backdoor
@@ -90,6 +100,21 @@ the read's AR handshake. The rules we apply are these:
 After a reset the cache is empty and dirty data is lost, so the memory store
 becomes the new golden image.
 
+Host agents take part in the same slice order. An agent's stores form one
+write that opens at its first store and closes when the agent gives the
+data up (a DirtyEvict or a forwarding answer is queued). GO data is a read
+whose window runs from the request's HREQ cycle to the beat, and each half
+carries its poison bit under the client rules. The golden memory also keeps,
+for each line, the agents that hold it and since when, and checks the single
+writer rule from the client side:
+
+- A client write whose B arrives while an agent has held the line since
+  before the write was presented was performed without back-invalidating
+  that agent.
+- A client read whose data arrives while an agent has held the line in E or
+  M since before the read's AR handshake was served without downgrading the
+  owner.
+
 Continuous checks
 -----------------
 
@@ -115,8 +140,23 @@ Continuous checks
 - After reset the first client ready comes no earlier than SetsPerSlice/8
   cycles and no later than SetsPerSlice/8 + 16 cycles, and the memory ports
   stay idle until then.
-- The host port stays silent: ``host_link_ready_o`` low, no credit and no
-  message.
+- The host port raises ``host_link_ready_o`` no earlier than the tag
+  initialization, never lowers it without a reset, and sends no credit or
+  message while either level is low. The block never holds more inbound
+  credits than its buffers (8, 8, 8 and 16) and never sends without a
+  link credit.
+- Every DRSP and DDAT message answers a request outstanding at the pins:
+  GO_S only for RdShared and GO_E only for RdOwn, no second GO, beats only
+  after their GO, half 0 before half 1, WbCmp only for a writeback whose
+  beats have all been sent.
+- No back-invalidate arrives while the agent's answer to an earlier one for
+  the line is unsent, or while a grant of the line is on its way (GO or
+  data received, GOAck not yet sent).
+- Every 64 cycles of random host traffic, no line has two agents in E or M
+  or one in E or M beside one in S, and the copy of every line held in S or
+  E still equals the last write in the slice order.
+- A host request or writeback without its answer for 20,000 cycles ends the
+  test.
 - A cycle watchdog ends every test, and a stall watchdog fails a test when no
   R or B handshake happens for 20,000 cycles with transactions outstanding.
 - RTL assertions are compiled in, and any failure ends the test.
@@ -422,6 +462,124 @@ simulator, and Verilator serves the coverage run.
      - 18
      - The smoke test and a short random run on the full build
 
+Host coherence tests
+~~~~~~~~~~~~~~~~~~~~
+
+The host tests are in their own file of the test folder and run with all
+eight agents. At each quiet point (clients and agents idle, every credit
+back) they check the directory through the tag RAM backdoor. Every line an
+agent holds must be resident (clean or dirty, not pending) with the agent's
+sharer bit, an agent in E or M must be the only sharer and the owner, and
+no entry may record as owner an agent that holds the line in S. The
+occupancy counters are compared with a recount of the tag arrays, and
+ErrHostProto and ErrOrphanWb must read zero unless the test provokes them.
+
+The four case files of the protocol models are run by a small interpreter
+of their statements. The arbiter cycle that a statement names is not
+visible at the pins, so each sweep is widened by four cycles at both ends.
+The only-way setup has no quota unit to lean on, so it leaves the named
+line the only usable way of its set by disabling the other fifteen ways
+with double-bit tag errors, one way at a time, and then clears the
+error-set table and the error log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - What it checks
+   * - host_rand_mix
+     - 41
+     - Random client traffic at full rate over 1,024 lines with agents
+       working on 256 of them, three rounds each ending at a quiet point
+   * - host_rand_bp
+     - 42
+     - The same with client and memory backpressure and a tight link: one to
+       three credits per outbound channel, slow delivery and late data beats
+   * - host_rand_hot
+     - 43
+     - 64 hot lines shared by clients, stashes and agents
+   * - host_rand_evict
+     - 44
+     - 24,000 lines, more than the reduced cache holds, so host-held lines
+       are evicted with back-invalidates
+   * - host_case_victim_older_pass
+     - 45
+     - Model case: a miss whose only candidate is a line just granted to an
+       agent, with back-invalidates delivered ahead of DRSP
+   * - host_case_victim_merge
+     - 46
+     - Model case: a host miss whose only candidate has a partial write
+       merging
+   * - host_case_wb_behind_victim
+     - 47
+     - Model case: a DirtyEvict behind the host miss that evicts its line. At
+       shifts where the back-invalidate reaches the agent first, the agent
+       has no line left and sends nothing
+   * - host_case_link_credits_reset
+     - 48
+     - Model case: the link leaves reset 16 cycles before to 4 cycles after
+       the block, then a RdOwn and a client read of the line
+   * - host_bi_cross_wb
+     - 49
+     - A client write back-invalidates an agent in M whose DirtyEvict is sent
+       6 cycles before to 6 cycles after it
+   * - host_stash_modified
+     - 50
+     - Stashes from ports 0 and 1 to lines an agent holds modified
+   * - host_dirty_victim_uncorr
+     - 51
+     - A dirty line held in S by two agents takes a double-bit data error
+       and is evicted. Both agents are invalidated, ErrDataUncorr is logged
+       and the read-back gets SLVERR
+   * - host_set_all_bi
+     - 52
+     - All sixteen ways of a set held by agents and evicted by sixteen client
+       misses while the link holds every back-invalidate, then host requests
+       to the set while it is locked
+   * - host_link_order
+     - 53
+     - The link level rising 8 cycles before to 8 cycles after reset release
+       and one cycle before, with and after the block's level, with a request
+       waiting in the agent so that it goes out in the first cycle it can
+   * - host_reset_mid
+     - 54
+     - Three block resets in mid-traffic with the agents active, the link
+       model reset with the block
+   * - host_unexpected
+     - 55
+     - A message and a credit pulse while the link level is low, GOAck with
+       no grant, RspI with no back-invalidate, RspS to BISnpInv, an orphan
+       DirtyEvict (written to memory) and a DirtyEvict of a resident line the
+       agent does not hold (discarded). Each is counted as ErrHostProto or
+       ErrOrphanWb and both writebacks get WbCmp
+   * - host_no_join_fill
+     - 56
+     - DR4: a client read served without allocation and a host RdShared of
+       the same line, 0 to 5 cycles apart. The host request waits and
+       allocates, and a later client write back-invalidates it
+   * - host_wb_behind_miss
+     - 57
+     - R2-2: a DirtyEvict 2 cycles before to 6 cycles after the client miss
+       that picks its line as the only victim
+   * - host_dr1
+     - 58
+     - DR1 host half: RdOwn and a partial client write of one line 4 cycles
+       apart either way, and a host-held victim read again by another agent
+       at once
+   * - host_dr7
+     - 59
+     - DR7 host half: the tag entry of a line held in M is lost. The
+       DirtyEvict that follows is logged as ErrOrphanWb, answered and
+       written to memory, and the line's miss returns poison until the
+       error-set table is cleared
+   * - tag_multi_uncorr
+     - 60
+     - Two, five and fifteen entries of one tag row damaged at once. Each
+       damaged entry must be disabled, counted as ErrTagUncorr and taken off
+       its partition's counter
+
 Measured targets
 ----------------
 
@@ -516,6 +674,14 @@ They are reported and do not gate yet. The names are in
 - Memory reads completed out of order, memory W before AW, each kind of
   injected memory error, WUSER poison written.
 - Reset, interrupt raised, host link ready.
+- Host traffic: GO_S and GO_E, an upgrade from S, BISnpInv and BISnpData
+  answered, with dirty data, DirtyEvict, CleanEvict, silent drops of S and
+  E, WbCmp, a back-invalidate held behind the agent's writeback and one
+  crossing it at the pins, a back-invalidate while the agent's request is
+  outstanding, data beats sent half 1 first, a message in the first cycle
+  after both levels are high, the link level rising before, with or after
+  the block's, a reset in mid-traffic, RspS sent to BISnpInv.
+- Each model case file, and each kind of unexpected host message.
 
 Memory W before AW is hit in rand_mix and wb_then_read, where the memory
 model holds AWREADY low at random while WREADY is high, and the block then
@@ -634,10 +800,16 @@ These tests fail against the current design and are listed in
 Not yet tested
 --------------
 
-- Host coherence. The host link model and the agent caches are written, but
-  the directory engine is not built, so the tests only check that the host
-  port stays silent. Single writer, inclusion and the host corner cases wait
-  for it.
+- The directory is checked against the agents only at quiet points. While
+  traffic runs, an evicted host-held line that waits for its
+  back-invalidates is not looked up in the victim records, which the
+  backdoor cannot reach.
+- The host model answers a back-invalidate from its own state only, so a
+  block that sent BISnpData where BISnpInv was due would be caught only
+  through a later stale copy. Agents never send poisoned data of their
+  own, and the host-agent partition map is left at its reset value.
+- The checkers of the host model were not shown to fail against a design
+  with a planted host fault.
 - Quotas, maintenance operations and the victim partition target wait for
   their units. Of the stash target only the rate is enforced. The 2 MiB
   partition maximum, the count of stashes written through and the 95% of

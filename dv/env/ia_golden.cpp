@@ -210,17 +210,19 @@ uint64_t Golden::last_unclean(uint64_t line_addr, int half) const {
 // One writer or many readers: a client write is ordered after every host copy is invalidated, and a client read
 // of an owned line after the owner is downgraded. A copy held through the whole window of the access breaks this.
 void Golden::host_hold(uint64_t line_addr, int agent, bool exclusive, uint64_t since) {
-  auto& row = holders_[mask(line_addr) & ~63ULL];
-  if (row[agent].since == 0) {
-    row[agent].since = since;
+  Holder& h = holders_[mask(line_addr) & ~63ULL][agent];
+  if (h.since == 0) h.since = since;
+  if (!exclusive) {
+    h.owner_since = 0;
+  } else if (h.owner_since == 0) {
+    h.owner_since = since;
   }
-  row[agent].exclusive = exclusive;
 }
 
 void Golden::host_release(uint64_t line_addr, int agent) {
   auto it = holders_.find(mask(line_addr) & ~63ULL);
   if (it == holders_.end()) return;
-  it->second[agent] = Holder{false, 0};
+  it->second[agent] = Holder{0, 0};
   for (const auto& h : it->second) {
     if (h.since != 0) return;
   }
@@ -232,13 +234,13 @@ void Golden::check_holders_read(uint64_t line_addr, uint64_t ar_cycle, uint64_t 
   if (it == holders_.end()) return;
   for (int a = 0; a < kNumAgents; a++) {
     const Holder& h = it->second[a];
-    if (h.since == 0 || !h.exclusive || h.since >= ar_cycle) continue;
+    if (h.owner_since == 0 || h.owner_since >= ar_cycle) continue;
     if (reported_[line_addr] == ar_cycle) return;
     reported_[line_addr] = ar_cycle;
     Log::get().error("line %010llx: a client read (AR at %llu, data at %llu) completed while agent %d held the line "
                      "in E or M from %llu without a downgrade",
                      static_cast<unsigned long long>(line_addr), static_cast<unsigned long long>(ar_cycle),
-                     static_cast<unsigned long long>(now), a, static_cast<unsigned long long>(h.since));
+                     static_cast<unsigned long long>(now), a, static_cast<unsigned long long>(h.owner_since));
     return;
   }
 }

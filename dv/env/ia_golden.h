@@ -86,8 +86,8 @@ class Golden {
   bool superseded(const WriteRec& older, const WriteRec& newer) const;
 
   struct Holder {
-    bool exclusive;
-    uint64_t since;
+    uint64_t since;          // held in any state, 0 when not held
+    uint64_t owner_since;    // held in E or M, 0 when not
   };
   void check_holders_read(uint64_t line_addr, uint64_t ar_cycle, uint64_t now);
   void check_holders_write(const WriteRec& rec, uint64_t now);

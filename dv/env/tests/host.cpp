@@ -431,20 +431,22 @@ bool only_way(Tb& tb, uint64_t line) {
     if (f != line) read_line(tb, 2, f);
   }
   read_line(tb, 1, line);
+  // the hit's row write waits in the tag write buffer and would undo the flips
+  tb.steps(100);
   auto row = tb.tag_row(slice, set);
   int keep = tb.find_way(line);
   if (keep < 0) {
     Log::get().error("only-way setup: line %09llx is not resident", ull(line));
     return false;
   }
-  for (int w = 0; w < kNumWays; w++) {
+  // One entry at a time, each found by a hit in the set, because the hit's row read reports the damaged entries.
+  for (int w = 0; w < kNumWays && !tb.stop; w++) {
     if (w == keep || !entry_counts(row[w])) continue;
     tb.tag_flip(slice, set, w, 20);
     tb.tag_flip(slice, set, w, 21);
+    read_line(tb, 3, line);
+    tb.steps(100);
   }
-  // a hit in the set reads the row and finds the damaged entries
-  read_line(tb, 3, line);
-  tb.steps(200);
   row = tb.tag_row(slice, set);
   int usable = 0;
   for (int w = 0; w < kNumWays; w++) usable += !entry_disabled(row[w]);
@@ -478,7 +480,15 @@ void issue_event(Tb& tb, const CaseFile& c, const CaseEvent& e) {
     bool ok = false;
     if (e.what == "RdShared") ok = tb.host.read_shared(e.index, line);
     if (e.what == "RdOwn") ok = tb.host.read_own(e.index, line);
-    if (e.what == "DirtyEvict" || e.what == "CleanEvict") ok = tb.host.evict(e.index, line);
+    if (e.what == "DirtyEvict" || e.what == "CleanEvict") {
+      // a back-invalidate that arrived first has taken the line, and at this shift the writeback does not cross it
+      if (tb.host.state(e.index, line) == HostState::kI && !tb.host.busy(e.index, line)) {
+        std::printf("case: agent %d no longer holds %s at cycle %llu, so it sends no %s\n", e.index, e.line.c_str(),
+                    ull(tb.cycle), e.what.c_str());
+        return;
+      }
+      ok = tb.host.evict(e.index, line);
+    }
     if (!ok) Log::get().error("case: agent %d cannot send %s for %s in its state", e.index, e.what.c_str(), e.line.c_str());
   } else if (e.who == "nic") {
     if (e.what == "read") {
@@ -652,8 +662,10 @@ void test_host_dirty_victim_uncorr(Tb& tb) {
   clear_error_log(tb);
   const int slice = 1;
   const uint64_t set = 77;
-  auto lines = set_lines(tb, slice, set, kNumWays + 4, 0x2200);
+  auto lines = set_lines(tb, slice, set, 4, 0x2200);
   uint64_t victim = lines[0];
+  // host-held lines are evicted last, so the line is left the only way of its set
+  if (!only_way(tb, victim)) return;
   write_line(tb, 0, victim);
   tb.host.read_shared(2, victim);
   tb.host.read_shared(5, victim);
@@ -667,7 +679,7 @@ void test_host_dirty_victim_uncorr(Tb& tb) {
   tb.data_flip(slice, set, way, bits[3]);
   tb.data_flip(slice, set, way, bits[9]);
   tb.golden.poison_half(victim << 6, 0, true, tb.cycle);
-  // misses fill the set until the victim is chosen
+  tb.steps(100);
   for (size_t k = 1; k < lines.size() && !tb.stop && tb.find_way(victim) >= 0; k++) {
     tb.client[k % kNumPorts]->push(tb.traffic.full_line(true, lines[k], 2));
     host_drain(tb);
@@ -974,6 +986,8 @@ void test_host_dr7(Tb& tb) {
   clear_error_log(tb);
   const uint64_t line = la_of(0x1234, 50, 3, tb.build.set_bits());
   auto [slice, set] = slice_set(tb, line);
+  uint64_t neighbour = set_lines(tb, slice, set, 1, 0x1300)[0];
+  read_line(tb, 2, neighbour);
   tb.host.read_own(0, line);
   host_drain(tb);
   tb.host.store_line(0, line);
@@ -982,9 +996,11 @@ void test_host_dr7(Tb& tb) {
     Log::get().error("line %09llx held in M is not resident", ull(line));
     return;
   }
+  tb.steps(100);
   tb.tag_flip(slice, set, way, 22);
   tb.tag_flip(slice, set, way, 30);
-  read_line(tb, 2, set_lines(tb, slice, set, 1, 0x1300)[0]);
+  // a hit in the set finds the damaged entry
+  read_line(tb, 2, neighbour);
   tb.steps(200);
   if (err_count(tb, IA_LLC_ERR_TAG_UNCORR) != 1) Log::get().error("no ErrTagUncorr for the damaged entry");
   tb.host.evict(0, line);
