@@ -27,9 +27,9 @@ error. The run named in a row switches its fix off through
 ``run.sh``, the script behind ``make model``, and stops at the first error.
 The number of states explored until then varies from run to run, because
 the checker explores in several threads, so the table gives the range over
-our runs of the current models. Each counterexample is also written as a case file for the
-top-level testbench. Every one of them needs host traffic, so none of them
-runs before the directory engine is built.
+our runs of the current models. Each counterexample is also written as a
+case file for the top-level testbench, which runs them as the
+``host_case_*`` tests.
 
 Where a test is marked not yet written, the unit it needs is not built, and
 the case stays open until that test exists and passes.
@@ -58,8 +58,8 @@ the case stays open until that test exists and passes.
        Host half: unit test ``slice``, whose host case runs eight host
        agents and a client on 24 lines of one set and fails on a stale agent
        copy after a client write or a GO whose data is not the last write.
-       The host holds add their ways to the excluded ways. Top-level host
-       test not yet written. Model ``pipe.m``.
+       The host holds add their ways to the excluded ways. Top-level test
+       ``host_dr1``. Model ``pipe.m``.
    * - DR2
      - high
      - An aggressor streams full-line write misses into sets full of dirty
@@ -90,7 +90,7 @@ the case stays open until that test exists and passes.
      - Model ``host.m``. Host fills are a tracker kind of their own
        (``TrkHostFill``) that neither coalesces nor takes waiters. Unit test
        ``slice`` (host case) mixes host misses with client reads of the same
-       lines. Top-level test not yet written.
+       lines. Top-level test ``host_no_join_fill``.
    * - DR5
      - medium
      - With the header partition at its maximum its lines per set stop
@@ -124,8 +124,9 @@ the case stays open until that test exists and passes.
      - Unit test ``tag_array`` (error injection). Top-level test
        ``tag_errors``. Host half: unit test ``dir_engine`` checks the orphan
        writeback (data to memory, WbCmp, ErrOrphanWb) and forwarded data of a
-       snooped line lost to a tag error (to memory). No slice or top-level
-       test yet injects a tag error on a host-held line.
+       snooped line lost to a tag error (to memory). Unit test ``slice``
+       loses the tag entry of a line an agent holds modified. Top-level test
+       ``host_dr7``.
    * - DR8
      - high
      - A clean by partition starts, and a client miss evicts a dirty line of
@@ -205,8 +206,8 @@ the case stays open until that test exists and passes.
        without allocation.
      - Model ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
        FIX_VICTIM=false`` fails with "victim line has a tracker entry" after
-       1,197 to 2,605 states. Case file ``model_victim_older_pass``, not yet
-       run (needs the directory engine).
+       1,197 to 2,605 states. Case file ``model_victim_older_pass``, run by
+       top-level test ``host_case_victim_older_pass``.
    * - F2
      - high
      - A client partial write hits line A, which no host holds, and is
@@ -221,8 +222,8 @@ the case stays open until that test exists and passes.
        ways until the merged line is written.
      - Model ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
        FIX_MERGE=false`` fails with "memory holds a stale line" after 3,591
-       to 7,609 states. Case file ``model_victim_merge``, not yet run (needs
-       the directory engine).
+       to 7,609 states. Case file ``model_victim_merge``, run by top-level
+       test ``host_case_victim_merge``.
    * - R2-2, F3
      - high
      - A host DirtyEvict arrives one cycle behind a client miss that picked
@@ -239,11 +240,14 @@ the case stays open until that test exists and passes.
      - Unit test ``dir_engine``, directed case: the writeback waits while
        its line is locked but neither resident nor held, and is then absorbed
        by the held victim, whose data reaches memory. Unit test ``slice``
-       (host case) evicts host-held lines with writebacks in flight. Model
-       ``pipe.m`` passes in ``make model``. ``run.sh pipe NA=2
-       FIX_WB=false`` fails with "writeback finds its line neither resident
-       nor held" after 3,865 to 13,775 states. Model ``host.m`` passes. Case
-       file ``model_writeback_behind_victim``, not yet run.
+       (host case) evicts host-held lines with writebacks in flight.
+       Top-level tests ``host_wb_behind_miss`` and
+       ``host_case_wb_behind_victim``. Model ``pipe.m`` passes in ``make
+       model``. ``run.sh pipe NA=2 FIX_WB=false`` fails with "writeback
+       finds its line neither resident nor held" after 3,865 to 13,775
+       states. Model ``host.m`` passes. The case file
+       ``model_writeback_behind_victim`` is the one the second top-level test
+       runs.
    * - R2-3
      - high
      - With one write-data beat per slice per cycle, two stash ports that
@@ -272,9 +276,10 @@ the case stays open until that test exists and passes.
        messages until both levels are high, and the block raises its level
        after tag initialization.
      - Unit test ``host_port``, which raises the link level before, with
-       and after the block's. Model ``host.m`` passes in ``make model``.
-       ``run.sh host FIX_LINK=false`` deadlocks after 123 to 216 states. Case
-       file ``model_link_credits_reset``, not yet run.
+       and after the block's. Top-level tests ``host_link_order`` and
+       ``host_case_link_credits_reset`` (the case file). Model ``host.m``
+       passes in ``make model``. ``run.sh host FIX_LINK=false`` deadlocks
+       after 123 to 216 states.
    * - R2-5
      - medium
      - The oldest retry needs two buffers while entries are freed one at a
