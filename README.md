@@ -79,7 +79,8 @@ most tests use.
   the directory engine (RdShared and RdOwn with GO and data, back-invalidates
   on host requests, client reads of owned lines, client writes and stashes
   of shared lines and evictions, held victims, writeback absorption, orphan
-  writebacks, unexpected messages), checked in unit tests.
+  writebacks, unexpected messages), checked in unit tests and by the
+  top-level `host_*` tests.
 
 Not built yet: the quota unit
 (partitions are unconstrained: every quota flag is zero), the stash fallback
@@ -122,15 +123,15 @@ closed with "51 passed, 0 failed" and four known issues failing.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Host coherence is tested in unit tests only (`dir_engine` against a model
-  of the host rules, and the host case of `slice` with eight agents beside a
-  client). No top-level test sends host traffic yet, so the model
-  counterexample cases in `dv/tests/cases` do not run, and no test injects a
-  tag error on a host-held line.
 - A slice keeps the beats of at most eight data-carrying host messages. If
   the link interleaves the first beats of more than eight such messages to
   one slice, the extra beat is dropped and logged as ErrHostProto, and its
   message never completes.
+- The per-slice flop figure in the results table was measured before the
+  directory engine. `make synth-unit UNIT=ia_slice` at the reduced size
+  counts 21,402 flops with the engine against 19,948 without it, both before
+  the pool and data-array reductions were merged. The full-size slice with
+  both has not been synthesized.
 - A host request that must snoop is replayed after the answers and can lose
   the line to another request in between, so a host request has no bound on
   its wait under contention.
