@@ -302,7 +302,7 @@ Host holds
 ``ia_dir_hold`` keeps eight holds per slice. A hold locks one line against
 every pass except host writebacks and answers, which it absorbs.
 
-=======  ==================================  ===================
+=======  ==================================  ==========================
 Kind     Opened by                           Ends with
 =======  ==================================  ==========================
 Grant    GO_S or GO_E                        GOAck of the granted agent
