@@ -22,32 +22,32 @@ only explains how.
 Units
 -----
 
-=================  =========  ==============================================
-Unit               Instances  Job
-=================  =========  ==============================================
-ia_fe_port         8          burst splitting, slice hash, partition lookup,
-                              AXI ID tracking, reorder buffer, B collection
-ia_fe_xbar         1          request, write-data, response and ack
-                              crossbars
-ia_slice_pipe      4          input arbitration, CAM stage, lookup, decision,
-                              tag row write, retry queue, victim choice
-ia_slice_pipe_host 4          host side of S2: directory decisions, host
-                              holds, host data, DBI, DRSP and DDAT
-ia_dir_engine      8          directory decision of one pass (two per slice)
-ia_dir_hold        4          8 host holds with back-invalidate sender
-ia_dir_hdat        4          host data beats in 8 set-aside pool entries
-ia_retry_queue     4          16 entries, age-ordered replay
-ia_part_repl       4          occupancy counters, RRIP victim choice
-ia_tag_array       4          8 banks, 768-bit rows, SECDED per entry
-ia_data_array      4          8 banks, 578-bit lines, SECDED per 64 bits
-ia_tracker         4          32 MSHRs, address and set CAM, waiters
-ia_mem_if          4          line buffer pool, AXI4 manager, data movers
-ia_host_port       1          host link credits, inbound stores, outbound
-                              arbiters
-ia_cfg             1          APB4 registers, tables, quota registers
-ia_cfg_errlog      1          error log and first-error capture
-ia_cfg_counters    1          per-partition event counters
-=================  =========  ==============================================
+===================  =========  ==============================================
+Unit                 Instances  Job
+===================  =========  ==============================================
+ia_fe_port           8          burst splitting, slice hash, partition lookup,
+                                AXI ID tracking, reorder buffer, B collection
+ia_fe_xbar           1          request, write-data, response and ack
+                                crossbars
+ia_slice_pipe        4          input arbitration, CAM stage, lookup, decision,
+                                tag row write, retry queue, victim choice
+ia_slice_pipe_host   4          host side of S2: directory decisions, host
+                                holds, host data, DBI, DRSP and DDAT
+ia_dir_engine        8          directory decision of one pass (two per slice)
+ia_dir_hold          4          8 host holds with back-invalidate sender
+ia_dir_hdat          4          host data beats in 8 set-aside pool entries
+ia_retry_queue       4          16 entries, age-ordered replay
+ia_part_repl         4          occupancy counters, RRIP victim choice
+ia_tag_array         4          8 banks, 768-bit rows, SECDED per entry
+ia_data_array        4          8 banks, 578-bit lines, SECDED per 64 bits
+ia_tracker           4          32 MSHRs, address and set CAM, waiters
+ia_mem_if            4          line buffer pool, AXI4 manager, data movers
+ia_host_port         1          host link credits, inbound stores, outbound
+                                arbiters
+ia_cfg               1          APB4 registers, tables, quota registers
+ia_cfg_errlog        1          error log and first-error capture
+ia_cfg_counters      1          per-partition event counters
+===================  =========  ==============================================
 
 Address mapping
 ---------------
