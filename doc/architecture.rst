@@ -387,7 +387,7 @@ Pipeline registers of host passes and counter events        40
 Other units                                                 -4
 Total                                                       1,454
 ==========================================================  =====
-=======
+
 Configuration unit
 ------------------
 
