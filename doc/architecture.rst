@@ -373,8 +373,16 @@ kept through ``UNIT_KEEP``.
 
 The slice came to 21,402 flops against 19,948 for the same target on the
 design without the host side, so the host side adds 1,454 flops per slice at
-the reduced size. The estimate of the layout meets the 2,778 ps clock with
-35 ps to spare.
+the reduced size. Both counts were taken before the pool and data-array
+changes that moved flop arrays into macros. With those merged, the same
+target counts 18,486 flops for the slice and meets the 2,778 ps clock with
+40 ps to spare by the estimate of the layout.
+
+The longest path of the host side runs from the host data input through the
+beat pairing to the pool bank that it keeps free, and from there into the
+data array's port B handshake. It meets the clock only after the
+synthesis repair steps, so it is the first path to register if the slice
+misses timing.
 
 ==========================================================  =====
 Part                                                        Flops

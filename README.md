@@ -130,8 +130,8 @@ as a known issue without failing the run.
 - The per-slice flop figure in the results table was measured before the
   directory engine. `make synth-unit UNIT=ia_slice` at the reduced size
   counts 21,402 flops with the engine against 19,948 without it, both before
-  the pool and data-array reductions were merged. The full-size slice with
-  both has not been synthesized.
+  the pool and data-array reductions were merged, and 18,486 with the engine
+  and those reductions.
 - A host request that must snoop is replayed after the answers and can lose
   the line to another request in between, so a host request has no bound on
   its wait under contention.
