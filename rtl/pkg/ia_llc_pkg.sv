@@ -45,7 +45,7 @@ package ia_llc_pkg;
   localparam int unsigned PoolBits = 6;
   localparam int unsigned PoolBanks = 4;
   localparam int unsigned PoolClientCap = 24;
-  localparam int unsigned PoolHostEntries = 8;  // top entries, for host data beats
+  localparam int unsigned PoolHostEntries = 16;  // top entries, for host data beats
   localparam int unsigned PoolFreePorts = 4;    // entries the pool can free in one cycle
   localparam int unsigned TrackerEntries = 32;
   localparam int unsigned TrackerBits = 5;

@@ -207,7 +207,9 @@ module ia_dir_hdat
   end
 
   // CREDIT RETURN
-  // Two beats of space come back with each slot, one pulse a cycle.
+  // Two beats of space come back with each slot, one pulse a cycle. A
+  // dropped beat holds no space, so its credit goes back at once and the
+  // link is not starved by it.
   logic [$clog2(2*Slots+1)-1:0] owed_q;
   logic [$clog2(Slots+1)-1:0]   released;
 
@@ -220,7 +222,8 @@ module ia_dir_hdat
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + ($clog2(2 * Slots + 1))'(2 * released) - ($clog2(2 * Slots + 1))'(owed_q != '0);
+      owed_q <= owed_q + ($clog2(2 * Slots + 1))'(2 * released) + ($clog2(2 * Slots + 1))'(drop_o)
+                - ($clog2(2 * Slots + 1))'(owed_q != '0);
     end
   end
 
