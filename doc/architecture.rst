@@ -35,7 +35,7 @@ ia_slice_pipe_host   4          host side of S2: directory decisions, host
                                 holds, host data, DBI, DRSP and DDAT
 ia_dir_engine        8          directory decision of one pass (two per slice)
 ia_dir_hold          4          8 host holds with back-invalidate sender
-ia_dir_hdat          4          host data beats in 8 set-aside pool entries
+ia_dir_hdat          4          host data beats in 16 set-aside pool entries
 ia_retry_queue       4          16 entries, age-ordered replay
 ia_part_repl         4          occupancy counters, RRIP victim choice
 ia_tag_array         4          8 banks, 768-bit rows, SECDED per entry
@@ -346,8 +346,11 @@ line. Its partition is the agent's entry in the host-agent partition map.
 Host data
 ~~~~~~~~~
 
-The top eight pool entries are set aside for host data, so the pool's free
-list starts with 56 entries. ``ia_dir_hdat`` pairs each beat with a slot by
+The top 16 pool entries are set aside for host data, one per HDAT credit,
+so the pool's free list starts with 48 entries. A message holds its slot
+from its first beat until its data has been used, so a slice that kept
+fewer slots could be overrun by a link within its credits. ``ia_dir_hdat``
+pairs each beat with a slot by
 agent and line (a new pair takes a free slot) and writes it into the pool
 one cycle later. The bank of that write is kept free by blocking, one cycle
 ahead, the victim read and row merge that would otherwise write it, and by
@@ -373,10 +376,12 @@ kept through ``UNIT_KEEP``.
 
 The slice came to 21,402 flops against 19,948 for the same target on the
 design without the host side, so the host side adds 1,454 flops per slice at
-the reduced size. Both counts were taken before the pool and data-array
-changes that moved flop arrays into macros. With those merged, the same
-target counts 18,486 flops for the slice and meets the 2,778 ps clock with
-40 ps to spare by the estimate of the layout.
+the reduced size. Both counts were taken with eight host data slots and
+before the pool and data-array changes that moved flop arrays into macros.
+With those changes merged, the same target counts 18,486 flops for the
+slice with eight slots (18,885 at the full size with ``UNIT_SIZE=full``)
+and meets the 2,778 ps clock with 40 ps to spare by the estimate of the
+layout. The slice with its 16 host data slots has not been synthesized.
 
 The longest path of the host side runs from the host data input through the
 beat pairing to the pool bank that it keeps free, and from there into the

@@ -813,10 +813,10 @@ stated otherwise, by the line's slice.
   line's tag entry was lost to an uncorrectable error while its
   back-invalidates were outstanding, forwarded data is written to memory in
   the same way.
-- Each slice keeps the beats of at most eight data-carrying messages at
-  once, which covers 16 beats arriving in pairs. A beat that would need a
-  ninth message is dropped and logged, and its message then never
-  completes.
+- Each slice has room for the beats of 16 data-carrying messages, one per
+  HDAT credit, so a link that keeps to its credits never overruns it. A beat
+  that finds no room anyway is dropped and logged, its credit is returned,
+  and its message never completes.
 
 Caching, replacement and partitions
 -----------------------------------

@@ -123,15 +123,11 @@ closed with "51 passed, 0 failed" and four known issues failing.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- A slice keeps the beats of at most eight data-carrying host messages. If
-  the link interleaves the first beats of more than eight such messages to
-  one slice, the extra beat is dropped and logged as ErrHostProto, and its
-  message never completes.
 - The per-slice flop figure in the results table was measured before the
   directory engine. `make synth-unit UNIT=ia_slice` at the reduced size
   counts 21,402 flops with the engine against 19,948 without it, both before
   the pool and data-array reductions were merged, and 18,486 with the engine
-  and those reductions.
+  and those reductions (eight host data slots; the branch now keeps 16).
 - A host request that must snoop is replayed after the answers and can lose
   the line to another request in between, so a host request has no bound on
   its wait under contention.
