@@ -381,7 +381,9 @@ before the pool and data-array changes that moved flop arrays into macros.
 With those changes merged, the same target counts 18,486 flops for the
 slice with eight slots (18,885 at the full size with ``UNIT_SIZE=full``)
 and meets the 2,778 ps clock with 40 ps to spare by the estimate of the
-layout. The slice with its 16 host data slots has not been synthesized.
+layout. With the 16 host data slots of the current design the same target
+counts 18,547 flops for the slice, 930 of them in ``ia_dir_hdat``, and
+meets the clock with 70 ps to spare.
 
 The longest path of the host side runs from the host data input through the
 beat pairing to the pool bank that it keeps free, and from there into the

@@ -127,7 +127,9 @@ as a known issue without failing the run.
   directory engine. `make synth-unit UNIT=ia_slice` at the reduced size
   counts 21,402 flops with the engine against 19,948 without it, both before
   the pool and data-array reductions were merged, and 18,486 with the engine
-  and those reductions (eight host data slots; the branch now keeps 16).
+  and those reductions (eight host data slots), 18,547 with the 16 slots the
+  design now keeps. The full-size slice with 16 slots has not been
+  synthesized.
 - A host request that must snoop is replayed after the answers and can lose
   the line to another request in between, so a host request has no bound on
   its wait under contention.
