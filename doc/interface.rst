@@ -1082,12 +1082,12 @@ Identification and status
 
 ID (0x0000) reads 0x49414C43.
 
-VERSION (0x0004) reads 0x00000100.
+VERSION (0x0004) reads 0x00000101.
 
 ======= ========== ====== ===== ==============================================
 Bits    Field      Access Reset Meaning
 ======= ========== ====== ===== ==============================================
-7:0     MINOR      RO     0x00  Minor version
+7:0     MINOR      RO     0x01  Minor version
 15:8    MAJOR      RO     0x01  Major version
 ======= ========== ====== ===== ==============================================
 

@@ -11,7 +11,7 @@
 #define IA_LLC_VERSION_MINOR_MASK           0x000000FFu
 #define IA_LLC_VERSION_MAJOR_SHIFT          8u
 #define IA_LLC_VERSION_MAJOR_MASK           0x0000FF00u
-#define IA_LLC_VERSION_VALUE                0x00000100u
+#define IA_LLC_VERSION_VALUE                0x00000101u
 
 /* STATUS */
 #define IA_LLC_STATUS_OFFSET                0x0008u

@@ -60,7 +60,7 @@ module ia_cfg
   localparam logic [15:0] QueuePartBase = 16'h1000;
 
   localparam logic [31:0] IdValue = 32'h4941_4C43;  // "IALC"
-  localparam logic [31:0] VersionValue = 32'h0000_0100;  // 1.0
+  localparam logic [31:0] VersionValue = 32'h0000_0101;  // 1.1
 
   // field positions
   localparam int unsigned StatusApproxBit = 8;
