@@ -119,7 +119,6 @@ module ia_llc_top
   quota_flags_t                               quota;
   quota_t       [NumParts-1:0]                quota_min;
   quota_t       [NumParts-1:0]                quota_max;
-  slice_stat_t  [NumSlices-1:0]               slice_stat;
   occ_count_t   [NumSlices-1:0][NumParts-1:0] occ;
   logic         [NumSlices-1:0]               occ_approx;
   err_event_t   [NumSlices-1:0][SliceErrSources-1:0] slice_err;
@@ -274,7 +273,7 @@ module ia_llc_top
     .occ_i        (occ),
     .occ_approx_i (occ_approx),
     .err_i        (err),
-    .stat_i       (slice_stat),
+    .stat_i       ('0),
     .err_host_i   ('0),
     .err_fe_i     ('0),
     .irq_o        (irq_o)
@@ -283,7 +282,6 @@ module ia_llc_top
   // Quota bounds are used by the quota unit.
   logic unused_quota;
   assign quota = '0;
-  assign slice_stat = '0;
   assign unused_quota = ^{quota_min, quota_max};
 
   // The host-agent partition map is used by the directory engine.
