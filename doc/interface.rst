@@ -907,9 +907,9 @@ Data errors and poison
   half, a host read gets the half with its poison bit set, and a dirty victim
   is written to memory with WUSER set on that beat. A clean victim is dropped,
   so the next read of the line gets memory's data.
-- Errors in a slice's line buffer pool are logged as ErrDataCorr and
-  ErrDataUncorr. Errors in the reorder buffers of the client ports are
-  corrected or poisoned but not logged in this version.
+- Errors in a slice's line buffer pool and in the reorder buffers of the
+  client ports are logged as ErrBufCorr and ErrBufUncorr, by the slice's
+  memory interface and by the front end respectively.
 - A poisoned half of a cached line stays poisoned until a write sets all 32
   of its bytes, or until the line is dropped as a clean victim. A partial
   write into a poisoned half leaves it poisoned.
