@@ -294,9 +294,11 @@ accumulators. With largest first, a flush at least every third cycle (two
 flush cycles and one register read, since reads of the low word come at
 least three cycles apart) and four events per cycle, the worst case is the
 adversary that spreads its events evenly over the partitions not yet flushed,
-and that keeps an accumulator below about 12 x H(32), or 49. The unit
-testbench runs that adversary against the live accumulators and saw a
-largest value of 40, and an assertion checks that no accumulator wraps.
+and that keeps an accumulator below about 12 x H(32), or 49, where H is the
+harmonic number. This is an argument, not a proof. The cfg entries of the
+unit suite (``make test``) run that adversary against the live accumulators
+and report the largest value reached, 40 with both seeds, and an assertion
+checks that no accumulator wraps.
 
 A register read of a low word reads the row in the first free cycle and adds
 the partition's accumulator in the next, and the 48-bit sum goes to the read
