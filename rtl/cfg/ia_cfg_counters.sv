@@ -50,6 +50,7 @@ module ia_cfg_counters
   // FLUSH CHOICE
   acc_t [NumParts-1:0] score;
   acc_t best_score;
+  logic flush_wanted;  // any accumulator non-zero, without waiting for the tree
   part_t best_part;
 
   // PORT
@@ -105,6 +106,8 @@ module ia_cfg_counters
       .max_o  (best_score)
   );
 
+  assign flush_wanted = |acc_q;
+
   // PORT SCHEDULE
   // A flush reads its row and writes it back in the next cycle. A register
   // read takes the first cycle with no write.
@@ -116,7 +119,7 @@ module ia_cfg_counters
     if (!write_due_q) begin
       if (request) begin
         apb_read = 1'b1;
-      end else if (best_score != '0) begin
+      end else if (flush_wanted) begin
         flush_read = 1'b1;
       end
     end
@@ -215,6 +218,7 @@ module ia_cfg_counters
   `IA_ASSERT(ReadHeld, (read_valid_i || pending_q) |=> $stable(read_part_i) && $stable(read_kind_i))
   `IA_ASSERT(WriteFollowsFlush, flush_read |=> write_due_q && !flush_read && !apb_read)
   `IA_ASSERT(ReadWaitsOneCycle, pending_q |-> apb_read)
+  `IA_ASSERT(FlushOfNonEmpty, flush_read |-> best_score != '0)
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_stat_check
     `IA_ASSERT(HitOrMiss, !(stat_i[slice].hit && stat_i[slice].miss))
