@@ -31,4 +31,5 @@ rtl/slice/ia_slice_pipe_err.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv
 rtl/top/ia_host_port.sv
+rtl/top/ia_quota.sv
 rtl/top/ia_llc_top.sv
