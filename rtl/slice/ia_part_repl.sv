@@ -10,7 +10,9 @@ module ia_part_repl
   input  part_t                        part_i,
   input  logic         [NumWays-1:0]   excl_i,         // busy or used by an older pass
   input  quota_flags_t                 quota_i,
+  input  logic                         host_req_i,     // host request pass
   output logic                         victim_valid_o,
+  output logic                         override_o,     // victim taken from a protected partition
   output way_t                         victim_way_o,
   output logic         [NumWays-1:0]   age_mask_o,     // ways whose RRPV is aged by the row write
   output logic         [RrpvBits-1:0]  age_amount_o,
@@ -34,6 +36,7 @@ module ia_part_repl
   logic [NumWays-1:0] over_max;
   logic [NumWays-1:0] above_min;
   logic [NumWays-1:0] not_held;
+  logic [NumWays-1:0] shielded;
   logic [NumWays-1:0] eligible;
   logic               below_max;
 
@@ -47,6 +50,7 @@ module ia_part_repl
       over_max[w]  = quota_i.at_max[row_i[w].part];
       above_min[w] = !quota_i.protect[row_i[w].part];
       not_held[w]  = (row_i[w].sharers == '0);
+      shielded[w]  = !invalid[w] && !above_min[w];
       if (invalid[w]) begin
         eligible[w] = base_ok[w] && below_max;
       end else begin
@@ -54,6 +58,15 @@ module ia_part_repl
       end
     end
   end
+
+  // HOST OVERRIDE
+  // Inclusion needs the allocation of a host request, so when every usable
+  // way is held by protected partitions it takes the best of those ways.
+  logic [NumWays-1:0] candidate;
+  logic               override;
+
+  assign override  = host_req_i && (eligible == '0) && (base_ok != '0) && ((base_ok & ~shielded) == '0);
+  assign candidate = override ? base_ok : eligible;
 
   // NARROWING
   // Each step keeps the preferred subset when it is not empty, so the
@@ -69,8 +82,8 @@ module ia_part_repl
   logic [NumWays-1:0] by_rrpv;
   logic [NumWays-1:0] pick;
 
-  assign class_inv  = eligible & invalid;
-  assign class_over = eligible & ~invalid & over_max;
+  assign class_inv  = candidate & invalid;
+  assign class_over = candidate & ~invalid & over_max;
 
   always_comb begin
     if (class_inv != '0) begin
@@ -78,7 +91,7 @@ module ia_part_repl
     end else if (class_over != '0) begin
       by_class = class_over;
     end else begin
-      by_class = eligible;
+      by_class = candidate;
     end
   end
 
@@ -118,7 +131,8 @@ module ia_part_repl
     end
   end
 
-  assign victim_valid_o = (eligible != '0);
+  assign victim_valid_o = (candidate != '0);
+  assign override_o     = override;
 
   // RRIP AGEING
   // Every valid candidate moves up by the distance of the victim to the top
@@ -130,7 +144,7 @@ module ia_part_repl
   assign victim_rrpv    = row_i[victim_way_o].rrpv;
   assign victim_invalid = row_i[victim_way_o].state == StI;
   assign age_amount_o   = (victim_valid_o && !victim_invalid) ? RrpvTop - victim_rrpv : '0;
-  assign age_mask_o     = eligible & ~invalid & ~pick;
+  assign age_mask_o     = candidate & ~invalid & ~pick;
 
   // OCCUPANCY COUNTERS
   occ_count_t [NumParts-1:0] occ_q;
@@ -156,11 +170,13 @@ module ia_part_repl
   // The pipe presents a row only with a pass in S2; checks skip idle cycles.
   logic choice_known;
 
-  assign choice_known = !$isunknown({row_i, part_i, excl_i, quota_i});
+  assign choice_known = !$isunknown({row_i, part_i, excl_i, quota_i, host_req_i});
 
   `IA_ASSERT(PickOneHot, choice_known |-> $onehot0(pick))
-  `IA_ASSERT(PickWhenEligible, choice_known |-> (eligible != '0) == (pick != '0))
-  `IA_ASSERT(PickIsEligible, choice_known |-> (pick & ~eligible) == '0)
+  `IA_ASSERT(PickWhenCandidate, choice_known |-> (candidate != '0) == (pick != '0))
+  `IA_ASSERT(PickIsCandidate, choice_known |-> (pick & ~candidate) == '0)
+  `IA_ASSERT(OverrideOnlyForHost, choice_known && override_o |-> host_req_i)
+  `IA_ASSERT(OverrideTakesProtected, choice_known && override_o |-> (pick & ~shielded) == '0)
 `endif
   `IA_ASSERT(NoCounterUnderflow,
              dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i) |-> occ_q[dec_part_i] != '0)

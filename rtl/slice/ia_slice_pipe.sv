@@ -402,6 +402,7 @@ module ia_slice_pipe
   logic             p2_read;
   logic             p2_stash;
   logic             victim_valid;
+  logic             repl_override;
   way_t             victim_way;
   logic [NumWays-1:0] age_mask;
   logic [RrpvBits-1:0] age_amount;
@@ -437,7 +438,9 @@ module ia_slice_pipe
     .part_i        (p2_req_q.part),
     .excl_i        (p2_excl_q),
     .quota_i       (quota_i),
+    .host_req_i    (1'b0),
     .victim_valid_o(victim_valid),
+    .override_o    (repl_override),
     .victim_way_o  (victim_way),
     .age_mask_o    (age_mask),
     .age_amount_o  (age_amount),
@@ -477,6 +480,30 @@ module ia_slice_pipe
   tag_entry_t    new_entry;
   logic          miss_alloc;
 
+  // stash decision and quota events
+  trk_kind_e stash_kind;
+  logic      stash_binv;
+  stash_wt_e stash_wt;
+  logic      quota_override;
+
+  ia_stash_engine u_stash (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (p2_client && p2_stash),
+    .done_i        (do_alloc),
+    .part_i        (p2_req_q.part),
+    .row_i         (p2_row_q),
+    .hit_i         (p2_hit_q),
+    .hit_way_i     (p2_hit_way_q),
+    .victim_valid_i(victim_valid),
+    .at_max_i      (quota_i.at_max[p2_req_q.part]),
+    .kind_o        (stash_kind),
+    .binv_o        (stash_binv),
+    .wt_o          (stash_wt)
+  );
+
+  assign quota_override = do_alloc && miss_alloc && repl_override;
+
   always_comb begin
     kind        = TrkReadMiss;
     need_trk    = 1'b0;
@@ -507,6 +534,10 @@ module ia_slice_pipe
       end else begin
         kind = TrkWriteThrough;
       end
+    end
+    if (p2_stash) begin
+      kind      = stash_kind;
+      need_fill = 1'b0;
     end
   end
 
@@ -841,7 +872,7 @@ module ia_slice_pipe
   wire unused_ok;
 
   assign unused_ok = ^{rq_count, ack_count, p2_inst_q.set, p2_inst_q.part, victim_entry.sharers,
-                       victim_entry.owner, victim_entry.rrpv, victim_entry.disabled,
+                       stash_binv, stash_wt, quota_override, victim_entry.owner, victim_entry.rrpv, victim_entry.disabled,
                        victim_entry.reserved};
 
   // ===========================================================================

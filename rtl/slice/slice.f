@@ -8,6 +8,7 @@ rtl/slice/ia_mem_if.sv
 rtl/slice/ia_tracker.sv
 rtl/slice/ia_miss_path.sv
 rtl/slice/ia_part_repl.sv
+rtl/slice/ia_stash_engine.sv
 rtl/slice/ia_retry_queue.sv
 rtl/slice/ia_slice_pipe_rsp.sv
 rtl/slice/ia_slice_pipe_err.sv

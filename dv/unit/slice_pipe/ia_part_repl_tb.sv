@@ -12,7 +12,9 @@ module ia_part_repl_tb;
   part_t                       part;
   logic         [NumWays-1:0]  excl;
   quota_flags_t                quota;
+  logic                        host_req;
   logic                        victim_valid;
+  logic                        override;
   way_t                        victim_way;
   logic         [NumWays-1:0]  age_mask;
   logic         [RrpvBits-1:0] age_amount;
@@ -29,7 +31,9 @@ module ia_part_repl_tb;
     .part_i        (part),
     .excl_i        (excl),
     .quota_i       (quota),
+    .host_req_i    (host_req),
     .victim_valid_o(victim_valid),
+    .override_o    (override),
     .victim_way_o  (victim_way),
     .age_mask_o    (age_mask),
     .age_amount_o  (age_amount),
@@ -46,17 +50,41 @@ module ia_part_repl_tb;
   int errors;
   int chosen_by_class[3];
   int none_eligible;
+  int overrides;
+  int host_waits;
 
   // REFERENCE
   // A way is a candidate when it is usable and the quota rules allow it.
   // Candidates are ranked by (class, not held by a host, RRPV) and the
-  // lowest way wins a tie.
-  function automatic bit ref_eligible(int w);
+  // lowest way wins a tie. A host request whose usable ways all belong to
+  // protected partitions takes the best of them and flags the override.
+  function automatic bit ref_usable(int w);
     tag_entry_t e = row[w];
-    if (excl[w] || e.disabled || e.state == StP) return 1'b0;
+    return !(excl[w] || e.disabled || e.state == StP);
+  endfunction
+
+  function automatic bit ref_quota_ok(int w);
+    tag_entry_t e = row[w];
+    if (!ref_usable(w)) return 1'b0;
     if (e.state == StI) return !quota.at_max[part];
     if (e.part == part) return 1'b1;
-    return !quota.at_max[part] && !quota.at_min[e.part];
+    return !quota.at_max[part] && !quota.protect[e.part];
+  endfunction
+
+  function automatic bit ref_override();
+    bit any_usable = 1'b0;
+    if (!host_req) return 1'b0;
+    for (int w = 0; w < NumWays; w++) begin
+      if (ref_quota_ok(w)) return 1'b0;
+      if (!ref_usable(w)) continue;
+      any_usable = 1'b1;
+      if (row[w].state == StI || !quota.protect[row[w].part]) return 1'b0;
+    end
+    return any_usable;
+  endfunction
+
+  function automatic bit ref_eligible(int w);
+    return ref_override() ? ref_usable(w) : ref_quota_ok(w);
   endfunction
 
   function automatic int ref_rank(int w);
@@ -86,6 +114,12 @@ module ia_part_repl_tb;
     int              exp_amount;
     logic [NumWays-1:0] exp_mask;
     exp_way = ref_victim();
+    if (override !== ref_override()) begin
+      errors++;
+      $error("row %0d: override %0b expected %0b (host request %0b)", n, override, ref_override(), host_req);
+    end
+    if (ref_override()) overrides++;
+    if (host_req && exp_way < 0) host_waits++;
     if (victim_valid !== (exp_way >= 0)) begin
       errors++;
       $error("row %0d: victim_valid %0b expected %0b", n, victim_valid, exp_way >= 0);
@@ -134,9 +168,25 @@ module ia_part_repl_tb;
     end
     part = part_t'($urandom_range(parts - 1));
     for (int p = 0; p < NumParts; p++) begin
-      quota.at_max[p] = ($urandom_range(99) < p_quota);
-      quota.at_min[p] = ($urandom_range(99) < p_quota);
+      quota.at_max[p]  = ($urandom_range(99) < p_quota);
+      quota.protect[p] = ($urandom_range(99) < p_quota);
     end
+    host_req = ($urandom_range(3) == 0);
+  endtask
+
+  // A set whose valid ways all belong to protected partitions other than the
+  // requester's, some of them busy, the shape in which only a host request
+  // may allocate.
+  task automatic protected_row();
+    random_row(0, 15, 40, 25, 0, 32);
+    part = part_t'($urandom_range(NumParts - 1));
+    for (int w = 0; w < NumWays; w++) begin
+      if (row[w].part == part) row[w].part = part + 1'b1;
+      if ($urandom_range(99) < 90) quota.protect[row[w].part] = 1'b1;
+      if ($urandom_range(99) < 5) row[w].state = StI;
+    end
+    quota.at_max[part] = ($urandom_range(3) == 0);
+    host_req = ($urandom_range(1) == 0);
   endtask
 
   // COUNTERS
@@ -167,13 +217,17 @@ module ia_part_repl_tb;
     part      = '0;
     excl      = '0;
     quota     = '0;
+    host_req  = 1'b0;
+    overrides = 0;
+    host_waits = 0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
 
     // victim choice, several mixes of states, holders and quota flags
     for (int n = 0; n < Rows; n++) begin
-      case (n % 5)
+      case (n % 6)
+        5: protected_row();
         0: random_row(20, 10, 20, 10, 0, 4);
         1: random_row(0, 20, 50, 20, 30, 4);
         2: random_row(5, 40, 80, 40, 50, 3);
@@ -186,7 +240,9 @@ module ia_part_repl_tb;
     end
     $display("victims by class: rest %0d, over maximum %0d, invalid %0d; no candidate %0d",
              chosen_by_class[0], chosen_by_class[1], chosen_by_class[2], none_eligible);
-    if (chosen_by_class[0] == 0 || chosen_by_class[1] == 0 || chosen_by_class[2] == 0 || none_eligible == 0) begin
+    $display("host requests: %0d overrides, %0d without a victim", overrides, host_waits);
+    if (chosen_by_class[0] == 0 || chosen_by_class[1] == 0 || chosen_by_class[2] == 0 || none_eligible == 0
+        || overrides == 0 || host_waits == 0) begin
       errors++;
       $error("a victim class was never exercised");
     end
