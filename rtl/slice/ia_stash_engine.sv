@@ -69,7 +69,7 @@ module ia_stash_engine
   assign wt_o = (valid_i && done_i) ? reason : WtNone;
 
   // BACK-INVALIDATE
-  assign binv_o = valid_i && hit_i && ((row_i[hit_way_i].sharers != '0) || row_i[hit_way_i].owner);
+  assign binv_o = valid_i && hit_i && (row_i[hit_way_i].sharers != '0);
 
   // ASSERTIONS
   `IA_ASSERT(DecisionKnown, done_i && valid_i |-> !$isunknown({kind_o, wt_o, binv_o}))
