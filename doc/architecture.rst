@@ -32,13 +32,17 @@ ia_fe_xbar         1          request, write-data, response and ack
 ia_slice_pipe      4          input arbitration, CAM stage, lookup, decision,
                               tag row write, retry queue, victim choice
 ia_retry_queue     4          16 entries, age-ordered replay
-ia_part_repl       4          occupancy counters, RRIP victim choice
+ia_part_repl       4          occupancy counters, RRIP victim choice with
+                              quota flags
+ia_stash_engine    4          stash decision and write-through reason
 ia_tag_array       4          8 banks, 768-bit rows, SECDED per entry
 ia_data_array      4          8 banks, 578-bit lines, SECDED per 64 bits
 ia_tracker         4          32 MSHRs, address and set CAM, waiters
 ia_mem_if          4          line buffer pool, AXI4 manager, data movers
 ia_host_port       1          host channels (held closed for now)
 ia_cfg             1          APB4 registers, tables, error logs
+ia_quota           1          partition totals, at-maximum and protected
+                              flags
 =================  =========  ==============================================
 
 Address mapping
@@ -180,6 +184,25 @@ in the set CAM's mask until the merged line is written, so no separate merge
 table is built. When no way is left, a client read is served without
 allocation and a client write or stash is written through.
 
+The quota flags enter victim choice in S2 straight from the quota unit's
+output registers. Eligibility and the three classes are masks over the 16
+ways, and each narrowing step keeps the preferred subset when it is not
+empty, so the choice is a few levels of 16-bit reductions. A host request
+pass (``host_req_i``) that finds no eligible way, with every usable way in a
+protected partition, takes the usable ways as its candidates and raises
+``override_o``. The pipeline counts an override only when the pass
+allocates.
+
+Stash passes take their tracker kind from ``ia_stash_engine`` in S2. A hit
+becomes a write hit, whose full-line merge overwrites the line, a miss with a
+victim becomes an allocation without a fill, and a miss without one a
+write-through. The engine gives the write-through reason (WtAtMax when the
+partition is at its maximum and holds no line in the set, WtNoWay otherwise)
+only for a pass that completes, and raises ``binv_o`` when the hit line has
+host sharers, for the directory engine. A stash that lacks a tracker entry or
+pool entry takes the common retry path, so resources never cause a
+write-through.
+
 Retry queue
 ~~~~~~~~~~~
 
@@ -212,6 +235,23 @@ directory engine, which is not built:
 - Host passes take the same S0 set gate as every other source (no pass to
   the set of the pass in S1), because the default run of ``pipe.m`` assumes
   it.
+
+Quota unit
+----------
+
+``ia_quota`` adds the four slice counters of each partition in one stage and
+compares the 18-bit totals with QUOTA_MIN plus the guard band and with
+QUOTA_MAX in a second. Both stages are registered, and the flags go to the
+slices from the second. We kept the unit to two stages because every stage
+adds four lines to the band. The sums of 32 partitions are built in parallel
+with no shared adder, so the path per stage is one four-input 16-bit add or
+one 19-bit comparison. The band of 11 lines follows from the two stages, as
+the interface specification derives.
+
+The unit reads a slice counter above 32,768 as zero while that slice reports
+approximate counts, because a decrement after an uncorrectable tag error can
+take a counter that never counted the way below zero. An assertion checks
+that no exact counter goes above that value.
 
 Miss path
 ---------

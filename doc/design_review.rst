@@ -95,7 +95,11 @@ the case stays open until that test exists and passes.
      - The stash target is measured with the header partition's maximum at 2
        MiB, where about 2% fall back, and the write-through counters by reason
        show it.
-     - Not yet written (the stash target test needs the quota unit).
+     - Unit test ``stash_engine`` (write-through only without an eligible
+       way, reason WtAtMax only at the maximum with no line of the partition
+       in the set). The top-level stash target test with a 2 MiB maximum and
+       the counters by reason are not yet written (the counters are not
+       built).
    * - DR6
      - high
      - A double-bit tag error cancels and replays the pass, the row cannot be
@@ -137,7 +141,10 @@ the case stays open until that test exists and passes.
        counted. The specification states this as the only case in which a
        partition drops below its minimum. A way per set reserved for host
        partitions would cost capacity in every set and was not taken.
-     - Not yet written (needs the directory engine and the quota unit).
+     - Unit test ``part_repl`` (a host request whose usable ways are all
+       protected takes the best of them and raises the override, a client
+       request in the same set does not). Top-level test not yet written
+       (needs host request passes in the slice pipeline).
    * - DR10
      - high
      - A single-ported pool is touched four times per stash beat (ingress,
@@ -164,7 +171,11 @@ the case stays open until that test exists and passes.
        at-maximum and protected flags per partition. Protection includes a
        guard band that covers the allocations made during the broadcast
        delay.
-     - Not yet written (quota unit not built).
+     - Unit test ``quota``, whose closed loop of four slices allocating a
+       line each per cycle takes a victim partition down to exactly its
+       minimum and an aggressor to exactly the band over its maximum, and
+       never further. Unit test ``part_repl`` (eligibility with the flags).
+       Top-level test not yet written.
    * - DR12
      - high
      - Line registers at the crossbar, write data assembly in every port,

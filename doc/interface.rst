@@ -824,42 +824,83 @@ it never bypasses the cache. A miss that needs a victim buffer or
 back-invalidate credits while none is free also waits, for every kind of
 requester.
 
-Partitions and quotas (not yet built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Partitions and quotas
+~~~~~~~~~~~~~~~~~~~~~
 
-The quota unit is not built in this version, so partitions are unconstrained.
-Each partition counts as below its maximum and above its minimum, and the
-partition only labels the lines for the occupancy counters.
+Each partition has a minimum and a maximum quota in lines of the whole cache,
+set in QUOTA_MIN and QUOTA_MAX (see Quotas under Registers). The quota unit
+adds the four slice counters of each partition and sends every slice two
+flags per partition:
 
-Once the quota unit is built the following rules will apply:
+- at maximum, while the total is at or above QUOTA_MAX,
+- protected, while QUOTA_MIN is not zero and the total is at or below
+  QUOTA_MIN plus the guard band of 11 lines.
 
-- Each partition has a minimum and a maximum quota, in lines, for the whole
-  cache. The quota unit adds the four slice counters and tells each slice
-  which partitions are at or above their maximum and which are protected.
-- A partition is protected while its total is at or below its minimum plus a
-  guard band that covers the allocations of all slices during the broadcast
-  delay. The band will be stated with the quota registers.
-- A way is eligible as a victim for a request of partition *p* when it belongs
-  to *p*, or when *p* is below its maximum and the way's partition is not
-  protected. Invalid ways are eligible only while *p* is below its maximum.
-  The order above then applies.
-- No partition drops below its minimum, with one exception. A host request
-  for which every unlocked way is protected takes the best of them, and a
-  status counter records the override.
-- A partition may overshoot its maximum by at most the guard band, and
+A change of a slice counter reaches the flags two cycles later, and a new
+quota value one cycle after the register holds it. With the reset values no
+partition is protected, and a partition is at its maximum only when it holds
+every line of the full build, so software that leaves the registers alone
+gets unconstrained partitions.
+
+The guard band covers the lines that can leave a partition before its flag
+changes. Each slice allocates at most one line per cycle and so takes at most
+one line from a partition per cycle. A decision in cycle *t* reads flags made
+from the counters as they stood after cycle *t* - 3, so the allocations of
+cycles *t* - 2, *t* - 1 and *t* are missing from them, at most 12 lines for
+the four slices. A partition that is not protected holds at least its minimum
+plus 12 lines in the flags and at least its minimum after those allocations.
+The band is therefore 4 x 3 - 1 = 11 lines. The same count bounds the
+overshoot of a maximum.
+
+Victim choice follows these rules:
+
+- A way is eligible for a request of partition *p* when it is usable (see
+  Replacement) and it belongs to *p*, or *p* is not at its maximum and the
+  way's partition is not protected. Invalid ways are eligible only while *p*
+  is not at its maximum. The order of Replacement then applies, and its
+  second class holds the ways of partitions at their maximum.
+- A client request never takes a way of another partition that is protected,
+  so no partition drops below its minimum through client traffic.
+- A host request for which no way is eligible, and whose usable ways all
+  hold lines of protected partitions, takes the best of those ways in the
+  same order, and the slice reports a quota override. This is the only case
+  in which a partition drops below its minimum. It can also take *p* over its
+  maximum by more than the band.
+- A partition can exceed its maximum by at most the guard band through
+  allocation. Its lines are then in the second class of every set, so
   replacement takes the excess back first.
-- Lowering a quota never evicts lines by itself. Fills already allocated stay
-  and later allocations bring the partition back down.
+- Writing a quota never evicts a line by itself. After a maximum is lowered,
+  the lines already allocated stay, the partition replaces only its own lines
+  and its excess goes first when other partitions miss. A minimum raised
+  above the present total protects the lines the partition holds.
+
+After an uncorrectable tag error a slice decrements the counter of the
+partition named by the damaged entry, and STATUS.OCC_APPROX is set. That
+counter can then be one line off per damaged entry, and a decrement of a
+counter that never counted the way can take it below zero. The quota unit
+reads a counter of such a slice that is above 32,768 lines, the capacity of a
+full-size slice, as zero, and otherwise keeps computing the flags from the
+counters. Until reset the minimum and maximum therefore hold against the
+counted lines, not against a recount of the tags.
 
 Stash
 ~~~~~
 
-A stash allocates its line without reading memory and marks it dirty. A stash
-that hits overwrites the line. A stash writes through to memory only when the
-set has no eligible way or, once quotas are built, when its partition is at
-its maximum and the set holds none of its lines. It does not write through for
-lack of a tracker entry or buffer, and waits instead. Stashes that write
-through are counted by reason.
+A stash allocates its line without reading memory and marks it dirty. A stash that hits overwrites the line, and when a
+host holds that line its copies are back-invalidated first. A stash that
+misses is written through to memory in two cases, each counted by its
+reason:
+
+=========== ==================================================================
+Reason      Condition
+=========== ==================================================================
+WtAtMax     The partition is at its maximum and the set holds none of its
+            lines (pending, clean or dirty)
+WtNoWay     Any other case in which the set has no eligible way
+=========== ==================================================================
+
+A stash never writes through for lack of a tracker entry or a buffer. It
+waits in the retry queue instead.
 
 Errors
 ------
@@ -1335,7 +1376,6 @@ Not built in this version
 -------------------------
 
 - The host directory engine. The host port stays silent as described above.
-- The quota unit. Partitions are unconstrained.
 - Maintenance operations (clean and invalidate by address range or by
   partition), the per-partition hit and miss counters, the stash write-through
   counters and the quota override counter.

@@ -276,10 +276,16 @@ module ia_llc_top
     .irq_o        (irq_o)
   );
 
-  // Quota bounds are used by the quota unit.
-  logic unused_quota;
-  assign quota = '0;
-  assign unused_quota = ^{quota_min, quota_max};
+  // QUOTAS
+  ia_quota u_quota (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .occ_i       (occ),
+    .occ_approx_i(occ_approx),
+    .quota_min_i (quota_min),
+    .quota_max_i (quota_max),
+    .flags_o     (quota)
+  );
 
   // The host-agent partition map is used by the directory engine.
   logic unused_agent_part;
