@@ -239,14 +239,16 @@ directory engine, which is not built:
 Quota unit
 ----------
 
-``ia_quota`` adds the four slice counters of each partition in one stage and
-compares the 18-bit totals with QUOTA_MIN plus the guard band and with
-QUOTA_MAX in a second. Both stages are registered, and the flags go to the
-slices from the second. We kept the unit to two stages because every stage
-adds four lines to the band. The sums of 32 partitions are built in parallel
-with no shared adder, so the path per stage is one four-input 16-bit add or
-one 19-bit comparison. The band of 11 lines follows from the two stages, as
-the interface specification derives.
+``ia_quota`` adds the four slice counters of each partition and compares the
+18-bit total with QUOTA_MIN plus the guard band and with QUOTA_MAX in one
+cycle, and the flags go to the slices from its only register stage. The 32
+sums are built in parallel, so the path is one four-input 16-bit add and a
+19-bit comparison. Every further stage would add four lines to the band and
+576 flops for the registered totals, so we kept one. ``make synth-unit
+UNIT=ia_quota`` gives 64 flops and 6,947 cells, with the 360 MHz clock met by
+155 ps in the estimate of the layout, after the quarter period that the
+constraints give the wires from the slices. The band of 7 lines follows from
+the single stage, as the interface specification derives.
 
 The unit reads a slice counter above 32,768 as zero while that slice reports
 approximate counts, because a decrement after an uncorrectable tag error can

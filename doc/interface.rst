@@ -834,10 +834,10 @@ flags per partition:
 
 - at maximum, while the total is at or above QUOTA_MAX,
 - protected, while QUOTA_MIN is not zero and the total is at or below
-  QUOTA_MIN plus the guard band of 11 lines.
+  QUOTA_MIN plus the guard band of 7 lines.
 
-A change of a slice counter reaches the flags two cycles later, and a new
-quota value one cycle after the register holds it. With the reset values no
+A change of a slice counter or of a quota register reaches the flags one
+cycle later. With the reset values no
 partition is protected, and a partition is at its maximum only when it holds
 every line of the full build, so software that leaves the registers alone
 gets unconstrained partitions.
@@ -845,12 +845,12 @@ gets unconstrained partitions.
 The guard band covers the lines that can leave a partition before its flag
 changes. Each slice allocates at most one line per cycle and so takes at most
 one line from a partition per cycle. A decision in cycle *t* reads flags made
-from the counters as they stood after cycle *t* - 3, so the allocations of
-cycles *t* - 2, *t* - 1 and *t* are missing from them, at most 12 lines for
-the four slices. A partition that is not protected holds at least its minimum
-plus 12 lines in the flags and at least its minimum after those allocations.
-The band is therefore 4 x 3 - 1 = 11 lines. The same count bounds the
-overshoot of a maximum.
+from the counters as they stood after cycle *t* - 2, so the allocations of
+cycles *t* - 1 and *t* are missing from them, at most 8 lines for the four
+slices. A partition that is not protected holds at least its minimum plus 8
+lines in the flags and at least its minimum after those allocations. The
+band is therefore 4 x 2 - 1 = 7 lines. The same count bounds the overshoot
+of a maximum.
 
 Victim choice follows these rules:
 

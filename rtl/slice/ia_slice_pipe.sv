@@ -872,8 +872,8 @@ module ia_slice_pipe
   wire unused_ok;
 
   assign unused_ok = ^{rq_count, ack_count, p2_inst_q.set, p2_inst_q.part, victim_entry.sharers,
-                       stash_binv, stash_wt, quota_override, victim_entry.owner, victim_entry.rrpv, victim_entry.disabled,
-                       victim_entry.reserved};
+                       victim_entry.owner, victim_entry.rrpv, victim_entry.disabled,
+                       victim_entry.reserved, stash_binv, stash_wt, quota_override};
 
   // ===========================================================================
   // ASSERTIONS

@@ -19,12 +19,12 @@ module ia_quota
 
   `include "ia_assert.svh"
 
-  // Flags lag the slice counters by the two register stages below. In that
-  // time, and in the cycle of the decision that reads them, every slice can
-  // move one line, so the band is the lines four slices move in three cycles
-  // less one.
-  localparam int unsigned FlagStages = 2;
-  localparam int unsigned GuardBand  = NumSlices * (FlagStages + 1) - 1;  // 11 lines
+  // A slice counter moves at the edge after its decision and the flags at the
+  // next edge, so a decision misses the lines moved in its own cycle and the
+  // cycle before. Four slices move at most eight lines in those two cycles,
+  // and the band is one less.
+  localparam int unsigned FlagStages = 1;
+  localparam int unsigned GuardBand  = NumSlices * (FlagStages + 1) - 1;  // 7 lines
 
   localparam int unsigned TotalBits  = $bits(occ_count_t) + SliceBits;
   localparam int unsigned LimitBits  = QuotaBits + 1;
@@ -34,14 +34,13 @@ module ia_quota
   typedef logic [LimitBits-1:0] limit_t;
 
   // ===========================================================================
-  // STAGE 1 SUM
+  // SUM
   // ===========================================================================
   // After an uncorrectable tag error a slice may have decremented a counter
   // that never counted the damaged way, so an approximate counter can wrap
   // below zero. A value above the lines of a slice is read as zero then.
   occ_count_t [NumSlices-1:0][NumParts-1:0] occ_used;
-  total_t     [NumParts-1:0]                total_d;
-  total_t     [NumParts-1:0]                total_q;
+  total_t     [NumParts-1:0]                total;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -57,35 +56,27 @@ module ia_quota
 
   always_comb begin
     for (int unsigned p = 0; p < NumParts; p++) begin
-      total_d[p] = '0;
+      total[p] = '0;
       for (int unsigned s = 0; s < NumSlices; s++) begin
-        total_d[p] += total_t'(occ_used[s][p]);
+        total[p] += total_t'(occ_used[s][p]);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      total_q <= '0;
-    end else begin
-      total_q <= total_d;
-    end
-  end
-
   // ===========================================================================
-  // STAGE 2 COMPARE
+  // COMPARE
   // ===========================================================================
   // A minimum of zero needs no band, which keeps a block with reset quotas
   // free of protected partitions.
-  quota_flags_t flags_d;
-  quota_flags_t flags_q;
+  quota_flags_t                flags_d;
+  quota_flags_t                flags_q;
   limit_t       [NumParts-1:0] floor_limit;
 
   always_comb begin
     for (int unsigned p = 0; p < NumParts; p++) begin
-      floor_limit[p]    = limit_t'(quota_min_i[p]) + limit_t'(GuardBand);
-      flags_d.at_max[p] = limit_t'(total_q[p]) >= limit_t'(quota_max_i[p]);
-      flags_d.protect[p] = (quota_min_i[p] != '0) && (limit_t'(total_q[p]) <= floor_limit[p]);
+      floor_limit[p]     = limit_t'(quota_min_i[p]) + limit_t'(GuardBand);
+      flags_d.at_max[p]  = limit_t'(total[p]) >= limit_t'(quota_max_i[p]);
+      flags_d.protect[p] = (quota_min_i[p] != '0) && (limit_t'(total[p]) <= floor_limit[p]);
     end
   end
 

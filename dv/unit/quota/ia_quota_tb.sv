@@ -5,9 +5,9 @@ module ia_quota_tb;
   localparam int unsigned Watchdog = 400000;
 
   // Rules as the specification states them. The band is what four slices
-  // can allocate in the three cycles between a counter change and the last
+  // can allocate in the two cycles between a counter change and the last
   // decision that does not see it, less one.
-  localparam int Band       = 11;
+  localparam int Band       = 7;
   localparam int SliceLines = 32768;
   localparam int ResetMax   = 131072;
 
@@ -54,10 +54,10 @@ module ia_quota_tb;
     return (min > 0) && (total <= min + Band);
   endfunction
 
-  // The flags of cycle t come from the counters of cycle t-2 and the quota
-  // registers of cycle t-1.
-  occ_count_t [NumSlices-1:0][NumParts-1:0] occ_seen[2];
-  logic       [NumSlices-1:0]               approx_seen[2];
+  // The flags of cycle t come from the counters and quota registers of
+  // cycle t-1.
+  occ_count_t [NumSlices-1:0][NumParts-1:0] occ_seen;
+  logic       [NumSlices-1:0]               approx_seen;
   quota_t     [NumParts-1:0]                min_seen;
   quota_t     [NumParts-1:0]                max_seen;
   int                                       history;
@@ -76,10 +76,8 @@ module ia_quota_tb;
     if (!rst_n) begin
       history <= 0;
     end else begin
-      occ_seen[1]    <= occ_seen[0];
-      approx_seen[1] <= approx_seen[0];
-      occ_seen[0]    <= occ;
-      approx_seen[0] <= approx;
+      occ_seen       <= occ;
+      approx_seen    <= approx;
       min_seen       <= quota_min;
       max_seen       <= quota_max;
       history        <= (history < 3) ? history + 1 : history;
@@ -87,12 +85,12 @@ module ia_quota_tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && check_on && history >= 2) begin
+    if (rst_n && check_on && history >= 1) begin
       for (int p = 0; p < NumParts; p++) begin
         int total;
         bit exp_max;
         bit exp_protect;
-        total       = model_total(occ_seen[1], approx_seen[1], p);
+        total       = model_total(occ_seen, approx_seen, p);
         exp_max     = model_at_max(total, int'(max_seen[p]));
         exp_protect = model_protect(total, int'(min_seen[p]));
         checks++;
@@ -110,8 +108,8 @@ module ia_quota_tb;
         if (total == int'(max_seen[p])) cov_max_edge_in++;
         if (total + 1 == int'(max_seen[p])) cov_max_edge_out++;
         for (int s = 0; s < NumSlices; s++) begin
-          if (approx_seen[1][s] && int'(occ_seen[1][s][p]) > SliceLines) cov_wrapped++;
-          if (approx_seen[1][s] && int'(occ_seen[1][s][p]) == SliceLines) cov_approx_edge++;
+          if (approx_seen[s] && int'(occ_seen[s][p]) > SliceLines) cov_wrapped++;
+          if (approx_seen[s] && int'(occ_seen[s][p]) == SliceLines) cov_approx_edge++;
         end
       end
     end
@@ -277,7 +275,7 @@ module ia_quota_tb;
     for (int n = 0; n < 2000; n++) begin
       random_counts((n % 3 == 0) ? 40 : SliceLines);
       quotas_near_totals();
-      hold(3);
+      hold(2);
     end
 
     // register writes in mid-traffic: counts walk a line at a time while the
