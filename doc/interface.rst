@@ -837,10 +837,9 @@ flags per partition:
   QUOTA_MIN plus the guard band of 7 lines.
 
 A change of a slice counter or of a quota register reaches the flags one
-cycle later. With the reset values no
-partition is protected, and a partition is at its maximum only when it holds
-every line of the full build, so software that leaves the registers alone
-gets unconstrained partitions.
+cycle later. With the reset values no partition is protected, and a
+partition is at its maximum only when it holds every line of the full build,
+so software that leaves the registers alone gets unconstrained partitions.
 
 The guard band covers the lines that can leave a partition before its flag
 changes. Each slice allocates at most one line per cycle and so takes at most
@@ -886,10 +885,10 @@ counted lines, not against a recount of the tags.
 Stash
 ~~~~~
 
-A stash allocates its line without reading memory and marks it dirty. A stash that hits overwrites the line, and when a
-host holds that line its copies are back-invalidated first. A stash that
-misses is written through to memory in two cases, each counted by its
-reason:
+A stash allocates its line without reading memory and marks it dirty. A
+stash that hits overwrites the line, and when a host holds that line its
+copies are back-invalidated first. A stash that misses is written through to
+memory in two cases, each counted by its reason:
 
 =========== ==================================================================
 Reason      Condition
