@@ -97,9 +97,12 @@ the case stays open until that test exists and passes.
        show it.
      - Unit test ``stash_engine`` (write-through only without an eligible
        way, reason WtAtMax only at the maximum with no line of the partition
-       in the set). The top-level stash target test with a 2 MiB maximum and
-       the counters by reason are not yet written (the counters are not
-       built).
+       in the set). Top-level tests ``stash_wt_reasons`` (each reason forced,
+       and a stash at the maximum beside its partition's line replaces it)
+       and ``stash_no_fallback`` (stashes behind full trackers and pools wait
+       and none reaches memory). Both fail on their counter checks until the
+       write-through counters are built. The stash target with a 2 MiB
+       maximum is not yet measured.
    * - DR6
      - high
      - A double-bit tag error cancels and replays the pass, the row cannot be
@@ -143,8 +146,9 @@ the case stays open until that test exists and passes.
        partitions would cost capacity in every set and was not taken.
      - Unit test ``part_repl`` (a host request whose usable ways are all
        protected takes the best of them and raises the override, a client
-       request in the same set does not). Top-level test not yet written
-       (needs host request passes in the slice pipeline).
+       request in the same set does not). Top-level test
+       ``quota_override``, whose client half passes and whose host half
+       fails until host requests reach the slice pipeline.
    * - DR10
      - high
      - A single-ported pool is touched four times per stash beat (ingress,
@@ -175,7 +179,9 @@ the case stays open until that test exists and passes.
        line each per cycle takes a victim partition down to exactly its
        minimum and an aggressor to exactly the band over its maximum, and
        never further. Unit test ``part_repl`` (eligibility with the flags).
-       Top-level test not yet written.
+       Top-level tests ``quota_guard`` (unevenly spread victim under a
+       streaming aggressor) and ``quota_lower`` (a maximum lowered under
+       fills in flight evicts nothing, and the excess goes first).
    * - DR12
      - high
      - Line registers at the crossbar, write data assembly in every port,
