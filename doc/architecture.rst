@@ -18,6 +18,7 @@ only explains how.
                  ▲          ▲          ▲          ▲
                  └──── ia_host_port (closed) ─────┘
    APB ──► ia_cfg (tables, logs, interrupt) ──► every slice and the front end
+   slice counters, quotas ──► ia_quota ──► quota flags to every slice
 
 Units
 -----

@@ -1366,10 +1366,9 @@ none of its lines writes through. At a 2 MiB maximum (about four lines per
 set) such write-throughs stay near 2%.
 
 Of the stash target, ``make test`` measures the rate and prints the share of
-core reads that hit. The fallback condition and the 2 MiB maximum need the
-quota unit and the stash counters, which are not built, so the hit share is
-not yet judged. The victim partition target needs the quota unit and is not
-measured in this version.
+core reads that hit. The fallback condition needs the stash write-through
+counters, which are not built, so the hit share is not yet judged. The
+victim partition target is not measured by ``make test`` in this version.
 
 Not built in this version
 -------------------------
