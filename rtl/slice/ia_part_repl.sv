@@ -177,6 +177,8 @@ module ia_part_repl
   `IA_ASSERT(PickIsCandidate, choice_known |-> (pick & ~candidate) == '0)
   `IA_ASSERT(OverrideOnlyForHost, choice_known && override_o |-> host_req_i)
   `IA_ASSERT(OverrideTakesProtected, choice_known && override_o |-> (pick & ~shielded) == '0)
+  `IA_ASSERT(ClientKeepsMinimum, choice_known && !host_req_i |-> (pick & shielded & ~own) == '0)
+  `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max |-> (pick & invalid) == '0)
 `endif
   `IA_ASSERT(NoCounterUnderflow,
              dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i) |-> occ_q[dec_part_i] != '0)
