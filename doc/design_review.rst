@@ -101,8 +101,11 @@ the case stays open until that test exists and passes.
        and a stash at the maximum beside its partition's line replaces it)
        and ``stash_no_fallback`` (stashes behind full trackers and pools wait
        and none reaches memory). Both fail on their counter checks until the
-       write-through counters are built. The stash target with a 2 MiB
-       maximum is not yet measured.
+       write-through counters are built. Top-level test
+       ``stash_rate_loaded`` sets the header partition's maximum to four
+       lines a set, as 2 MiB is in the full build, and is a known issue,
+       because core reads fall behind the 2,000-packet window, so the hit
+       share is not judged under the stated condition.
    * - DR6
      - high
      - A double-bit tag error cancels and replays the pass, the row cannot be
