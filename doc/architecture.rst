@@ -18,6 +18,7 @@ only explains how.
                  ▲          ▲          ▲          ▲
                  └───────── ia_host_port ─────────┘
    APB ──► ia_cfg (tables, quotas, logs, counters, interrupt) ──► slices, front end
+   slice counters, quotas ──► ia_quota ──► quota flags to every slice
 
 Units
 -----
@@ -37,7 +38,9 @@ ia_dir_engine        8          directory decision of one pass (two per slice)
 ia_dir_hold          4          8 host holds with back-invalidate sender
 ia_dir_hdat          4          host data beats in 16 set-aside pool entries
 ia_retry_queue       4          16 entries, age-ordered replay
-ia_part_repl         4          occupancy counters, RRIP victim choice
+ia_part_repl         4          occupancy counters, RRIP victim choice with
+                                quota flags
+ia_stash_engine      4          stash decision and write-through reason
 ia_tag_array         4          8 banks, 768-bit rows, SECDED per entry
 ia_data_array        4          8 banks, 578-bit lines, SECDED per 64 bits
 ia_tracker           4          32 MSHRs, address and set CAM, waiters
@@ -47,6 +50,8 @@ ia_host_port         1          host link credits, inbound stores, outbound
 ia_cfg               1          APB4 registers, tables, quota registers
 ia_cfg_errlog        1          error log and first-error capture
 ia_cfg_counters      1          per-partition event counters
+ia_quota             1          partition totals, at-maximum and protected
+                                flags
 ===================  =========  ==============================================
 
 Address mapping
@@ -190,6 +195,25 @@ in the set CAM's mask until the merged line is written, so no separate merge
 table is built. When no way is left, a client read is served without
 allocation and a client write or stash is written through.
 
+The quota flags enter victim choice in S2 straight from the quota unit's
+output registers. Eligibility and the three classes are masks over the 16
+ways, and each narrowing step keeps the preferred subset when it is not
+empty, so the choice is a few levels of 16-bit reductions. A host request
+pass (``host_req_i``) that finds no eligible way, with every usable way in a
+protected partition, takes the usable ways as its candidates and raises
+``override_o``. The pipeline counts an override only when the pass
+allocates.
+
+Stash passes take their tracker kind from ``ia_stash_engine`` in S2. A hit
+becomes a write hit, whose full-line merge overwrites the line, a miss with a
+victim becomes an allocation without a fill, and a miss without one a
+write-through. The engine gives the write-through reason (WtAtMax when the
+partition is at its maximum and holds no line in the set, WtNoWay otherwise)
+only for a pass that completes, and raises ``binv_o`` when the hit line has
+host sharers, for the directory engine. A stash that lacks a tracker entry or
+pool entry takes the common retry path, so resources never cause a
+write-through.
+
 Retry queue
 ~~~~~~~~~~~
 
@@ -224,6 +248,25 @@ follows:
 - Host passes take the same S0 set gate as every other source (no pass to
   the set of the pass in S1), because the default run of ``pipe.m`` assumes
   it.
+
+Quota unit
+----------
+
+``ia_quota`` adds the four slice counters of each partition and compares the
+18-bit total with QUOTA_MIN plus the guard band and with QUOTA_MAX in one
+cycle, and the flags go to the slices from its only register stage. The 32
+sums are built in parallel, so the path is one four-input 16-bit add and a
+19-bit comparison. Every further stage would add four lines to the band and
+576 flops for the registered totals, so we kept one. ``make synth-unit
+UNIT=ia_quota`` gives 64 flops and 6,947 cells, with the 360 MHz clock met by
+155 ps in the estimate of the layout, after the quarter period that the
+constraints give the wires from the slices. The band of 7 lines follows from
+the single stage, as the interface specification derives.
+
+The unit reads a slice counter above 32,768 as zero while that slice reports
+approximate counts, because a decrement after an uncorrectable tag error can
+take a counter that never counted the way below zero. An assertion checks
+that no exact counter goes above that value.
 
 Miss path
 ---------

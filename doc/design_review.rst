@@ -100,7 +100,17 @@ the case stays open until that test exists and passes.
      - The stash target is measured with the header partition's maximum at 2
        MiB, where about 2% fall back, and the write-through counters by reason
        show it.
-     - Not yet written (the stash target test needs the quota unit).
+     - Unit test ``stash_engine`` (write-through only without an eligible
+       way, reason WtAtMax only at the maximum with no line of the partition
+       in the set). Top-level tests ``stash_wt_reasons`` (each reason forced,
+       and a stash at the maximum beside its partition's line replaces it)
+       and ``stash_no_fallback`` (stashes behind full trackers and pools wait
+       and none reaches memory). Both fail on their counter checks until the
+       write-through counters are built. Top-level test
+       ``stash_rate_loaded`` sets the header partition's maximum to four
+       lines a set, as 2 MiB is in the full build, and is a known issue,
+       because core reads fall behind the 2,000-packet window, so the hit
+       share is not judged under the stated condition.
    * - DR6
      - high
      - A double-bit tag error cancels and replays the pass, the row cannot be
@@ -145,7 +155,11 @@ the case stays open until that test exists and passes.
        counted. The specification states this as the only case in which a
        partition drops below its minimum. A way per set reserved for host
        partitions would cost capacity in every set and was not taken.
-     - Not yet written (needs the directory engine and the quota unit).
+     - Unit test ``part_repl`` (a host request whose usable ways are all
+       protected takes the best of them and raises the override, a client
+       request in the same set does not). Top-level test
+       ``quota_override``, whose client half passes and whose host half
+       fails until host requests reach the slice pipeline.
    * - DR10
      - high
      - A single-ported pool is touched four times per stash beat (ingress,
@@ -172,7 +186,13 @@ the case stays open until that test exists and passes.
        at-maximum and protected flags per partition. Protection includes a
        guard band that covers the allocations made during the broadcast
        delay.
-     - Not yet written (quota unit not built).
+     - Unit test ``quota``, whose closed loop of four slices allocating a
+       line each per cycle takes a victim partition down to exactly its
+       minimum and an aggressor to exactly the band over its maximum, and
+       never further. Unit test ``part_repl`` (eligibility with the flags).
+       Top-level tests ``quota_guard`` (unevenly spread victim under a
+       streaming aggressor) and ``quota_lower`` (a maximum lowered under
+       fills in flight evicts nothing, and the excess goes first).
    * - DR12
      - high
      - Line registers at the crossbar, write data assembly in every port,

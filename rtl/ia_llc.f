@@ -29,6 +29,7 @@ rtl/slice/ia_mem_if.sv
 rtl/slice/ia_tracker.sv
 rtl/slice/ia_miss_path.sv
 rtl/slice/ia_part_repl.sv
+rtl/slice/ia_stash_engine.sv
 rtl/slice/ia_retry_queue.sv
 rtl/slice/ia_slice_pipe_rsp.sv
 rtl/slice/ia_slice_pipe_err.sv
@@ -42,4 +43,5 @@ rtl/top/ia_host_store.sv
 rtl/top/ia_host_credit.sv
 rtl/top/ia_host_out.sv
 rtl/top/ia_host_port.sv
+rtl/top/ia_quota.sv
 rtl/top/ia_llc_top.sv

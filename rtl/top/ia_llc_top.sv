@@ -347,10 +347,19 @@ module ia_llc_top
     .irq_o        (irq_o)
   );
 
-  // Quota bounds are used by the quota unit.
-  logic unused_quota;
-  assign quota = '0;
-  assign unused_quota = ^{quota_min, quota_max, host_link_up};
+  // QUOTAS
+  ia_quota u_quota (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .occ_i       (occ),
+    .occ_approx_i(occ_approx),
+    .quota_min_i (quota_min),
+    .quota_max_i (quota_max),
+    .flags_o     (quota)
+  );
+
+  logic unused_link_up;
+  assign unused_link_up = host_link_up;
 
   `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
                                                       (cl_ar_ready_o == '0) &&
