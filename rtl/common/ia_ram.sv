@@ -2,6 +2,7 @@
 module ia_ram #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
+    parameter bit          Macro = 1'b0,  // a macro even where flops would be smaller
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
@@ -154,7 +155,7 @@ module ia_ram #(
   endfunction
 
   function automatic family_e choose_family(int unsigned depth, int unsigned width);
-    if (depth * width <= 4096) return FamilyFlops;
+    if (depth * width <= 4096 && !Macro) return FamilyFlops;
     if (depth <= 64) return Family64;
     if (depth <= 128) return Family128;
     return Family256;

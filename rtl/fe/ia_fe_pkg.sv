@@ -4,8 +4,9 @@ package ia_fe_pkg;
   import ia_llc_pkg::*;
 
   // SIZES
-  localparam int unsigned SlotBits = $clog2(RobLines);  // reorder slot
-  localparam int unsigned ReadBursts = 8;  // read bursts in flight per port
+  localparam int unsigned ReadSlots = 1 << TidBits;  // reorder lines per port, one per read tag
+  localparam int unsigned SlotBits = $clog2(ReadSlots);
+  localparam int unsigned ReadBursts = ReadSlots;  // read burst queue, one macro per port
   localparam int unsigned ReadBurstBits = $clog2(ReadBursts);
   localparam int unsigned BurstBeatBits = 9;  // beats of a burst, 1..256
   localparam int unsigned LineBeatBits = 7;  // beats of a burst inside one line, 1..64
@@ -92,22 +93,21 @@ package ia_fe_pkg;
     return (span << aligned) & ('1 << lane);
   endfunction
 
-  // READ BURST TABLE ENTRY
+  // READ BURST QUEUE ENTRY
   typedef struct packed {
     logic [AxiIdWidth-1:0] id;
-    offset_t               offset;      // start address inside its line
+    offset_t               offset;  // start address inside its line
     logic [2:0]            size;
     axi_burst_e            burst;
     logic [7:0]            len;
-    slot_t                 first_slot;
   } rd_burst_t;
 
   // POSITION OF THE R STREAM
   // Lines are counted, not addressed, so the beat offset inside the line is
-  // enough even for a wrap container of several lines.
+  // enough even for a wrap container of several lines. Slots are taken and
+  // freed in ring order, so the slot of an idle cursor is that of the next burst.
   typedef struct packed {
     logic         active;
-    burst_idx_t   entry;
     slot_t        slot;
     offset_t      offset;      // address of the beat inside its line
     line_beats_t  line_left;   // beats left in this line, this one included

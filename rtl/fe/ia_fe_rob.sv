@@ -23,13 +23,14 @@ module ia_fe_rob
   input  logic                 rd_half_i,
   output logic  [BeatBits-1:0] rd_data_o,
   output logic                 rd_poison_o,
-  output logic                 rd_corrected_o
+  output logic                 rd_corrected_o,
+  output logic                 rd_uncorrected_o
 );
 
   `include "ia_assert.svh"
 
   localparam int unsigned RobBanks = BeatsPerLine * RobParity;
-  localparam int unsigned BankDepth = RobLines / RobParity;
+  localparam int unsigned BankDepth = ReadSlots / RobParity;
   localparam int unsigned BankAddrBits = $clog2(BankDepth);
   localparam int unsigned WordBits = 64;
   localparam int unsigned WordsPerBeat = BeatBits / WordBits;
@@ -193,6 +194,7 @@ module ia_fe_rob
   assign rd_data_o      = word_data;
   assign rd_poison_o    = poison_fixed || (word_double != '0);
   assign rd_corrected_o = (word_single != '0);
+  assign rd_uncorrected_o = (word_double != '0);
 
   `IA_ASSERT(LineNotRefused, wr_valid_i |-> wr_blocked != '1)
   `IA_ASSERT(

@@ -7,14 +7,15 @@ export PLATFORM        = asap7
 export SDC_FILE = $(PNR_DIR)../ia_llc.sdc
 
 # MACROS
-# Data and tag arrays, the memory interface buffers and the reorder buffers
-# of the eight client ports.
+# Data and tag arrays, the memory interface buffers, and the reorder buffers
+# and read burst queues of the eight client ports.
 PNR_MACROS = fakeram7_256x256 \
              fakeram7_256x32 \
              fakeram7_256x34 \
              fakeram7_64x256 \
              fakeram7_64x25 \
-             fakeram_64x20
+             fakeram_64x20 \
+             fakeram7_64x28
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -22,7 +22,7 @@ module fe_slice_model
   output slice_ack_t                ack_o
 );
 
-  localparam int unsigned SlotBitsTb = $clog2(RobLines);
+  localparam int unsigned SlotBitsTb = $clog2(ia_fe_pkg::ReadSlots);
 
   typedef struct {
     longint     due;
@@ -52,7 +52,7 @@ module fe_slice_model
 
   rsp_item_t            rsp_list[$];
   ack_item_t            ack_list[$];
-  bit                   read_busy[NumPorts][RobLines];
+  bit                   read_busy[NumPorts][ia_fe_pkg::ReadSlots];
   bit                   write_busy[NumPorts][1 << TidBits];
   longint               cycle;
 
@@ -124,7 +124,7 @@ module fe_slice_model
       note_free_head();
       for (int lane = 0; lane < WdLanes; lane++) lane_open[lane] = 1'b0;
       for (int port = 0; port < NumPorts; port++) begin
-        for (int slot = 0; slot < RobLines; slot++) read_busy[port][slot] = 1'b0;
+        for (int slot = 0; slot < ia_fe_pkg::ReadSlots; slot++) read_busy[port][slot] = 1'b0;
         for (int slot = 0; slot < (1 << TidBits); slot++) begin
           write_busy[port][slot] = 1'b0;
           if (SliceId == 0) wslot_lines[port][slot].delete();
@@ -274,7 +274,7 @@ module fe_slice_model
     case (req.op)
       OpRead: begin
         rsp_item_t item;
-        if (int'(req.tid) >= RobLines || read_busy[req.port][req.tid[SlotBitsTb-1:0]]) begin
+        if (int'(req.tid) >= ia_fe_pkg::ReadSlots || read_busy[req.port][req.tid[SlotBitsTb-1:0]]) begin
           tb_error($sformatf("port %0d read slot %0d reused or out of range", req.port, req.tid));
         end
         read_busy[req.port][req.tid[SlotBitsTb-1:0]] = 1'b1;

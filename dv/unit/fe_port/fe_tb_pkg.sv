@@ -47,7 +47,7 @@ package fe_tb_pkg;
   int    rob_double_half;
   int    rob_singles;
   int    rob_doubles;
-  la_t   slot_line[NumPorts][RobLines];
+  la_t   slot_line[NumPorts][ia_fe_pkg::ReadSlots];
 
   // Counters shared by the models
   int    errors;
