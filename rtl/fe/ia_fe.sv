@@ -41,7 +41,10 @@ module ia_fe
   input  slice_rsp_t [NumSlices-1:0]              sl_rsp_i,
   input  logic       [NumSlices-1:0]              sl_ack_valid_i,
   output logic       [NumSlices-1:0]              sl_ack_ready_o,
-  input  slice_ack_t [NumSlices-1:0]              sl_ack_i
+  input  slice_ack_t [NumSlices-1:0]              sl_ack_i,
+
+  // reorder buffer ECC events
+  output err_event_t err_o
 );
 
   `include "ia_assert.svh"
@@ -59,6 +62,8 @@ module ia_fe
   logic       [NumPorts-1:0][RobParity-1:0] rsp_blocked;
   logic       [NumPorts-1:0]                ack_valid;
   slice_ack_t [NumPorts-1:0]                ack;
+  logic       [NumPorts-1:0]                err_corrected;
+  logic       [NumPorts-1:0]                err_uncorrected;
 
   // PORT ENABLE
   // The ports open one cycle after reset ends, whatever init_done_i does in
@@ -113,7 +118,9 @@ module ia_fe
       .rsp_i        (rsp[port]),
       .rsp_blocked_o(rsp_blocked[port]),
       .ack_valid_i  (ack_valid[port]),
-      .ack_i        (ack[port])
+      .ack_i        (ack[port]),
+      .err_corrected_o  (err_corrected[port]),
+      .err_uncorrected_o(err_uncorrected[port])
     );
   end
 
@@ -148,6 +155,22 @@ module ia_fe
     .sl_ack_ready_o(sl_ack_ready_o),
     .sl_ack_i      (sl_ack_i)
   );
+
+  // BUFFER ERRORS
+  // Events of several ports in one cycle make one event, the uncorrectable
+  // kind first. The buffers hold no line address, so the event carries none.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o.valid <= (err_corrected != '0) || (err_uncorrected != '0);
+      err_o.kind  <= (err_uncorrected != '0) ? ErrBufUncorr :
+                     (err_corrected != '0)   ? ErrBufCorr : ErrNone;
+    end
+  end
+
+  `IA_ASSERT(ErrorKindValid, err_o.valid |-> err_o.kind inside {ErrBufCorr, ErrBufUncorr})
+  `IA_COVER(BufferErrorLogged, err_o.valid)
 
   `IA_ASSERT_INIT(SetsPowerOfTwo, (SetsPerSlice & (SetsPerSlice - 1)) == 0)
   `IA_ASSERT_INIT(PaWidthInRange, PaWidth > LineOffsetBits && PaWidth <= AxiAddrWidth)

@@ -45,7 +45,11 @@ module ia_fe_port
   input  slice_rsp_t                 rsp_i,
   output logic       [RobParity-1:0] rsp_blocked_o,
   input  logic                       ack_valid_i,
-  input  slice_ack_t                 ack_i
+  input  slice_ack_t                 ack_i,
+
+  // reorder buffer ECC events
+  output logic err_corrected_o,
+  output logic err_uncorrected_o
 );
 
   `include "ia_assert.svh"
@@ -91,7 +95,9 @@ module ia_fe_port
     .push_req_o   (rd_push_req),
     .rsp_valid_i  (rsp_valid_i),
     .rsp_i        (rsp_i),
-    .rsp_blocked_o(rsp_blocked_o)
+    .rsp_blocked_o    (rsp_blocked_o),
+    .err_corrected_o  (err_corrected_o),
+    .err_uncorrected_o(err_uncorrected_o)
   );
 
   // WRITE SIDE

@@ -86,6 +86,8 @@ module ia_llc_pnr_top
   assign init_done_o = init_done;
 
   // CLIENT FRONT END
+  err_event_t fe_err;
+
   ia_fe #(
     .SetsPerSlice(SetsPerSlice),
     .PaWidth     (PaWidth)
@@ -121,7 +123,8 @@ module ia_llc_pnr_top
     .sl_rsp_i      (sl_rsp),
     .sl_ack_valid_i(sl_ack_valid),
     .sl_ack_ready_o(sl_ack_ready),
-    .sl_ack_i      (sl_ack)
+    .sl_ack_i      (sl_ack),
+    .err_o         (fe_err)
   );
 
   // PLACED SLICE
