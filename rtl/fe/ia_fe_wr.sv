@@ -44,7 +44,7 @@ module ia_fe_wr
 
   localparam int unsigned LaBits = PaWidth - LineOffsetBits;
   localparam la_t LaMask = la_t'((64'(1) << LaBits) - 64'(1));
-  localparam int unsigned BDepth = (PortId < NumStashPorts) ? 16 : 4;  // bursts awaiting B
+  localparam int unsigned BDepth = 16;  // bursts awaiting B
   localparam int unsigned BIdxBits = $clog2(BDepth);
   localparam int unsigned WriteSlots = 1 << TidBits;
   localparam logic StashPort = (PortId < NumStashPorts);
@@ -91,6 +91,9 @@ module ia_fe_wr
   logic asm_second_q;  // second half of its line
   logic asm_revisit_q;  // rest of the first half, merged into its pool row
   logic asm_end_q;  // holds the last beat of its burst
+  logic asm_same_half_q;  // next W beat falls in this half
+  logic asm_other_half_q;  // next W beat falls in the other half of this line
+  slice_t asm_slice_q;
   part_t asm_part_q;
   logic asm_stash_q;
 
@@ -104,6 +107,7 @@ module ia_fe_wr
   logic open_end_q;
   logic open_half_q;  // half sent first
   pool_idx_t open_entry_q;
+  slice_t open_slice_q;
   logic await_second_q;  // first half sent, second still to come
   logic await_revisit_q;  // second half sent, first half to be finished
   logic zero_owed_q;  // untouched second half still to send
@@ -124,6 +128,8 @@ module ia_fe_wr
   logic [BIdxBits-1:0] bq_issue_q;
   logic [BIdxBits:0] bq_count_q;
 
+  addr_t ws_next_addr;
+  logic next_same_line;
   logic merge_next;
   logic continue_next;
   logic revisit_next;
@@ -222,14 +228,15 @@ module ia_fe_wr
   // follows as a third and last beat, which the pool merges into the row it
   // already holds. A beat that returns to a line already closed starts a new
   // line request for the same line.
-  assign merge_next = asm_valid_q && !asm_end_q && ws_valid_q && (ws_burst_q != AxiBurstFixed) &&
-                      (ws_line == asm_line_q) && (ws_half == asm_half_q);
-  assign continue_next = asm_valid_q && !asm_second_q && !asm_end_q && ws_valid_q &&
-                         (ws_burst_q != AxiBurstFixed) && (ws_line == asm_line_q) &&
-                         (ws_half != asm_half_q);
-  assign revisit_next = asm_valid_q && asm_second_q && !asm_end_q && ws_valid_q &&
-                        (ws_burst_q != AxiBurstFixed) && (ws_line == asm_line_q) &&
-                        (ws_half != asm_half_q);
+  // Where the next W beat lands is known when this one is taken, so the
+  // offer toward the crossbar comes from registers alone.
+  assign ws_next_addr = next_beat(ws_addr_q, ws_size_q, ws_burst_q, ws_len_q);
+  assign next_same_line = !ws_last && (ws_burst_q != AxiBurstFixed) &&
+                          ((ws_next_addr >> LineOffsetBits) == (ws_addr_q >> LineOffsetBits));
+
+  assign merge_next = asm_valid_q && asm_same_half_q;
+  assign continue_next = asm_valid_q && !asm_second_q && asm_other_half_q;
+  assign revisit_next = asm_valid_q && asm_second_q && asm_other_half_q;
   assign asm_first = !asm_second_q && !asm_revisit_q;
   assign asm_last = (asm_second_q && !revisit_next) || asm_revisit_q;
   assign asm_sendable = asm_valid_q && !merge_next;
@@ -255,14 +262,14 @@ module ia_fe_wr
   always_comb begin
     wd_o       = '0;
     wd_valid_o = 1'b0;
-    wd_slice_o = slice_of(open_line_q);
+    wd_slice_o = open_slice_q;
     if (zero_owed_q) begin
       wd_valid_o = !wreq_valid_q && slots_free;
       wd_o.half  = !open_half_q;
       wd_o.last  = 1'b1;
     end else if (asm_sendable) begin
       wd_valid_o = !asm_last || (!wreq_valid_q && slots_free);
-      wd_slice_o = slice_of(asm_line_q);
+      wd_slice_o = asm_slice_q;
       wd_o.data  = asm_data_q;
       wd_o.strb  = asm_strb_q;
       wd_o.half  = asm_half_q;
@@ -286,6 +293,9 @@ module ia_fe_wr
       asm_second_q    <= 1'b0;
       asm_revisit_q   <= 1'b0;
       asm_end_q       <= 1'b0;
+      asm_same_half_q  <= 1'b0;
+      asm_other_half_q <= 1'b0;
+      asm_slice_q     <= '0;
       asm_part_q      <= '0;
       asm_stash_q     <= 1'b0;
       asm_strb_q      <= '0;
@@ -301,6 +311,7 @@ module ia_fe_wr
       open_end_q      <= 1'b0;
       open_half_q     <= 1'b0;
       open_entry_q    <= '0;
+      open_slice_q    <= '0;
     end else begin
       // first beat of a line has left
       if (asm_sent && asm_first) begin
@@ -313,6 +324,7 @@ module ia_fe_wr
         open_end_q   <= asm_end_q;
         open_half_q  <= asm_half_q;
         open_entry_q <= wd_entry_i;
+        open_slice_q <= asm_slice_q;
         if (continue_next) begin
           await_second_q <= 1'b1;
         end else begin
@@ -330,13 +342,18 @@ module ia_fe_wr
       if (asm_sent && !w_take) asm_valid_q <= 1'b0;
 
       if (w_take) begin
-        asm_valid_q <= 1'b1;
-        asm_end_q   <= ws_last;
+        asm_valid_q      <= 1'b1;
+        asm_end_q        <= ws_last;
+        asm_same_half_q  <= next_same_line &&
+                            (ws_next_addr[LineOffsetBits-1] == ws_addr_q[LineOffsetBits-1]);
+        asm_other_half_q <= next_same_line &&
+                            (ws_next_addr[LineOffsetBits-1] != ws_addr_q[LineOffsetBits-1]);
         if (merge_next) begin
           asm_strb_q <= asm_strb_q | w_strb;
         end else begin
           asm_strb_q      <= w_strb;
           asm_line_q      <= ws_line;
+          asm_slice_q     <= slice_of(ws_line);
           asm_half_q      <= ws_half;
           asm_part_q      <= ws_part_q;
           asm_stash_q     <= ws_stash_q;
@@ -469,6 +486,10 @@ module ia_fe_wr
       w_take && await_revisit_q && !merge_next |-> ws_line == open_line_q && ws_half == open_half_q)
   `IA_ASSERT(RevisitEndsBurst, asm_valid_q && asm_revisit_q |-> !continue_next)
   `IA_ASSERT(RevisitOnlyInWrap, revisit_next |-> ws_burst_q == AxiBurstWrap)
+  `IA_ASSERT(MergeMatchesStepper,
+             merge_next |-> ws_valid_q && ws_line == asm_line_q && ws_half == asm_half_q)
+  `IA_ASSERT(OfferSliceOfLine, wd_valid_o |-> wd_slice_o == slice_of(zero_owed_q ? open_line_q :
+                                                                                 asm_line_q))
   `IA_ASSERT(OneAwaitAtATime, !(await_second_q && await_revisit_q))
   `IA_COVER(SecondHalfMerged, asm_sent && asm_second_q)
   `IA_COVER(MiddleBeatSent, asm_sent && asm_second_q && revisit_next)
