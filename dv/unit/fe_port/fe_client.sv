@@ -28,7 +28,7 @@ module fe_client
   localparam int KindMixed = 0;      // every burst type, size and length
   localparam int KindFullLines = 1;  // aligned whole-line writes and reads
   localparam int KindLongReads = 2;  // INCR reads of 8 lines
-  localparam int KindLineReads = 3;  // one-line reads
+  localparam int KindLineReads = 3;  // one-line bursts, full lines when written
   localparam int KindWrapRevisit = 4;  // WRAP writes that come back to their first line
 
   typedef struct {
@@ -317,7 +317,7 @@ module fe_client
     next_slot = (next_slot + burst.accesses.size()) % (1 << TidBits);
     lock(burst.lines, 1'b1, 1);
     // half of the WRAP revisit bursts set every strobe, so their lines can be full
-    dense = (kind == KindFullLines) || (kind == KindWrapRevisit && $urandom_range(1) == 1);
+    dense = (kind == KindFullLines) || (kind == KindLineReads) || (kind == KindWrapRevisit && $urandom_range(1) == 1);
     for (int beat = 0; beat < burst.beats; beat++) begin
       w_item_t item;
       longint  addr;

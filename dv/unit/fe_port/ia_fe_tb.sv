@@ -43,6 +43,7 @@ module ia_fe_tb;
   logic       [NumSlices-1:0]              ack_valid;
   logic       [NumSlices-1:0]              ack_ready;
   slice_ack_t [NumSlices-1:0]              ack;
+  err_event_t                              fe_err;
 
   longint cycle;
 
@@ -90,7 +91,8 @@ module ia_fe_tb;
     .sl_rsp_i      (rsp),
     .sl_ack_valid_i(ack_valid),
     .sl_ack_ready_o(ack_ready),
-    .sl_ack_i      (ack)
+    .sl_ack_i      (ack),
+    .err_o         (fe_err)
   );
 
   // SLICES
@@ -198,6 +200,29 @@ module ia_fe_tb;
           end
         end
       end
+    end
+  end
+
+  // cycles in which port 0 holds every read slot, and its most queued bursts
+  int slots_full_cycles;
+  int queued_max;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.gen_port[0].u_port.u_rd.slots_full) slots_full_cycles++;
+    if (rst_n && int'(u_dut.gen_port[0].u_port.u_rd.bq_count_q) +
+                     int'(u_dut.gen_port[0].u_port.u_rd.head_count) > queued_max) begin
+      queued_max = int'(u_dut.gen_port[0].u_port.u_rd.bq_count_q) +
+                   int'(u_dut.gen_port[0].u_port.u_rd.head_count);
+    end
+  end
+
+  // buffer error events
+  int err_corrected_events;
+  int err_uncorrected_events;
+  always @(posedge clk) begin
+    if (rst_n && fe_err.valid) begin
+      if (fe_err.kind == ErrBufCorr) err_corrected_events++;
+      else if (fe_err.kind == ErrBufUncorr) err_uncorrected_events++;
+      else tb_error($sformatf("buffer error event of kind %0d", fe_err.kind));
     end
   end
 
@@ -481,6 +506,51 @@ module ia_fe_tb;
              stash_lines - lines_before, both_lanes);
     if (both_lanes == 0) tb_error("ports 0 and 1 never moved beats into one slice in the same cycle");
 
+    // BURST QUEUE: port 0 fills its read burst queue while R drains slowly,
+    // first with one ID and then with all 256, mixed with every burst kind
+    for (int pass = 0; pass < 3; pass++) begin
+      quiet_settings();
+      fixed_timing        = 1'b0;
+      rsp_order_random    = 1;
+      rsp_delay_min       = 1;
+      rsp_delay_max       = 40;
+      cfg_reads[0]        = 300;
+      cfg_kind[0]         = (pass == 2) ? 0 : 3;
+      cfg_ids[0]          = (pass == 0) ? 1 : 1 << AxiIdWidth;
+      cfg_r_ready_pct[0]  = 10;
+      slots_full_cycles   = 0;
+      queued_max          = 0;
+      run_phase($sformatf("burst-queue-%0d", pass));
+      $display("MEASURED port 0 with %0d IDs: every read slot taken in %0d cycles, %0d bursts queued at most",
+               cfg_ids[0], slots_full_cycles, queued_max);
+      if (slots_full_cycles == 0) tb_error("port 0 never took every read slot");
+      if (pass < 2 && queued_max < ia_fe_pkg::ReadSlots) begin
+        tb_error($sformatf("port 0 queued only %0d one-line bursts", queued_max));
+      end
+    end
+    fixed_timing     = 1'b1;
+    rsp_order_random = 0;
+    rsp_delay_min    = 2;
+    rsp_delay_max    = 30;
+
+    // WRITE STREAM: one port alone writes full single-line bursts, which must
+    // leave at the W channel's rate of one line every two cycles
+    for (int pass = 0; pass < 2; pass++) begin
+      int  port;
+      real rate;
+      port = (pass == 0) ? NumStashPorts : NumPorts - 1;
+      quiet_settings();
+      cfg_writes[port] = 300;
+      cfg_kind[port]   = 3;
+      cfg_ids[port]    = 8;
+      lines_moved      = 0;
+      run_phase($sformatf("write-stream-%0d", port));
+      rate = real'(lines_moved - 1) / real'(last_line_cycle - first_line_cycle);
+      $display("MEASURED port %0d full-line write stream: %0.3f lines/cycle (%0d lines)", port,
+               rate, lines_moved);
+      if (rate < 0.49) tb_error($sformatf("port %0d writes %0.3f lines/cycle", port, rate));
+    end
+
     // WRAP REVISITS: every port writes WRAP bursts that come back to their
     // first line, under a slow and reordering slice model
     random_settings(2);
@@ -542,6 +612,13 @@ module ia_fe_tb;
       $display("reorder buffer: %0d single-bit flips, %0d double-bit flips injected", rob_singles,
                rob_doubles);
       if (rob_singles == 0 || rob_doubles != 6) tb_error("reorder-buffer injection did not happen");
+      $display("buffer error events: %0d corrected, %0d uncorrectable", err_corrected_events,
+               err_uncorrected_events);
+      if (err_corrected_events == 0) tb_error("no corrected buffer error was logged");
+      if (err_uncorrected_events != rob_doubles) begin
+        tb_error($sformatf("%0d uncorrectable buffer errors logged for %0d double flips",
+                           err_uncorrected_events, rob_doubles));
+      end
       $display("wrap revisits merged: %0d", revisit_beats);
       // Known deviation, kept visible rather than failing the run.
       $display("KNOWN ISSUE: %0d WRAP bursts with a container of several lines wrote their first line by two accesses",
