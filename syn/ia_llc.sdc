@@ -3,6 +3,26 @@
 set clock_period 2778
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# IO CLOCK
+# Port delays are timed against a virtual clock that arrives as late as the
+# block's own clock tree. After the tree is built clk_i is propagated, and
+# its sinks see it 245 to 980 ps after the edge in the trial layout. Ports
+# timed against an ideal clock then look 245 to 980 ps early at every
+# capturing flop, which the router answered with hold buffers on the input
+# paths, and outputs look as much late. A neighbour in the integrated chip
+# sits on the same balanced tree, so it launches and captures with about the
+# same insertion delay. The virtual clock therefore carries that delay as
+# source latency, which the layout keeps after the tree is built, and clk_i
+# carries the same figure as ideal network latency until then, so the
+# synthesis and placement budgets of the ports do not move. Register to
+# register paths see only clk_i and are not changed by any of this.
+# io_clock_latency is the middle of the range the trial layout measured and
+# should follow the mean insertion delay of a later layout.
+set io_clock_latency 610
+create_clock -name clk_io -period $clock_period
+set_clock_latency -source $io_clock_latency [get_clocks clk_io]
+set_clock_latency $io_clock_latency [get_clocks clk_i]
+
 # PORT BUDGETS
 # Every port outside the clock and the reset is given a quarter of the period
 # for logic beyond the block boundary. The minimum delays model a neighbour that
@@ -16,10 +36,10 @@ set output_min_delay -30
 # data pins alone because reset nets are unbuffered before placement.
 set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk_i rst_ni}]]
 
-set_input_delay -max $port_max_delay -clock clk_i $data_inputs
-set_input_delay -min $input_min_delay -clock clk_i $data_inputs
-set_output_delay -max $port_max_delay -clock clk_i [all_outputs]
-set_output_delay -min $output_min_delay -clock clk_i [all_outputs]
+set_input_delay -max $port_max_delay -clock clk_io $data_inputs
+set_input_delay -min $input_min_delay -clock clk_io $data_inputs
+set_output_delay -max $port_max_delay -clock clk_io [all_outputs]
+set_output_delay -min $output_min_delay -clock clk_io [all_outputs]
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
