@@ -26,7 +26,7 @@ Units
 Unit               Instances  Job
 =================  =========  ==============================================
 ia_fe_port         8          burst splitting, slice hash, partition lookup,
-                              AXI ID tracking, reorder buffer, B collection
+                              read burst queue, reorder buffer, B collection
 ia_fe_xbar         1          request, write-data, response and ack
                               crossbars
 ia_slice_pipe      4          input arbitration, CAM stage, lookup, decision,
@@ -68,13 +68,47 @@ Cycle  Work
 6      data macro output registered
 7      SECDED correction and poison
 8      slice response register, response crossbar
-9      reorder buffer bypass or write, R output register
-10     first RVALID
+9      reorder buffer write
+10     reorder buffer read
+11     first RVALID, R data straight from the buffer's decoder
 =====  ==========================================================
 
 The tag compare uses the raw stored bits. A nonzero syndrome anywhere in the
 row cancels the pass, writes the corrected row and replays the pass through
 the retry queue, so correction never sits on the hit path.
+
+Client read side
+----------------
+
+Each port serves its read bursts in AR order, which the specification allows
+because bursts with different IDs may complete in any order, and which keeps
+same-ID order without any tracking per ID. The splitter cuts the oldest
+unsplit burst into line requests and gives each line the next of the port's
+64 reorder slots, in ring order. The slot number is the request's tag. A
+slice answer is written into the reorder buffer at its slot, and the R cursor
+reads the slots in the same ring order, so a burst needs no record of its
+first slot and a slot is freed when its last beat is read.
+
+The attributes that the R stream needs (ID, offset in the line, size, burst
+type and length, 27 bits) wait in a 64-entry queue in one 64x28 macro per
+port. Only the two oldest entries are kept in flops, so that the cursor can
+start a burst in the cycle after the previous one ends. A burst that arrives
+at an empty queue goes straight to these flops. The macro has a single port,
+so AR is held for one cycle whenever a read of the macro is due. Every
+queued burst except the one being split holds at least one slot, so a port
+holds at most 65 read bursts and the queue never overflows.
+
+The reorder buffer is four single-port banks (half of the line by slot
+parity) of 289-bit coded beats. The R data and response come from the
+decoder at the bank output, with no R data register. A bank is read only when
+the R beat on the bus is taken or there is none, because the macro output
+holds until the next read of that bank. A line whose bank is being read
+writes its other half at once and the blocked half a cycle later.
+
+Corrected and uncorrectable reorder buffer errors are reported on ``err_o``
+as ``ErrBufCorr`` and ``ErrBufUncorr`` events in the cycle after a beat is
+first shown on R. Events of several ports in the same cycle merge into one
+event of the more severe kind, and the event carries no line address.
 
 Write path
 ----------
@@ -89,11 +123,15 @@ two ports at 0.875 lines per cycle against the 0.939 the stash target needs.
 
 A burst stays in the port's B queue from AW acceptance until its B is sent.
 AW to B takes about 15 to 25 cycles for a full-line write, while such a burst
-streams in two cycles, so the two stash ports keep 16 bursts in that queue and
-the other ports 4. The stash ports also queue up to four line requests ahead
-of the crossbar, so a slice that turns a request away while its pipeline is
-busy does not stop the W channel. A port other than 0 and 1 therefore takes a
-full-line write about every three cycles at most.
+streams in two cycles, so every port keeps 16 bursts in that queue. The stash
+ports also queue up to four line requests ahead of the crossbar, so a slice
+that turns a request away while its pipeline is busy does not stop the W
+channel.
+
+The write-data offer toward the crossbar (valid, slice and beat) comes from
+registers alone. Whether the next W beat merges into the assembled half or
+goes to the other half of its line is worked out when the current beat is
+taken, and the slice of the assembled line is hashed at the same time.
 
 A WRAP burst whose container is one line and starts inside a half comes back
 to that half after the other one. The port then sends the other half as a
@@ -240,11 +278,14 @@ Data               slice     32768 x 578     512 (256x256 x2,
                                              256x34, 256x32 per
                                              256-row group)
 Line buffer pool   slice     128 x 321       64-deep macros
-Reorder buffer     port      64 beats        64-deep macros
+Reorder buffer     port      128 x 289       64-deep macros
+Read burst queue   port      64 x 27         one 64x28
 =================  ========  ==============  ======================
 
 All arrays over 4,096 bits go through the RAM wrapper ``ia_ram``, which tiles
-them onto the platform's single-port fakeram macros. Smaller ones are flops.
+them onto the platform's single-port fakeram macros. Smaller ones are flops,
+except the read burst queue, which the wrapper is told to place in a macro
+because its 1,728 bits would otherwise be flops in each of the eight ports.
 
 Host port
 ---------
