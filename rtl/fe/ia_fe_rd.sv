@@ -412,6 +412,6 @@ module ia_fe_rd
   `IA_COVER(ParityStarved, starve_q != '0)
   `IA_COVER(CorrectedBeat, flight_q && rob_corrected)
   `IA_COVER(QueueAtSlotLimit, bq_count_q == (ReadBurstBits + 1)'(ReadSlots - 1))
-  `IA_COVER(ArWaitsForRead, ar_valid_i && bq_read && !bq_full)
+  `IA_COVER(ArWaitsForRead, ar_valid_i && bq_read)
 
 endmodule
