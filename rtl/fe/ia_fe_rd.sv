@@ -231,6 +231,8 @@ module ia_fe_rd
   // streams through it because its lines free their slots in order.
   function automatic rd_cursor_t start_cursor(slot_t slot, rd_burst_t burst);
     rd_cursor_t start;
+    logic       unused_id;
+    unused_id = ^burst.id;
     start.active = 1'b1;
     start.slot = slot;
     start.offset = burst.offset;
