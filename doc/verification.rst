@@ -438,7 +438,7 @@ each test fails when its target is missed.
      - Test
    * - First read-data beat of a hit
      - 14 cycles
-     - 9 cycles on every port and slice
+     - 10 cycles on every port and slice
      - hit_latency
    * - All-hit read throughput, 8 ports
      - 3.0 lines per cycle
@@ -454,13 +454,13 @@ each test fails when its target is missed.
      - stash_rate_steady
    * - Stash rate, ports 0 and 1, with core reads
      - 0.939 lines per cycle
-     - 0.963 lines per cycle (seed 28), but the run is not valid because
-       core reads fall behind (see Known failures)
+     - 0.962 lines per cycle (seed 28)
      - stash_rate_loaded
 
 The throughput figure is the sustained rate, from 64 cycles after the first
 beat until the first port has no read left. The whole run, ramp and tail
-included, gives 3.00. The margin is small, and other seeds give 3.00 to 3.04.
+included, gives 2.92. The margin is small. Each port serves its reads in AR
+order, so a line that waits behind an older one on its port adds to the tail.
 
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
@@ -475,9 +475,10 @@ Partition maxima and the write-through counters come with the quota unit, so
 the maximum is not set, write-throughs are not counted apart from evictions,
 and the hit fraction is printed but does not fail the test.
 
-Three more figures are printed by their tests. Only pool_bandwidth fails
-on its figure. The first two are not targets of the interface specification,
-and the third is a part of the stash target that is not enforced yet.
+Three more figures are printed by their tests. pool_bandwidth fails when a
+slice's memory reads fall below 95% of the rate offered to it. The other two
+are not targets of the interface specification or are a part of the stash
+target that is not enforced yet.
 
 .. list-table::
    :header-rows: 1
@@ -488,7 +489,9 @@ and the third is a part of the stash target that is not enforced yet.
      - Test
    * - Read misses per slice, offered at 0.5 lines per cycle with 45-cycle
        memory (the tracker is sized for this rate)
-     - 0.25 lines per cycle, about 12 reads outstanding at memory (seed 24)
+     - 0.485 to 0.487 lines per cycle against 0.500 offered, about 22.5
+       reads outstanding at memory, 470 of 12,000 reads still queued when
+       the offer ends (seed 24)
      - pool_bandwidth
    * - Write misses into sets of dirty lines, one port, with four ports
        reading
@@ -496,8 +499,8 @@ and the third is a part of the stash target that is not enforced yet.
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
-     - Not measured. 92.3% of 21,219 reads hit, but 5,821 reads were
-       accepted later than 2,000 packets (up to 5,319, seed 28)
+     - 96.4% of 21,218 reads hit, every AR within 1,909 packets of its
+       header's B (seed 28)
      - stash_rate_loaded
 
 Cover points
@@ -520,6 +523,10 @@ They are reported and do not gate yet. The names are in
 Memory W before AW is hit in rand_mix and wb_then_read, where the memory
 model holds AWREADY low at random while WREADY is high, and the block then
 hands over write data before the address of the same write.
+
+Reads completed out of issue order across IDs cannot be hit any more. Each
+port serves its read bursts in AR order, which the specification allows, so
+``client.read_reordered_across_ids`` stays at zero and is reported as missed.
 
 Writes completed out of issue order across IDs are no longer a cover point.
 The block answers the writes of a port in AW order, which the specification
@@ -591,11 +598,6 @@ Known failures
 These tests fail against the current design and are listed in
 ``dv/top/known_issues.list``.
 
-- pool_bandwidth: each slice keeps about 12 read misses outstanding at
-  memory and reaches 0.255 lines per cycle, with no backpressure from the
-  memory model. The tracker is sized for 0.5 lines per cycle at 45 cycles.
-  Probes of the design found each client port's eight read bursts full,
-  with each burst living about 66 cycles, while the slices were idle.
 - wrap_poison_multi (seed 33): a WRAP write of 128 bytes or more that
   starts inside a half leaves that half poisoned, although the burst writes
   all 32 of its bytes. The bytes below the start address are written last,
@@ -604,14 +606,6 @@ These tests fail against the current design and are listed in
   26 poisoned cases fail, which are all the cases with 8 and 16-byte beats
   that start inside a half. Starts on a half or line boundary pass, and so
   do all 52 clean cases, so the data of both visits is written.
-- stash_rate_loaded (seed 28): the stash rate is met at 0.963 lines per
-  cycle, but the core reads fall behind once the cache is full and every
-  stash evicts a dirty line. In the last six intervals of 2,000 cycles the
-  core ports got 1,154 to 1,630 reads accepted against 1,697 to 1,930
-  stashes, with ARVALID waiting for ARREADY in about 72% of its cycles. 5,821 of 21,219 reads had
-  their AR handshake more than 2,000 packets after their header's B (up to
-  5,319), so the hit share of 92.3% is not measured under the stated
-  condition.
 - stash_rate_steady (seed 34): with the cache full of stashed dirty lines,
   ports 0 and 1 reach 0.885 lines per cycle against 0.939. Memory writes
   keep pace with the stashes (0.884 per cycle), AWVALID waits for AWREADY
