@@ -7,6 +7,8 @@ package ia_fe_pkg;
   localparam int unsigned ReadSlots = 1 << TidBits;  // reorder lines per port, one per read tag
   localparam int unsigned SlotBits = $clog2(ReadSlots);
   localparam int unsigned ReadBursts = ReadSlots;  // read burst queue, one macro per port
+  localparam int unsigned WriteSlotBits = 5;  // write lines awaiting their ack per port
+  localparam int unsigned WriteSlots = 1 << WriteSlotBits;
   localparam int unsigned ReadBurstBits = $clog2(ReadBursts);
   localparam int unsigned BurstBeatBits = 9;  // beats of a burst, 1..256
   localparam int unsigned LineBeatBits = 7;  // beats of a burst inside one line, 1..64

@@ -85,7 +85,6 @@ module ia_fe_rd
 
   // R STREAM
   rd_cursor_t cur_q;
-  rd_burst_t cur_burst_q;  // burst under the cursor
   logic flight_q;  // buffer read issued last cycle
   logic r_valid_q;
   logic [AxiIdWidth-1:0] r_id_q;
@@ -258,9 +257,11 @@ module ia_fe_rd
     return next;
   endfunction
 
+  // The burst under the cursor stays at the head of the queue until its last
+  // beat is read, and the entry behind it lets the next one start at once.
   assign starting  = !cur_q.active && head_valid;
   assign cur       = starting ? start_cursor(cur_q.slot, head) : cur_q;
-  assign cur_burst = cur_q.active ? cur_burst_q : head;
+  assign cur_burst = head;
 
   // A read from the buffer keeps off the bank of the held half.
   assign src_sram = (cur_q.active || starting) && slot_present_q[cur.slot] &&
@@ -275,7 +276,7 @@ module ia_fe_rd
   // next read, so a read is issued only when the beat shown is taken.
   assign load_ok = !r_valid_q || r_ready_i;
   assign sram_issue = src_sram && load_ok;
-  assign head_pop = starting && sram_issue;
+  assign head_pop = sram_issue && (cur.burst_left == burst_beats_t'(1));
 
   // A line is refused when a due buffer read and the held half take both of
   // its banks. A read due but not issued still counts, so the ready toward
@@ -292,13 +293,11 @@ module ia_fe_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_q       <= '0;
-      cur_burst_q <= '0;
       flight_q    <= 1'b0;
       starve_q    <= '0;
       refused_q   <= '0;
     end else begin
       if (sram_issue) cur_q <= advance(cur, cur_burst.size, cur_burst.burst, cur_burst.len);
-      if (head_pop) cur_burst_q <= head;
       flight_q <= sram_issue;
       // A line refused twice in a row makes the reads yield once. A full-size
       // stream leaves a parity within two beats, so this rarely costs a beat.

@@ -46,11 +46,10 @@ module ia_fe_wr
   localparam la_t LaMask = la_t'((64'(1) << LaBits) - 64'(1));
   localparam int unsigned BDepth = 16;  // bursts awaiting B
   localparam int unsigned BIdxBits = $clog2(BDepth);
-  localparam int unsigned WriteSlots = 1 << TidBits;
   localparam logic StashPort = (PortId < NumStashPorts);
   localparam int unsigned BeatOffsetBits = $clog2(BeatBytes);
 
-  typedef logic [TidBits:0] wptr_t;  // write slot ring pointer with wrap bit
+  typedef logic [WriteSlotBits:0] wptr_t;  // write slot ring pointer with wrap bit
 
   // AW QUEUE
   typedef struct packed {
@@ -152,6 +151,7 @@ module ia_fe_wr
   logic asm_top;
   logic [BeatBytes-1:0] revisit_strb;
   logic b_take;
+  logic [WriteSlotBits-1:0] ack_slot;
   logic bq_full;
   logic head_end_reached;
 
@@ -252,8 +252,9 @@ module ia_fe_wr
   assign asm_top = (asm_strb_q != '0) && (asm_strb_q == ({BeatBytes{1'b1}} << asm_low));
   assign revisit_strb = ~({BeatBytes{1'b1}} << open_low_q);
 
-  assign slots_free = (walloc_q[TidBits-1:0] != wretire_q[TidBits-1:0]) ||
-                      (walloc_q[TidBits] == wretire_q[TidBits]);
+  assign slots_free = (walloc_q[WriteSlotBits-1:0] != wretire_q[WriteSlotBits-1:0]) ||
+                      (walloc_q[WriteSlotBits] == wretire_q[WriteSlotBits]);
+  assign ack_slot = ack_i.tid[WriteSlotBits-1:0];
 
   // The untouched half of a closed line goes before anything of the next line.
   // A last beat waits for an empty request register, which only fills on a
@@ -398,7 +399,7 @@ module ia_fe_wr
         wreq_q.line  <= open_line_q;
         wreq_q.part  <= open_part_q;
         wreq_q.port  <= port_t'(PortId);
-        wreq_q.tid   <= tid_t'(walloc_q);
+        wreq_q.tid   <= tid_t'(walloc_q[WriteSlotBits-1:0]);
         wreq_q.pool  <= open_entry_q;
       end
     end
@@ -421,11 +422,11 @@ module ia_fe_wr
       wout_q    <= '0;
     end else begin
       if (wreq_load) begin
-        wout_q[walloc_q[TidBits-1:0]] <= 1'b1;
+        wout_q[walloc_q[WriteSlotBits-1:0]] <= 1'b1;
         walloc_q                      <= walloc_q + 1'b1;
       end
-      if (ack_valid_i) wout_q[ack_i.tid] <= 1'b0;
-      if (wretire_q != walloc_q && !wout_q[wretire_q[TidBits-1:0]] && !head_end_reached) begin
+      if (ack_valid_i) wout_q[ack_slot] <= 1'b0;
+      if (wretire_q != walloc_q && !wout_q[wretire_q[WriteSlotBits-1:0]] && !head_end_reached) begin
         wretire_q <= wretire_q + 1'b1;
       end
     end
@@ -471,7 +472,8 @@ module ia_fe_wr
   `IA_ASSERT_HANDSHAKE(WdHandshake, wd_valid_o, wd_ready_i, {wd_slice_o, wd_o})
   `IA_ASSERT_HANDSHAKE(PushHandshake, push_valid_o, push_ready_i, push_req_o)
   `IA_ASSERT(WLastMatchesLen, w_take |-> w_i.last == ws_last)
-  `IA_ASSERT(AckOfOutstandingSlot, ack_valid_i |-> wout_q[ack_i.tid])
+  `IA_ASSERT(AckOfOutstandingSlot, ack_valid_i |-> wout_q[ack_slot])
+  `IA_ASSERT(AckTagInRange, ack_valid_i |-> ack_i.tid < tid_t'(WriteSlots))
   `IA_ASSERT(
       SecondHalfOfOpenLine,
       w_take && await_second_q && !merge_next |-> ws_line == open_line_q && ws_half != open_half_q)

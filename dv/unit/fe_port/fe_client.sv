@@ -314,7 +314,7 @@ module fe_client
     burst.sent  = 0;
     accesses_of(ax, burst.accesses);
     burst.first_slot = next_slot;
-    next_slot = (next_slot + burst.accesses.size()) % (1 << TidBits);
+    next_slot = (next_slot + burst.accesses.size()) % ia_fe_pkg::WriteSlots;
     lock(burst.lines, 1'b1, 1);
     // half of the WRAP revisit bursts set every strobe, so their lines can be full
     dense = (kind == KindFullLines) || (kind == KindLineReads) || (kind == KindWrapRevisit && $urandom_range(1) == 1);
@@ -448,7 +448,7 @@ module fe_client
     la_t line;
     for (int index = 0; index < burst.accesses.size(); index++) begin
       int slot;
-      slot = (burst.first_slot + index) % (1 << TidBits);
+      slot = (burst.first_slot + index) % ia_fe_pkg::WriteSlots;
       if (!expected.exists(burst.accesses[index])) expected[burst.accesses[index]] = 0;
       expected[burst.accesses[index]]++;
       if (wslot_lines[PortId][slot].size() == 0) begin
