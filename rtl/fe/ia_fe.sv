@@ -56,6 +56,7 @@ module ia_fe
   logic       [NumPorts-1:0]                wd_ready;
   slice_t     [NumPorts-1:0]                wd_slice;
   wd_beat_t   [NumPorts-1:0]                wd;
+  wd_ctl_t    [NumPorts-1:0]                wd_ctl;
   pool_idx_t  [NumPorts-1:0]                wd_entry;
   logic       [NumPorts-1:0]                rsp_valid;
   slice_rsp_t [NumPorts-1:0]                rsp;
@@ -113,6 +114,7 @@ module ia_fe
       .wd_ready_i       (wd_ready[port]),
       .wd_slice_o       (wd_slice[port]),
       .wd_o             (wd[port]),
+      .wd_ctl_o         (wd_ctl[port]),
       .wd_entry_i       (wd_entry[port]),
       .rsp_valid_i      (rsp_valid[port]),
       .rsp_i            (rsp[port]),
@@ -135,6 +137,7 @@ module ia_fe
     .wd_ready_o    (wd_ready),
     .wd_slice_i    (wd_slice),
     .wd_i          (wd),
+    .wd_ctl_i      (wd_ctl),
     .wd_entry_o    (wd_entry),
     .rsp_valid_o   (rsp_valid),
     .rsp_o         (rsp),

@@ -95,6 +95,15 @@ package ia_fe_pkg;
     return (span << aligned) & ('1 << lane);
   endfunction
 
+  // WRITE-DATA BEAT CONTROL TOWARD THE CROSSBAR
+  // A WRAP line that the burst comes back to keeps its lane parked meanwhile.
+  typedef struct packed {
+    logic open;      // first beat of a line, which needs a free lane
+    logic parkable;  // that line will be parked
+    logic park;      // the line waits on its lane after this beat
+    logic resume;    // first beat back on the parked line
+  } wd_ctl_t;
+
   // READ BURST QUEUE ENTRY
   typedef struct packed {
     logic [AxiIdWidth-1:0] id;

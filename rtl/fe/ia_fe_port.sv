@@ -38,6 +38,7 @@ module ia_fe_port
   input  logic      wd_ready_i,
   output slice_t    wd_slice_o,
   output wd_beat_t  wd_o,
+  output wd_ctl_t   wd_ctl_o,
   input  pool_idx_t wd_entry_i,
 
   // responses and acks from the crossbar
@@ -122,6 +123,7 @@ module ia_fe_port
     .wd_ready_i  (wd_ready_i),
     .wd_slice_o  (wd_slice_o),
     .wd_o        (wd_o),
+    .wd_ctl_o    (wd_ctl_o),
     .wd_entry_i  (wd_entry_i),
     .push_valid_o(wr_line_valid),
     .push_ready_i(wr_line_ready),

@@ -43,9 +43,9 @@ module ia_fe_rd
   // BURST QUEUE
   // Bursts are served in AR order. A macro holds the queue behind a two-entry
   // head in flops, and a burst arriving at an empty queue goes to the head.
-  logic [ReadBurstBits:0] bq_count_q;  // entries in the macro
-  burst_idx_t bq_write_q;
-  burst_idx_t bq_read_q;
+  logic [ReadBurstBits:0] bq_write_q;  // ring pointers with a wrap bit
+  logic [ReadBurstBits:0] bq_read_q;
+  logic [ReadBurstBits:0] bq_count;  // entries in the macro
   logic bq_pending_q;  // macro read issued last cycle
   logic bq_read;
   logic bq_write;
@@ -67,12 +67,12 @@ module ia_fe_rd
   logic [2:0] sp_size_q;
   axi_burst_e sp_burst_q;
   logic [7:0] sp_len_q;
-  logic [AxiUserWidth-1:0] sp_user_q;
+  part_t sp_part_q;
 
   la_t sp_line;
   line_beats_t sp_beats;
   logic sp_last;
-  part_t sp_part;
+  part_t ar_part;
   logic sp_push;
   logic sp_done;
   logic ar_take;
@@ -115,7 +115,8 @@ module ia_fe_rd
   // uses registered state only. The queue needs no full check because every
   // queued burst but the newest holds a slot, which bounds the macro to
   // ReadSlots - 1 entries.
-  assign bq_read = (bq_count_q != '0) && (head_count + 2'(bq_pending_q) <= 2'd1);
+  assign bq_count = bq_write_q - bq_read_q;
+  assign bq_read = (bq_count != '0) && (head_count + 2'(bq_pending_q) <= 2'd1);
   assign ar_ready_o = init_done_i && !bq_read && (!sp_valid_q || sp_done);
   assign ar_take = ar_valid_i && ar_ready_o;
 
@@ -125,13 +126,12 @@ module ia_fe_rd
   assign bq_in.burst = ar_i.burst;
   assign bq_in.len = ar_i.len;
 
-  assign bq_bypass = ar_take && (bq_count_q == '0) && !bq_pending_q && head_in_ready;
+  assign bq_bypass = ar_take && (bq_count == '0) && !bq_pending_q && head_in_ready;
   assign bq_write = ar_take && !bq_bypass;
 
   // BURST QUEUE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bq_count_q   <= '0;
       bq_write_q   <= '0;
       bq_read_q    <= '0;
       bq_pending_q <= 1'b0;
@@ -139,7 +139,6 @@ module ia_fe_rd
       bq_pending_q <= bq_read;
       if (bq_write) bq_write_q <= bq_write_q + 1'b1;
       if (bq_read) bq_read_q <= bq_read_q + 1'b1;
-      bq_count_q <= bq_count_q + (ReadBurstBits + 1)'(bq_write) - (ReadBurstBits + 1)'(bq_read);
     end
   end
 
@@ -151,7 +150,7 @@ module ia_fe_rd
     .clk_i  (clk_i),
     .ce_i   (bq_read || bq_write),
     .we_i   (bq_write),
-    .addr_i (bq_write ? bq_write_q : bq_read_q),
+    .addr_i (bq_write ? burst_idx_t'(bq_write_q) : burst_idx_t'(bq_read_q)),
     .wdata_i(bq_in),
     .rdata_o(bq_rdata)
   );
@@ -181,8 +180,8 @@ module ia_fe_rd
       sp_addr_q[LineOffsetBits-1:0], sp_size_q, sp_burst_q, sp_len_q, sp_left_q
   );
   assign sp_last = (burst_beats_t'(sp_beats) == sp_left_q);
-  assign sp_part  = sp_user_q[UserDirectBit] ? sp_user_q[PartBits-1:0] :
-                                               part_table_i[sp_user_q[QueueBits-1:0]];
+  assign ar_part = ar_i.user[UserDirectBit] ? ar_i.user[PartBits-1:0] :
+                                             part_table_i[ar_i.user[QueueBits-1:0]];
 
   assign slots_full = (alloc_q[SlotBits-1:0] == free_q[SlotBits-1:0]) &&
                       (alloc_q[SlotBits] != free_q[SlotBits]);
@@ -192,7 +191,7 @@ module ia_fe_rd
     push_req_o      = '0;
     push_req_o.op   = OpRead;
     push_req_o.line = sp_line;
-    push_req_o.part = sp_part;
+    push_req_o.part = sp_part_q;
     push_req_o.port = port_t'(PortId);
     push_req_o.tid  = tid_t'(alloc_q[SlotBits-1:0]);
   end
@@ -208,7 +207,7 @@ module ia_fe_rd
       sp_size_q  <= '0;
       sp_burst_q <= AxiBurstIncr;
       sp_len_q   <= '0;
-      sp_user_q  <= '0;
+      sp_part_q  <= '0;
     end else if (ar_take) begin
       sp_valid_q <= 1'b1;
       sp_addr_q  <= ar_i.addr;
@@ -216,7 +215,7 @@ module ia_fe_rd
       sp_size_q  <= ar_i.size;
       sp_burst_q <= ar_i.burst;
       sp_len_q   <= ar_i.len;
-      sp_user_q  <= ar_i.user;
+      sp_part_q  <= ar_part;
     end else if (sp_push) begin
       sp_valid_q <= !sp_last;
       sp_addr_q  <= next_line(sp_addr_q, sp_size_q, sp_burst_q, sp_len_q);
@@ -404,7 +403,7 @@ module ia_fe_rd
   `IA_ASSERT(NoReadyInInit, !init_done_i |-> !ar_ready_o)
   `IA_ASSERT(NoReadWhileStalled, r_valid_q && !r_ready_i |-> !sram_issue)
   `IA_ASSERT(SplitLineBeats, sp_valid_q |-> sp_beats != '0)
-  `IA_ASSERT(QueueHasRoom, bq_write |-> bq_count_q < (ReadBurstBits + 1)'(ReadBursts))
+  `IA_ASSERT(QueueHasRoom, bq_write |-> bq_count < (ReadBurstBits + 1)'(ReadBursts))
   `IA_ASSERT(HeadHasRoom, head_in_valid |-> head_in_ready)
   `IA_ASSERT(OneMacroAccess, !(bq_read && bq_write))
   `IA_ASSERT_KNOWN(RValidKnown, r_valid_o)
@@ -412,7 +411,7 @@ module ia_fe_rd
   `IA_COVER(RStalled, r_valid_q && !r_ready_i && src_sram)
   `IA_COVER(ParityStarved, starve_q != '0)
   `IA_COVER(CorrectedBeat, flight_q && rob_corrected)
-  `IA_COVER(QueueAtSlotLimit, bq_count_q == (ReadBurstBits + 1)'(ReadSlots - 1))
+  `IA_COVER(QueueAtSlotLimit, bq_count == (ReadBurstBits + 1)'(ReadSlots - 1))
   `IA_COVER(ArWaitsForRead, ar_valid_i && bq_read)
 
 endmodule

@@ -27,6 +27,7 @@ module ia_fe_wr
   input  logic      wd_ready_i,
   output slice_t    wd_slice_o,
   output wd_beat_t  wd_o,
+  output wd_ctl_t   wd_ctl_o,
   input  pool_idx_t wd_entry_i,
 
   // line requests toward the output queues
@@ -77,6 +78,9 @@ module ia_fe_wr
   logic [7:0] ws_len_q;
   part_t ws_part_q;
   logic ws_stash_q;
+  logic ws_return_q;  // WRAP burst that comes back to its start line
+  offset_t ws_return_left_q;  // beats left when it comes back
+  logic ws_first_visit_q;  // still in the first visit of its start line
   la_t ws_line;
   logic ws_half;
   logic ws_last;
@@ -93,6 +97,9 @@ module ia_fe_wr
   logic asm_same_half_q;  // next W beat falls in this half
   logic asm_other_half_q;  // next W beat falls in the other half of this line
   slice_t asm_slice_q;
+  logic asm_parkable_q;  // belongs to the first visit of a line the burst comes back to
+  logic asm_park_q;  // ends that first visit
+  logic asm_resume_q;  // first beat of the return
   part_t asm_part_q;
   logic asm_stash_q;
 
@@ -107,6 +114,17 @@ module ia_fe_wr
   logic open_half_q;  // half sent first
   pool_idx_t open_entry_q;
   slice_t open_slice_q;
+
+  // PARKED LINE
+  // The open state of a line left open on its lane until the burst returns
+  logic park_valid_q;
+  logic park_full_q;
+  logic park_top_q;
+  logic [BeatOffsetBits-1:0] park_low_q;
+  logic park_half_q;
+  pool_idx_t park_entry_q;
+  logic park_second_q;  // the return starts with the other half
+  logic resume_take;
   logic await_second_q;  // first half sent, second still to come
   logic await_revisit_q;  // second half sent, first half to be finished
   logic zero_owed_q;  // untouched second half still to send
@@ -205,6 +223,9 @@ module ia_fe_wr
       ws_len_q   <= '0;
       ws_part_q  <= '0;
       ws_stash_q <= 1'b0;
+      ws_return_q      <= 1'b0;
+      ws_return_left_q <= '0;
+      ws_first_visit_q <= 1'b0;
     end else if (ws_load) begin
       ws_valid_q <= 1'b1;
       ws_addr_q  <= aw_head.addr;
@@ -214,10 +235,16 @@ module ia_fe_wr
       ws_len_q   <= aw_head.len;
       ws_part_q  <= aw_head.part;
       ws_stash_q <= aw_head.stash;
+      ws_return_left_q <= aw_head.addr[LineOffsetBits-1:0] >> legal_size(aw_head.size);
+      ws_return_q <= (aw_head.burst == AxiBurstWrap) &&
+                     (wrap_mask(aw_head.len, aw_head.size) >= addr_t'(LineBytes)) &&
+                     ((aw_head.addr[LineOffsetBits-1:0] >> legal_size(aw_head.size)) != '0);
+      ws_first_visit_q <= 1'b1;
     end else if (w_take) begin
       ws_valid_q <= !ws_last;
       ws_addr_q  <= next_beat(ws_addr_q, ws_size_q, ws_burst_q, ws_len_q);
       ws_left_q  <= ws_left_q - 1'b1;
+      if (!next_same_line) ws_first_visit_q <= 1'b0;
     end
   end
 
@@ -226,8 +253,10 @@ module ia_fe_wr
   // that starts inside a half comes back to that half after the other one, so
   // the other half goes out as a middle beat and the rest of the first half
   // follows as a third and last beat, which the pool merges into the row it
-  // already holds. A beat that returns to a line already closed starts a new
-  // line request for the same line.
+  // already holds. A container of several lines that starts inside a line
+  // comes back to that line at its end. The line is parked on its lane after
+  // its first visit, its open state is kept aside while the other lines pass,
+  // and the return finishes it as above, so it is still one line access.
   // Where the next W beat lands is known when this one is taken, so the
   // offer toward the crossbar comes from registers alone.
   assign ws_next_addr = next_beat(ws_addr_q, ws_size_q, ws_burst_q, ws_len_q);
@@ -238,7 +267,8 @@ module ia_fe_wr
   assign continue_next = asm_valid_q && !asm_second_q && asm_other_half_q;
   assign revisit_next = asm_valid_q && asm_second_q && asm_other_half_q;
   assign asm_first = !asm_second_q && !asm_revisit_q;
-  assign asm_last = (asm_second_q && !revisit_next) || asm_revisit_q;
+  assign asm_last = ((asm_second_q && !revisit_next) || asm_revisit_q) && !asm_park_q;
+  assign resume_take = w_take && ws_return_q && (ws_left_q == burst_beats_t'(ws_return_left_q));
   assign asm_sendable = asm_valid_q && !merge_next;
 
   // lowest strobe of the assembled half and whether every strobe above it is set
@@ -278,6 +308,16 @@ module ia_fe_wr
     end
   end
 
+  always_comb begin
+    wd_ctl_o = '0;
+    if (!zero_owed_q) begin
+      wd_ctl_o.open     = asm_first;
+      wd_ctl_o.parkable = asm_first && asm_parkable_q;
+      wd_ctl_o.park     = asm_park_q;
+      wd_ctl_o.resume   = asm_resume_q;
+    end
+  end
+
   assign wd_take = wd_valid_o && wd_ready_i;
   assign asm_sent = wd_take && !zero_owed_q;
   assign zero_sent = wd_take && zero_owed_q;
@@ -313,6 +353,16 @@ module ia_fe_wr
       open_half_q     <= 1'b0;
       open_entry_q    <= '0;
       open_slice_q    <= '0;
+      asm_parkable_q  <= 1'b0;
+      asm_park_q      <= 1'b0;
+      asm_resume_q    <= 1'b0;
+      park_valid_q    <= 1'b0;
+      park_full_q     <= 1'b0;
+      park_top_q      <= 1'b0;
+      park_low_q      <= '0;
+      park_half_q     <= 1'b0;
+      park_entry_q    <= '0;
+      park_second_q   <= 1'b0;
     end else begin
       // first beat of a line has left
       if (asm_sent && asm_first) begin
@@ -328,11 +378,44 @@ module ia_fe_wr
         open_slice_q <= asm_slice_q;
         if (continue_next) begin
           await_second_q <= 1'b1;
-        end else begin
+        end else if (!asm_park_q) begin
           zero_owed_q <= 1'b1;
         end
       end
       if (zero_sent) zero_owed_q <= 1'b0;
+
+      // line parked after its first half or after its middle beat
+      if (asm_sent && asm_park_q) begin
+        park_valid_q  <= 1'b1;
+        park_second_q <= asm_first;
+        if (asm_first) begin
+          park_full_q  <= (asm_strb_q == '1);
+          park_top_q   <= asm_top;
+          park_low_q   <= asm_low;
+          park_half_q  <= asm_half_q;
+          park_entry_q <= wd_entry_i;
+        end else begin
+          park_full_q  <= open_top_q && (asm_strb_q == '1);
+          park_top_q   <= open_top_q;
+          park_low_q   <= open_low_q;
+          park_half_q  <= open_half_q;
+          park_entry_q <= open_entry_q;
+        end
+      end
+
+      // the burst is back on its parked line
+      if (resume_take) begin
+        park_valid_q <= 1'b0;
+        open_line_q  <= ws_line;
+        open_part_q  <= ws_part_q;
+        open_stash_q <= ws_stash_q;
+        open_full_q  <= park_full_q;
+        open_top_q   <= park_top_q;
+        open_low_q   <= park_low_q;
+        open_half_q  <= park_half_q;
+        open_entry_q <= park_entry_q;
+        open_slice_q <= slice_of(ws_line);
+      end
 
       // second half left as a middle beat
       if (asm_sent && asm_second_q && revisit_next) begin
@@ -349,6 +432,8 @@ module ia_fe_wr
                             (ws_next_addr[LineOffsetBits-1] == ws_addr_q[LineOffsetBits-1]);
         asm_other_half_q <= next_same_line &&
                             (ws_next_addr[LineOffsetBits-1] != ws_addr_q[LineOffsetBits-1]);
+        asm_parkable_q   <= ws_return_q && ws_first_visit_q;
+        asm_park_q       <= ws_return_q && ws_first_visit_q && !next_same_line;
         if (merge_next) begin
           asm_strb_q <= asm_strb_q | w_strb;
         end else begin
@@ -358,8 +443,11 @@ module ia_fe_wr
           asm_half_q      <= ws_half;
           asm_part_q      <= ws_part_q;
           asm_stash_q     <= ws_stash_q;
-          asm_second_q    <= await_second_q || (asm_sent && asm_first && continue_next);
-          asm_revisit_q   <= await_revisit_q || (asm_sent && asm_second_q && revisit_next);
+          asm_resume_q    <= resume_take;
+          asm_second_q    <= await_second_q || (asm_sent && asm_first && continue_next) ||
+                             (resume_take && park_second_q);
+          asm_revisit_q   <= await_revisit_q || (asm_sent && asm_second_q && revisit_next) ||
+                             (resume_take && !park_second_q);
           await_second_q  <= 1'b0;
           await_revisit_q <= 1'b0;
         end
@@ -488,6 +576,13 @@ module ia_fe_wr
       w_take && await_revisit_q && !merge_next |-> ws_line == open_line_q && ws_half == open_half_q)
   `IA_ASSERT(RevisitEndsBurst, asm_valid_q && asm_revisit_q |-> !continue_next)
   `IA_ASSERT(RevisitOnlyInWrap, revisit_next |-> ws_burst_q == AxiBurstWrap)
+  `IA_ASSERT(ResumeOfParkedLine, resume_take |-> park_valid_q && !merge_next && !zero_owed_q)
+  `IA_ASSERT(ParkedLineIsOpen, asm_sent && asm_park_q |-> !park_valid_q && !continue_next)
+  `IA_ASSERT(ParkEndsFirstVisit, asm_valid_q && asm_park_q |-> !merge_next)
+  `IA_ASSERT(NoParkAcrossBursts, ws_load && !resume_take |-> !park_valid_q)
+  `IA_COVER(LineParked, asm_sent && asm_park_q)
+  `IA_COVER(ParkedAfterMiddleBeat, asm_sent && asm_park_q && asm_second_q)
+  `IA_COVER(ResumeOnOtherHalf, resume_take && park_second_q)
   `IA_ASSERT(MergeMatchesStepper,
              merge_next |-> ws_valid_q && ws_line == asm_line_q && ws_half == asm_half_q)
   `IA_ASSERT(OfferSliceOfLine, wd_valid_o |-> wd_slice_o == slice_of(zero_owed_q ? open_line_q :

@@ -14,6 +14,7 @@ module ia_fe_xbar
   output logic       [NumPorts-1:0]                wd_ready_o,
   input  slice_t     [NumPorts-1:0]                wd_slice_i,
   input  wd_beat_t   [NumPorts-1:0]                wd_i,
+  input  wd_ctl_t    [NumPorts-1:0]                wd_ctl_i,
   output pool_idx_t  [NumPorts-1:0]                wd_entry_o,
   output logic       [NumPorts-1:0]                rsp_valid_o,
   output slice_rsp_t [NumPorts-1:0]                rsp_o,
@@ -111,16 +112,25 @@ module ia_fe_xbar
   // A lane stays with one port from the first beat of a line to its last.
   // A first beat offered to the slice stays offered until it is taken, so the
   // lane keeps the port it granted. Lane 1 takes a new line only when lane 0
-  // is held, offered or granted this cycle.
+  // is held, offered or granted this cycle. A parked lane keeps its line while
+  // its port writes other lines, which may take the other lane of the slice.
+  // A slice holds one parked lane at most, so a line that will be parked
+  // waits for a slice without one, and the other lane always frees up.
   logic [NumSlices-1:0][WdLanes-1:0][NumPorts-1:0] lane_grant;
   logic [NumSlices-1:0][WdLanes-1:0]               lane_take;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_wd
     logic  [ WdLanes-1:0]               busy_q;
     logic  [ WdLanes-1:0]               offer_q;
+    logic  [ WdLanes-1:0]               parked_q;
+    logic  [ WdLanes-1:0]               parkable_q;  // its line is or will be parked
+    logic  [ WdLanes-1:0]               reserved;
+    logic  [NumPorts-1:0]               parkable;
+    logic                               first_parkable;
     port_t [ WdLanes-1:0]               owner_q;
     logic  [ WdLanes-1:0]               owned;
-    logic  [NumPorts-1:0]               holds;
+    logic  [ WdLanes-1:0]               lane_match;
+    logic  [NumPorts-1:0]               offers;
     logic  [NumPorts-1:0]               want_new;
     logic  [ WdLanes-1:0][NumPorts-1:0] arb_req;
     logic  [ WdLanes-1:0][NumPorts-1:0] arb_grant;
@@ -138,13 +148,23 @@ module ia_fe_xbar
     for (genvar port = 0; port < NumPorts; port++) begin : gen_port
       logic here;
       assign here = wd_valid_i[port] && (wd_slice_i[port] == slice_t'(slice));
-      assign holds[port] = (owned[0] && owner_q[0] == port_t'(port)) ||
-                           (owned[1] && owner_q[1] == port_t'(port));
-      assign want_new[port] = here && !holds[port];
+      assign offers[port] = (offer_q[0] && owner_q[0] == port_t'(port)) ||
+                            (offer_q[1] && owner_q[1] == port_t'(port));
+      assign parkable[port] = wd_ctl_i[port].parkable;
+      assign want_new[port] = here && wd_ctl_i[port].open && !offers[port] &&
+                              !(parkable[port] && reserved != '0);
+    end
+
+    // A lane is reserved for parking from the offer of its line's first beat.
+    for (genvar lane = 0; lane < WdLanes; lane++) begin : gen_reserved
+      assign reserved[lane] = parkable_q[lane] ||
+                              (offer_q[lane] && wd_ctl_i[owner_q[lane]].parkable);
     end
 
     assign arb_req[0] = owned[0] ? '0 : want_new;
-    assign arb_req[1] = (owned[1] || !(owned[0] || arb_any[0])) ? '0 : (want_new & ~arb_grant[0]);
+    assign first_parkable = arb_any[0] && ((arb_grant[0] & parkable) != '0);
+    assign arb_req[1] = (owned[1] || !(owned[0] || arb_any[0])) ? '0 :
+                        (want_new & ~arb_grant[0] & ~(first_parkable ? parkable : '0));
 
     for (genvar lane = 0; lane < WdLanes; lane++) begin : gen_lane
       ia_rr_arb #(
@@ -159,10 +179,17 @@ module ia_fe_xbar
         .valid_o    (arb_any[lane])
       );
 
+      // the owner's beat is for this lane
+      assign lane_match[lane] = parked_q[lane] ? wd_ctl_i[owner_q[lane]].resume :
+                                offer_q[lane]  ? wd_ctl_i[owner_q[lane]].open :
+                                                 !wd_ctl_i[owner_q[lane]].open &&
+                                                 !wd_ctl_i[owner_q[lane]].resume;
+
       assign lane_port[lane] = owned[lane] ? owner_q[lane] : arb_idx[lane];
       assign lane_valid[lane] = owned[lane] ?
                                 (wd_valid_i[owner_q[lane]] &&
-                                 wd_slice_i[owner_q[lane]] == slice_t'(slice)) :
+                                 wd_slice_i[owner_q[lane]] == slice_t'(slice) &&
+                                 lane_match[lane]) :
                                 arb_any[lane];
 
       assign sl_wd_valid_o[slice][lane] = lane_valid[lane];
@@ -176,13 +203,20 @@ module ia_fe_xbar
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          busy_q[lane]  <= 1'b0;
-          offer_q[lane] <= 1'b0;
-          owner_q[lane] <= '0;
+          busy_q[lane]   <= 1'b0;
+          offer_q[lane]  <= 1'b0;
+          parked_q[lane] <= 1'b0;
+          parkable_q[lane] <= 1'b0;
+          owner_q[lane]  <= '0;
         end else begin
           if (lane_take[slice][lane]) begin
-            busy_q[lane]  <= !wd_i[lane_port[lane]].last;
-            offer_q[lane] <= 1'b0;
+            busy_q[lane]   <= !wd_i[lane_port[lane]].last;
+            offer_q[lane]  <= 1'b0;
+            parked_q[lane] <= wd_ctl_i[lane_port[lane]].park;
+            if (wd_ctl_i[lane_port[lane]].open) begin
+              parkable_q[lane] <= wd_ctl_i[lane_port[lane]].parkable;
+            end
+            if (wd_i[lane_port[lane]].last) parkable_q[lane] <= 1'b0;
           end else if (lane_valid[lane] && !busy_q[lane]) begin
             offer_q[lane] <= 1'b1;
           end
@@ -195,9 +229,18 @@ module ia_fe_xbar
       `IA_ASSERT(FirstBeatOnFreeLane,
                  lane_take[slice][lane] && !busy_q[lane] |-> !wd_i[lane_port[lane]].last)
       `IA_ASSERT(OfferStaysValid, offer_q[lane] |-> lane_valid[lane])
+      `IA_ASSERT(ParkedLaneBusy, parked_q[lane] |-> busy_q[lane])
+      `IA_ASSERT(ParkNotLast, lane_take[slice][lane] && wd_ctl_i[lane_port[lane]].park |->
+                              !wd_i[lane_port[lane]].last)
     end
 
-    `IA_ASSERT(LanesDistinctOwners, owned[0] && owned[1] |-> owner_q[0] != owner_q[1])
+    `IA_ASSERT(LanesDistinctOwners,
+               owned[0] && owned[1] && owner_q[0] == owner_q[1] |-> parked_q[0] != parked_q[1])
+    `IA_ASSERT(OneParkedLane, $onehot0(parked_q))
+    `IA_ASSERT(OneReservedLane, $onehot0(reserved))
+    `IA_ASSERT(ParkedLaneReserved, (parked_q & ~parkable_q) == '0)
+    `IA_COVER(LaneParked, parked_q != '0)
+    `IA_COVER(OwnerOnBothLanes, owned[0] && owned[1] && owner_q[0] == owner_q[1])
     `IA_COVER(BothLanesMove, lane_take[slice][0] && lane_take[slice][1])
   end
 

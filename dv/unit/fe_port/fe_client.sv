@@ -160,10 +160,7 @@ module fe_client
 
   // Line accesses of a write burst: one for each line it touches, or for
   // each beat of a FIXED burst. A WRAP container of several lines that starts
-  // inside its first line comes back to it at the end, and the design writes
-  // that line by two accesses, against the one the specification asks for.
-  // Such a burst is counted as a known deviation, and the second access is
-  // expected so that the slots of later bursts still line up.
+  // inside a line comes back to it at the end and still writes it once.
   function automatic void accesses_of(axi_ax_t ax, ref la_t accesses[$]);
     la_t lines[$];
     accesses.delete();
@@ -173,10 +170,7 @@ module fe_client
     end
     lines_of(ax, lines);
     foreach (lines[index]) accesses.push_back(lines[index]);
-    if (lines.size() > 1 && line_of(beat_addr(ax, int'(ax.len))) == lines[0]) begin
-      accesses.push_back(lines[0]);
-      split_wraps++;
-    end
+    if (lines.size() > 1 && line_of(beat_addr(ax, int'(ax.len))) == lines[0]) split_wraps++;
   endfunction
 
   // Reads keep off lines with a write in flight and writes off lines with a

@@ -57,7 +57,7 @@ package fe_tb_pkg;
   int    poisoned_halves;
   int    revisit_beats;  // beats merged into a half their line had already written
   int    revisit_full;   // full line accesses among the lines with a merged beat
-  int    split_wraps;    // multi-line WRAP bursts whose first line took two accesses
+  int    split_wraps;    // WRAP bursts of several lines that come back to their first line
 
   // Lines of the write requests of each slot, oldest first. A slot can be
   // used again before the B of its burst, so the client takes the oldest

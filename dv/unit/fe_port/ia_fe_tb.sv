@@ -208,9 +208,9 @@ module ia_fe_tb;
   int queued_max;
   always @(posedge clk) begin
     if (rst_n && u_dut.gen_port[0].u_port.u_rd.slots_full) slots_full_cycles++;
-    if (rst_n && int'(u_dut.gen_port[0].u_port.u_rd.bq_count_q) +
+    if (rst_n && int'(u_dut.gen_port[0].u_port.u_rd.bq_count) +
                      int'(u_dut.gen_port[0].u_port.u_rd.head_count) > queued_max) begin
-      queued_max = int'(u_dut.gen_port[0].u_port.u_rd.bq_count_q) +
+      queued_max = int'(u_dut.gen_port[0].u_port.u_rd.bq_count) +
                    int'(u_dut.gen_port[0].u_port.u_rd.head_count);
     end
   end
@@ -620,9 +620,8 @@ module ia_fe_tb;
                            err_uncorrected_events, rob_doubles));
       end
       $display("wrap revisits merged: %0d", revisit_beats);
-      // Known deviation, kept visible rather than failing the run.
-      $display("KNOWN ISSUE: %0d WRAP bursts with a container of several lines wrote their first line by two accesses",
-               split_wraps);
+      $display("WRAP bursts of several lines back on their first line: %0d", split_wraps);
+      if (split_wraps == 0) tb_error("no WRAP burst of several lines came back to its first line");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
