@@ -110,6 +110,10 @@ as ``ErrBufCorr`` and ``ErrBufUncorr`` events in the cycle after a beat is
 first shown on R. Events of several ports in the same cycle merge into one
 event of the more severe kind, and the event carries no line address.
 
+The whole front end (eight ports, crossbars and error merge) synthesizes to
+14,448 flops and 104 macros in the full build (``make synth-unit UNIT=ia_fe
+UNIT_SIZE=full``), against its share of 14,500 flops.
+
 Write path
 ----------
 
@@ -145,10 +149,18 @@ the bank, which is then kept from every other source until the write. The
 line request follows the last beat, so the line is still written by one
 access.
 
-A WRAP container of several lines that starts inside its first line comes
-back to that line at the end of the burst. The port still sends it as a
-second line request, so that line is written by two accesses, which the
-specification does not allow. This is a known issue.
+A WRAP container of several lines that starts inside a line comes back to
+that line at the end of the burst. The port parks that line on its lane
+after the first visit: the last beat of the visit goes out without the last
+flag, and the line's open state (pool entry, half sent first, strobe summary)
+moves to a parking register. The other lines of the container pass on other
+lanes, and the returning beats finish the parked line as in the one-line
+case, so its request still follows its last beat and the line is written by
+one access. The crossbar lets a port hold a parked lane and a second lane of
+the same slice, which an eight-line container needs. Each slice holds at most
+one lane reserved for parking, from the offer of that line's first beat, so
+the other lane always frees up and two parked lines never wait for each
+other.
 
 Slice pipeline
 --------------
