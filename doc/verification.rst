@@ -442,7 +442,7 @@ each test fails when its target is missed.
      - hit_latency
    * - All-hit read throughput, 8 ports
      - 3.0 lines per cycle
-     - 3.04 lines per cycle (seed 15)
+     - 3.13 lines per cycle (seed 15)
      - throughput
    * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
@@ -454,13 +454,12 @@ each test fails when its target is missed.
      - stash_rate_steady
    * - Stash rate, ports 0 and 1, with core reads
      - 0.939 lines per cycle
-     - 0.962 lines per cycle (seed 28)
+     - 0.963 lines per cycle (seed 28)
      - stash_rate_loaded
 
 The throughput figure is the sustained rate, from 64 cycles after the first
 beat until the first port has no read left. The whole run, ramp and tail
-included, gives 2.92. The margin is small. Each port serves its reads in AR
-order, so a line that waits behind an older one on its port adds to the tail.
+included, gives 3.08.
 
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
@@ -489,8 +488,8 @@ target that is not enforced yet.
      - Test
    * - Read misses per slice, offered at 0.5 lines per cycle with 45-cycle
        memory (the tracker is sized for this rate)
-     - 0.485 to 0.487 lines per cycle against 0.500 offered, about 22.5
-       reads outstanding at memory, 470 of 12,000 reads still queued when
+     - 0.483 to 0.484 lines per cycle against 0.500 offered, about 22.5
+       reads outstanding at memory, 517 of 12,000 reads still queued when
        the offer ends (seed 24)
      - pool_bandwidth
    * - Write misses into sets of dirty lines, one port, with four ports
@@ -499,9 +498,44 @@ target that is not enforced yet.
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
-     - 96.4% of 21,218 reads hit, every AR within 1,909 packets of its
+     - 96.2% of 21,228 reads hit, every AR within 1,913 packets of its
        header's B (seed 28)
      - stash_rate_loaded
+
+Front-end unit testbench
+------------------------
+
+The front end also has a testbench of its own (``dv/unit/fe_port``), with
+eight AXI clients, four behavioural slices and a reference memory per client.
+Besides random traffic and resets in mid-traffic, it runs directed phases
+whose figures it prints and checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 32
+
+   * - Phase
+     - Check
+     - Measured (seed 1)
+   * - Read hit, slice answering in cycle 8
+     - at most 10 cycles
+     - 10 cycles
+   * - One port writing full single-line bursts alone (ports 2 and 7)
+     - at least 0.49 lines per cycle
+     - 0.500 lines per cycle
+   * - Port 0 reading one-line bursts of one ID, then of all 256 IDs, with
+       R ready in 10% of cycles
+     - every read slot taken, at least 64 bursts queued
+     - 65 bursts queued in both
+   * - WRAP writes of several lines back on their first line
+     - each line written by one access
+     - 358 such bursts
+   * - Reorder buffer errors (single flips at random, six double flips)
+     - corrected events logged, one uncorrectable event per double flip
+     - 6 uncorrectable events
+
+The 65 bursts are the most a port can hold, since every burst but the one
+being split holds a reorder slot. The burst queue itself never fills.
 
 Cover points
 ------------
@@ -598,14 +632,6 @@ Known failures
 These tests fail against the current design and are listed in
 ``dv/top/known_issues.list``.
 
-- wrap_poison_multi (seed 33): a WRAP write of 128 bytes or more that
-  starts inside a half leaves that half poisoned, although the burst writes
-  all 32 of its bytes. The bytes below the start address are written last,
-  when the burst comes back to its start line. The read that follows gets
-  SLVERR on that beat and OKAY with the written data elsewhere. 13 of the
-  26 poisoned cases fail, which are all the cases with 8 and 16-byte beats
-  that start inside a half. Starts on a half or line boundary pass, and so
-  do all 52 clean cases, so the data of both visits is written.
 - stash_rate_steady (seed 34): with the cache full of stashed dirty lines,
   ports 0 and 1 reach 0.885 lines per cycle against 0.939. Memory writes
   keep pace with the stashes (0.884 per cycle), AWVALID waits for AWREADY
