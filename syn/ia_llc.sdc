@@ -5,18 +5,16 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # IO CLOCK
 # Port delays are timed against a virtual clock that arrives as late as the
-# block's own clock tree. After the tree is built clk_i is propagated, and
-# its sinks see it 245 to 980 ps after the edge in the trial layout. Ports
-# timed against an ideal clock then look 245 to 980 ps early at every
-# capturing flop, which the router answered with hold buffers on the input
-# paths, and outputs look as much late. A neighbour in the integrated chip
-# sits on the same balanced tree, so it launches and captures with about the
-# same insertion delay. The virtual clock therefore carries that delay as
-# source latency, which the layout keeps after the tree is built, and clk_i
-# carries the same figure as ideal network latency until then, so the
-# synthesis and placement budgets of the ports do not move. Register to
-# register paths see only clk_i and are not changed by any of this.
-# io_clock_latency is the middle of the range the trial layout measured and
+# block's own clock tree. Once the tree is built, clk_i is propagated and
+# reaches the sinks of the trial layout 245 to 980 ps after the edge. Against
+# an ideal clock every input then looks that much early at its capturing
+# flop, which the router answered with hold buffers, and every output that
+# much late. In the chip a neighbour sits on the same balanced tree and sees
+# about the same insertion delay, so the virtual clock carries it as source
+# latency, which survives the tree build. clk_i carries the same figure as
+# ideal network latency until then, so the port budgets of synthesis and
+# placement do not move. Register-to-register paths see clk_i alone and are
+# not eased. io_clock_latency is the middle of the trial layout's range and
 # should follow the mean insertion delay of a later layout.
 set io_clock_latency 610
 create_clock -name clk_io -period $clock_period
