@@ -106,9 +106,12 @@ holds until the next read of that bank. A line whose bank is being read
 writes its other half at once and the blocked half a cycle later.
 
 Corrected and uncorrectable reorder buffer errors are reported on ``err_o``
-as ``ErrBufCorr`` and ``ErrBufUncorr`` events in the cycle after a beat is
-first shown on R. Events of several ports in the same cycle merge into one
-event of the more severe kind, and the event carries no line address.
+as ``ErrBufCorr`` and ``ErrBufUncorr`` events, which carry no line address.
+Each port's events wait in a pending bit per kind, and one event leaves per
+cycle, uncorrectable ones and lower ports first, so events of several ports
+in one cycle are all reported. A second event of one kind on a port whose
+first is still pending is merged with it, so the count is a lower bound when
+a port shows erroneous beats faster than the queue drains.
 
 The whole front end (eight ports, crossbars and error merge) synthesizes to
 14,448 flops and 104 macros in the full build (``make synth-unit UNIT=ia_fe

@@ -531,8 +531,10 @@ whose figures it prints and checks.
      - each line written by one access
      - 358 such bursts
    * - Reorder buffer errors (single flips at random, six double flips)
-     - corrected events logged, one uncorrectable event per double flip
-     - 6 uncorrectable events
+     - corrected events logged but never more than raised, one
+       uncorrectable event per double flip
+     - 3,383 of 3,565 corrected events logged (the rest merged on their
+       port), 6 uncorrectable
 
 The 65 bursts are the most a port can hold, since every burst but the one
 being split holds a reorder slot. The burst queue itself never fills.

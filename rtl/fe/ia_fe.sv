@@ -160,20 +160,36 @@ module ia_fe
   );
 
   // BUFFER ERRORS
-  // Events of several ports in one cycle make one event, the uncorrectable
-  // kind first. The buffers hold no line address, so the event carries none.
+  // Each port's events wait in a pending bit per kind, and one is reported
+  // per cycle, uncorrectable ones and lower ports first. A second event of a
+  // kind on a port whose first is still pending merges with it. The buffers
+  // hold no line address, so the event carries none.
+  logic [NumPorts-1:0] pend_corr_q;
+  logic [NumPorts-1:0] pend_uncorr_q;
+  logic [NumPorts-1:0] pick_corr;
+  logic [NumPorts-1:0] pick_uncorr;
+
+  assign pick_uncorr = pend_uncorr_q & ~(pend_uncorr_q - 1'b1);
+  assign pick_corr   = (pend_uncorr_q != '0) ? '0 : (pend_corr_q & ~(pend_corr_q - 1'b1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o <= '0;
+      pend_corr_q   <= '0;
+      pend_uncorr_q <= '0;
+      err_o         <= '0;
     end else begin
-      err_o.valid <= (err_corrected != '0) || (err_uncorrected != '0);
-      err_o.kind  <= (err_uncorrected != '0) ? ErrBufUncorr :
-                     (err_corrected != '0)   ? ErrBufCorr : ErrNone;
+      pend_corr_q   <= (pend_corr_q & ~pick_corr) | err_corrected;
+      pend_uncorr_q <= (pend_uncorr_q & ~pick_uncorr) | err_uncorrected;
+      err_o.valid   <= (pend_corr_q != '0) || (pend_uncorr_q != '0);
+      err_o.kind    <= (pend_uncorr_q != '0) ? ErrBufUncorr :
+                       (pend_corr_q != '0)   ? ErrBufCorr : ErrNone;
     end
   end
 
   `IA_ASSERT(ErrorKindValid, err_o.valid |-> err_o.kind inside {ErrBufCorr, ErrBufUncorr})
   `IA_COVER(BufferErrorLogged, err_o.valid)
+  `IA_COVER(BufferErrorsQueued, $countones({pend_corr_q, pend_uncorr_q}) > 1)
+  `IA_COVER(BufferErrorMerged, (err_corrected & pend_corr_q & ~pick_corr) != '0)
 
   `IA_ASSERT_INIT(SetsPowerOfTwo, (SetsPerSlice & (SetsPerSlice - 1)) == 0)
   `IA_ASSERT_INIT(PaWidthInRange, PaWidth > LineOffsetBits && PaWidth <= AxiAddrWidth)

@@ -215,10 +215,12 @@ module ia_fe_tb;
     end
   end
 
-  // buffer error events
+  // buffer error events, as logged and as the ports raised them
   int err_corrected_events;
   int err_uncorrected_events;
+  int port_corrected_events;
   always @(posedge clk) begin
+    if (rst_n) port_corrected_events += $countones(u_dut.err_corrected);
     if (rst_n && fe_err.valid) begin
       if (fe_err.kind == ErrBufCorr) err_corrected_events++;
       else if (fe_err.kind == ErrBufUncorr) err_uncorrected_events++;
@@ -615,6 +617,9 @@ module ia_fe_tb;
       $display("buffer error events: %0d corrected, %0d uncorrectable", err_corrected_events,
                err_uncorrected_events);
       if (err_corrected_events == 0) tb_error("no corrected buffer error was logged");
+      $display("MEASURED corrected buffer errors: %0d raised by the ports, %0d logged",
+               port_corrected_events, err_corrected_events);
+      if (err_corrected_events > port_corrected_events) tb_error("more corrected errors logged than raised");
       if (err_uncorrected_events != rob_doubles) begin
         tb_error($sformatf("%0d uncorrectable buffer errors logged for %0d double flips",
                            err_uncorrected_events, rob_doubles));
