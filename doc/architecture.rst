@@ -114,7 +114,7 @@ first is still pending is merged with it, so the count is a lower bound when
 a port shows erroneous beats faster than the queue drains.
 
 The whole front end (eight ports, crossbars and error merge) synthesizes to
-14,448 flops and 104 macros in the full build (``make synth-unit UNIT=ia_fe
+14,464 flops and 104 macros in the full build (``make synth-unit UNIT=ia_fe
 UNIT_SIZE=full``), against its share of 14,500 flops.
 
 Write path
