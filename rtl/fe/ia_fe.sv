@@ -41,7 +41,10 @@ module ia_fe
   input  slice_rsp_t [NumSlices-1:0]              sl_rsp_i,
   input  logic       [NumSlices-1:0]              sl_ack_valid_i,
   output logic       [NumSlices-1:0]              sl_ack_ready_o,
-  input  slice_ack_t [NumSlices-1:0]              sl_ack_i
+  input  slice_ack_t [NumSlices-1:0]              sl_ack_i,
+
+  // reorder buffer ECC events
+  output err_event_t err_o
 );
 
   `include "ia_assert.svh"
@@ -53,12 +56,15 @@ module ia_fe
   logic       [NumPorts-1:0]                wd_ready;
   slice_t     [NumPorts-1:0]                wd_slice;
   wd_beat_t   [NumPorts-1:0]                wd;
+  wd_ctl_t    [NumPorts-1:0]                wd_ctl;
   pool_idx_t  [NumPorts-1:0]                wd_entry;
   logic       [NumPorts-1:0]                rsp_valid;
   slice_rsp_t [NumPorts-1:0]                rsp;
   logic       [NumPorts-1:0][RobParity-1:0] rsp_blocked;
   logic       [NumPorts-1:0]                ack_valid;
   slice_ack_t [NumPorts-1:0]                ack;
+  logic       [NumPorts-1:0]                err_corrected;
+  logic       [NumPorts-1:0]                err_uncorrected;
 
   // PORT ENABLE
   // The ports open one cycle after reset ends, whatever init_done_i does in
@@ -82,38 +88,41 @@ module ia_fe
       .PortId (port),
       .PaWidth(PaWidth)
     ) u_port (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_done_i  (ports_on),
-      .part_table_i (part_table_i),
-      .aw_valid_i   (cl_aw_valid_i[port]),
-      .aw_ready_o   (cl_aw_ready_o[port]),
-      .aw_i         (cl_aw_i[port]),
-      .w_valid_i    (cl_w_valid_i[port]),
-      .w_ready_o    (cl_w_ready_o[port]),
-      .w_i          (cl_w_i[port]),
-      .b_valid_o    (cl_b_valid_o[port]),
-      .b_ready_i    (cl_b_ready_i[port]),
-      .b_o          (cl_b_o[port]),
-      .ar_valid_i   (cl_ar_valid_i[port]),
-      .ar_ready_o   (cl_ar_ready_o[port]),
-      .ar_i         (cl_ar_i[port]),
-      .r_valid_o    (cl_r_valid_o[port]),
-      .r_ready_i    (cl_r_ready_i[port]),
-      .r_o          (cl_r_o[port]),
-      .voq_valid_o  (voq_valid[port]),
-      .voq_pop_i    (voq_pop[port]),
-      .voq_req_o    (voq_req[port]),
-      .wd_valid_o   (wd_valid[port]),
-      .wd_ready_i   (wd_ready[port]),
-      .wd_slice_o   (wd_slice[port]),
-      .wd_o         (wd[port]),
-      .wd_entry_i   (wd_entry[port]),
-      .rsp_valid_i  (rsp_valid[port]),
-      .rsp_i        (rsp[port]),
-      .rsp_blocked_o(rsp_blocked[port]),
-      .ack_valid_i  (ack_valid[port]),
-      .ack_i        (ack[port])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (ports_on),
+      .part_table_i     (part_table_i),
+      .aw_valid_i       (cl_aw_valid_i[port]),
+      .aw_ready_o       (cl_aw_ready_o[port]),
+      .aw_i             (cl_aw_i[port]),
+      .w_valid_i        (cl_w_valid_i[port]),
+      .w_ready_o        (cl_w_ready_o[port]),
+      .w_i              (cl_w_i[port]),
+      .b_valid_o        (cl_b_valid_o[port]),
+      .b_ready_i        (cl_b_ready_i[port]),
+      .b_o              (cl_b_o[port]),
+      .ar_valid_i       (cl_ar_valid_i[port]),
+      .ar_ready_o       (cl_ar_ready_o[port]),
+      .ar_i             (cl_ar_i[port]),
+      .r_valid_o        (cl_r_valid_o[port]),
+      .r_ready_i        (cl_r_ready_i[port]),
+      .r_o              (cl_r_o[port]),
+      .voq_valid_o      (voq_valid[port]),
+      .voq_pop_i        (voq_pop[port]),
+      .voq_req_o        (voq_req[port]),
+      .wd_valid_o       (wd_valid[port]),
+      .wd_ready_i       (wd_ready[port]),
+      .wd_slice_o       (wd_slice[port]),
+      .wd_o             (wd[port]),
+      .wd_ctl_o         (wd_ctl[port]),
+      .wd_entry_i       (wd_entry[port]),
+      .rsp_valid_i      (rsp_valid[port]),
+      .rsp_i            (rsp[port]),
+      .rsp_blocked_o    (rsp_blocked[port]),
+      .ack_valid_i      (ack_valid[port]),
+      .ack_i            (ack[port]),
+      .err_corrected_o  (err_corrected[port]),
+      .err_uncorrected_o(err_uncorrected[port])
     );
   end
 
@@ -128,6 +137,7 @@ module ia_fe
     .wd_ready_o    (wd_ready),
     .wd_slice_i    (wd_slice),
     .wd_i          (wd),
+    .wd_ctl_i      (wd_ctl),
     .wd_entry_o    (wd_entry),
     .rsp_valid_o   (rsp_valid),
     .rsp_o         (rsp),
@@ -148,6 +158,38 @@ module ia_fe
     .sl_ack_ready_o(sl_ack_ready_o),
     .sl_ack_i      (sl_ack_i)
   );
+
+  // BUFFER ERRORS
+  // Each port's events wait in a pending bit per kind, and one is reported
+  // per cycle, uncorrectable ones and lower ports first. A second event of a
+  // kind on a port whose first is still pending merges with it. The buffers
+  // hold no line address, so the event carries none.
+  logic [NumPorts-1:0] pend_corr_q;
+  logic [NumPorts-1:0] pend_uncorr_q;
+  logic [NumPorts-1:0] pick_corr;
+  logic [NumPorts-1:0] pick_uncorr;
+
+  assign pick_uncorr = pend_uncorr_q & ~(pend_uncorr_q - 1'b1);
+  assign pick_corr   = (pend_uncorr_q != '0) ? '0 : (pend_corr_q & ~(pend_corr_q - 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_corr_q   <= '0;
+      pend_uncorr_q <= '0;
+      err_o         <= '0;
+    end else begin
+      pend_corr_q   <= (pend_corr_q & ~pick_corr) | err_corrected;
+      pend_uncorr_q <= (pend_uncorr_q & ~pick_uncorr) | err_uncorrected;
+      err_o.valid   <= (pend_corr_q != '0) || (pend_uncorr_q != '0);
+      err_o.kind    <= (pend_uncorr_q != '0) ? ErrBufUncorr :
+                       (pend_corr_q != '0)   ? ErrBufCorr : ErrNone;
+    end
+  end
+
+  `IA_ASSERT(ErrorKindValid, err_o.valid |-> err_o.kind inside {ErrBufCorr, ErrBufUncorr})
+  `IA_COVER(BufferErrorLogged, err_o.valid)
+  `IA_COVER(BufferErrorsQueued, $countones({pend_corr_q, pend_uncorr_q}) > 1)
+  `IA_COVER(BufferErrorMerged, (err_corrected & pend_corr_q & ~pick_corr) != '0)
 
   `IA_ASSERT_INIT(SetsPowerOfTwo, (SetsPerSlice & (SetsPerSlice - 1)) == 0)
   `IA_ASSERT_INIT(PaWidthInRange, PaWidth > LineOffsetBits && PaWidth <= AxiAddrWidth)

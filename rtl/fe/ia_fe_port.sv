@@ -38,6 +38,7 @@ module ia_fe_port
   input  logic      wd_ready_i,
   output slice_t    wd_slice_o,
   output wd_beat_t  wd_o,
+  output wd_ctl_t   wd_ctl_o,
   input  pool_idx_t wd_entry_i,
 
   // responses and acks from the crossbar
@@ -45,7 +46,11 @@ module ia_fe_port
   input  slice_rsp_t                 rsp_i,
   output logic       [RobParity-1:0] rsp_blocked_o,
   input  logic                       ack_valid_i,
-  input  slice_ack_t                 ack_i
+  input  slice_ack_t                 ack_i,
+
+  // reorder buffer ECC events
+  output logic err_corrected_o,
+  output logic err_uncorrected_o
 );
 
   `include "ia_assert.svh"
@@ -75,23 +80,25 @@ module ia_fe_port
     .PortId (PortId),
     .PaWidth(PaWidth)
   ) u_rd (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .init_done_i  (init_done_i),
-    .part_table_i (part_table_i),
-    .ar_valid_i   (ar_valid_i),
-    .ar_ready_o   (ar_ready_o),
-    .ar_i         (ar_i),
-    .r_valid_o    (r_valid_o),
-    .r_ready_i    (r_ready_i),
-    .r_o          (r_o),
-    .push_valid_o (rd_push_valid),
-    .push_ready_i (rd_push_ready),
-    .push_slice_o (rd_push_slice),
-    .push_req_o   (rd_push_req),
-    .rsp_valid_i  (rsp_valid_i),
-    .rsp_i        (rsp_i),
-    .rsp_blocked_o(rsp_blocked_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .init_done_i      (init_done_i),
+    .part_table_i     (part_table_i),
+    .ar_valid_i       (ar_valid_i),
+    .ar_ready_o       (ar_ready_o),
+    .ar_i             (ar_i),
+    .r_valid_o        (r_valid_o),
+    .r_ready_i        (r_ready_i),
+    .r_o              (r_o),
+    .push_valid_o     (rd_push_valid),
+    .push_ready_i     (rd_push_ready),
+    .push_slice_o     (rd_push_slice),
+    .push_req_o       (rd_push_req),
+    .rsp_valid_i      (rsp_valid_i),
+    .rsp_i            (rsp_i),
+    .rsp_blocked_o    (rsp_blocked_o),
+    .err_corrected_o  (err_corrected_o),
+    .err_uncorrected_o(err_uncorrected_o)
   );
 
   // WRITE SIDE
@@ -116,6 +123,7 @@ module ia_fe_port
     .wd_ready_i  (wd_ready_i),
     .wd_slice_o  (wd_slice_o),
     .wd_o        (wd_o),
+    .wd_ctl_o    (wd_ctl_o),
     .wd_entry_i  (wd_entry_i),
     .push_valid_o(wr_line_valid),
     .push_ready_i(wr_line_ready),

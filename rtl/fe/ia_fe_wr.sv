@@ -27,6 +27,7 @@ module ia_fe_wr
   input  logic      wd_ready_i,
   output slice_t    wd_slice_o,
   output wd_beat_t  wd_o,
+  output wd_ctl_t   wd_ctl_o,
   input  pool_idx_t wd_entry_i,
 
   // line requests toward the output queues
@@ -44,13 +45,12 @@ module ia_fe_wr
 
   localparam int unsigned LaBits = PaWidth - LineOffsetBits;
   localparam la_t LaMask = la_t'((64'(1) << LaBits) - 64'(1));
-  localparam int unsigned BDepth = (PortId < NumStashPorts) ? 16 : 4;  // bursts awaiting B
+  localparam int unsigned BDepth = 16;  // bursts awaiting B
   localparam int unsigned BIdxBits = $clog2(BDepth);
-  localparam int unsigned WriteSlots = 1 << TidBits;
   localparam logic StashPort = (PortId < NumStashPorts);
   localparam int unsigned BeatOffsetBits = $clog2(BeatBytes);
 
-  typedef logic [TidBits:0] wptr_t;  // write slot ring pointer with wrap bit
+  typedef logic [WriteSlotBits:0] wptr_t;  // write slot ring pointer with wrap bit
 
   // AW QUEUE
   typedef struct packed {
@@ -78,6 +78,9 @@ module ia_fe_wr
   logic [7:0] ws_len_q;
   part_t ws_part_q;
   logic ws_stash_q;
+  logic ws_return_q;  // WRAP burst that comes back to its start line
+  offset_t ws_return_left_q;  // beats left when it comes back
+  logic ws_first_visit_q;  // still in the first visit of its start line
   la_t ws_line;
   logic ws_half;
   logic ws_last;
@@ -91,6 +94,12 @@ module ia_fe_wr
   logic asm_second_q;  // second half of its line
   logic asm_revisit_q;  // rest of the first half, merged into its pool row
   logic asm_end_q;  // holds the last beat of its burst
+  logic asm_same_half_q;  // next W beat falls in this half
+  logic asm_other_half_q;  // next W beat falls in the other half of this line
+  slice_t asm_slice_q;
+  logic asm_parkable_q;  // belongs to the first visit of a line the burst comes back to
+  logic asm_park_q;  // ends that first visit
+  logic asm_resume_q;  // first beat of the return
   part_t asm_part_q;
   logic asm_stash_q;
 
@@ -104,6 +113,18 @@ module ia_fe_wr
   logic open_end_q;
   logic open_half_q;  // half sent first
   pool_idx_t open_entry_q;
+  slice_t open_slice_q;
+
+  // PARKED LINE
+  // The open state of a line left open on its lane until the burst returns
+  logic park_valid_q;
+  logic park_full_q;
+  logic park_top_q;
+  logic [BeatOffsetBits-1:0] park_low_q;
+  logic park_half_q;
+  pool_idx_t park_entry_q;
+  logic park_second_q;  // the return starts with the other half
+  logic resume_take;
   logic await_second_q;  // first half sent, second still to come
   logic await_revisit_q;  // second half sent, first half to be finished
   logic zero_owed_q;  // untouched second half still to send
@@ -124,6 +145,8 @@ module ia_fe_wr
   logic [BIdxBits-1:0] bq_issue_q;
   logic [BIdxBits:0] bq_count_q;
 
+  addr_t ws_next_addr;
+  logic next_same_line;
   logic merge_next;
   logic continue_next;
   logic revisit_next;
@@ -146,6 +169,7 @@ module ia_fe_wr
   logic asm_top;
   logic [BeatBytes-1:0] revisit_strb;
   logic b_take;
+  logic [WriteSlotBits-1:0] ack_slot;
   logic bq_full;
   logic head_end_reached;
 
@@ -199,6 +223,9 @@ module ia_fe_wr
       ws_len_q   <= '0;
       ws_part_q  <= '0;
       ws_stash_q <= 1'b0;
+      ws_return_q      <= 1'b0;
+      ws_return_left_q <= '0;
+      ws_first_visit_q <= 1'b0;
     end else if (ws_load) begin
       ws_valid_q <= 1'b1;
       ws_addr_q  <= aw_head.addr;
@@ -208,10 +235,16 @@ module ia_fe_wr
       ws_len_q   <= aw_head.len;
       ws_part_q  <= aw_head.part;
       ws_stash_q <= aw_head.stash;
+      ws_return_left_q <= aw_head.addr[LineOffsetBits-1:0] >> legal_size(aw_head.size);
+      ws_return_q <= (aw_head.burst == AxiBurstWrap) &&
+                     (wrap_mask(aw_head.len, aw_head.size) >= addr_t'(LineBytes)) &&
+                     ((aw_head.addr[LineOffsetBits-1:0] >> legal_size(aw_head.size)) != '0);
+      ws_first_visit_q <= 1'b1;
     end else if (w_take) begin
       ws_valid_q <= !ws_last;
       ws_addr_q  <= next_beat(ws_addr_q, ws_size_q, ws_burst_q, ws_len_q);
       ws_left_q  <= ws_left_q - 1'b1;
+      if (!next_same_line) ws_first_visit_q <= 1'b0;
     end
   end
 
@@ -220,18 +253,22 @@ module ia_fe_wr
   // that starts inside a half comes back to that half after the other one, so
   // the other half goes out as a middle beat and the rest of the first half
   // follows as a third and last beat, which the pool merges into the row it
-  // already holds. A beat that returns to a line already closed starts a new
-  // line request for the same line.
-  assign merge_next = asm_valid_q && !asm_end_q && ws_valid_q && (ws_burst_q != AxiBurstFixed) &&
-                      (ws_line == asm_line_q) && (ws_half == asm_half_q);
-  assign continue_next = asm_valid_q && !asm_second_q && !asm_end_q && ws_valid_q &&
-                         (ws_burst_q != AxiBurstFixed) && (ws_line == asm_line_q) &&
-                         (ws_half != asm_half_q);
-  assign revisit_next = asm_valid_q && asm_second_q && !asm_end_q && ws_valid_q &&
-                        (ws_burst_q != AxiBurstFixed) && (ws_line == asm_line_q) &&
-                        (ws_half != asm_half_q);
+  // already holds. A container of several lines that starts inside a line
+  // comes back to that line at its end. The line is parked on its lane after
+  // its first visit, its open state is kept aside while the other lines pass,
+  // and the return finishes it as above, so it is still one line access.
+  // Where the next W beat lands is known when this one is taken, so the
+  // offer toward the crossbar comes from registers alone.
+  assign ws_next_addr = next_beat(ws_addr_q, ws_size_q, ws_burst_q, ws_len_q);
+  assign next_same_line = !ws_last && (ws_burst_q != AxiBurstFixed) &&
+                          ((ws_next_addr >> LineOffsetBits) == (ws_addr_q >> LineOffsetBits));
+
+  assign merge_next = asm_valid_q && asm_same_half_q;
+  assign continue_next = asm_valid_q && !asm_second_q && asm_other_half_q;
+  assign revisit_next = asm_valid_q && asm_second_q && asm_other_half_q;
   assign asm_first = !asm_second_q && !asm_revisit_q;
-  assign asm_last = (asm_second_q && !revisit_next) || asm_revisit_q;
+  assign asm_last = ((asm_second_q && !revisit_next) || asm_revisit_q) && !asm_park_q;
+  assign resume_take = w_take && ws_return_q && (ws_left_q == burst_beats_t'(ws_return_left_q));
   assign asm_sendable = asm_valid_q && !merge_next;
 
   // lowest strobe of the assembled half and whether every strobe above it is set
@@ -245,8 +282,9 @@ module ia_fe_wr
   assign asm_top = (asm_strb_q != '0) && (asm_strb_q == ({BeatBytes{1'b1}} << asm_low));
   assign revisit_strb = ~({BeatBytes{1'b1}} << open_low_q);
 
-  assign slots_free = (walloc_q[TidBits-1:0] != wretire_q[TidBits-1:0]) ||
-                      (walloc_q[TidBits] == wretire_q[TidBits]);
+  assign slots_free = (walloc_q[WriteSlotBits-1:0] != wretire_q[WriteSlotBits-1:0]) ||
+                      (walloc_q[WriteSlotBits] == wretire_q[WriteSlotBits]);
+  assign ack_slot = ack_i.tid[WriteSlotBits-1:0];
 
   // The untouched half of a closed line goes before anything of the next line.
   // A last beat waits for an empty request register, which only fills on a
@@ -255,18 +293,28 @@ module ia_fe_wr
   always_comb begin
     wd_o       = '0;
     wd_valid_o = 1'b0;
-    wd_slice_o = slice_of(open_line_q);
+    wd_slice_o = open_slice_q;
     if (zero_owed_q) begin
       wd_valid_o = !wreq_valid_q && slots_free;
       wd_o.half  = !open_half_q;
       wd_o.last  = 1'b1;
     end else if (asm_sendable) begin
       wd_valid_o = !asm_last || (!wreq_valid_q && slots_free);
-      wd_slice_o = slice_of(asm_line_q);
+      wd_slice_o = asm_slice_q;
       wd_o.data  = asm_data_q;
       wd_o.strb  = asm_strb_q;
       wd_o.half  = asm_half_q;
       wd_o.last  = asm_last;
+    end
+  end
+
+  always_comb begin
+    wd_ctl_o = '0;
+    if (!zero_owed_q) begin
+      wd_ctl_o.open     = asm_first;
+      wd_ctl_o.parkable = asm_first && asm_parkable_q;
+      wd_ctl_o.park     = asm_park_q;
+      wd_ctl_o.resume   = asm_resume_q;
     end
   end
 
@@ -286,6 +334,9 @@ module ia_fe_wr
       asm_second_q    <= 1'b0;
       asm_revisit_q   <= 1'b0;
       asm_end_q       <= 1'b0;
+      asm_same_half_q  <= 1'b0;
+      asm_other_half_q <= 1'b0;
+      asm_slice_q     <= '0;
       asm_part_q      <= '0;
       asm_stash_q     <= 1'b0;
       asm_strb_q      <= '0;
@@ -301,6 +352,17 @@ module ia_fe_wr
       open_end_q      <= 1'b0;
       open_half_q     <= 1'b0;
       open_entry_q    <= '0;
+      open_slice_q    <= '0;
+      asm_parkable_q  <= 1'b0;
+      asm_park_q      <= 1'b0;
+      asm_resume_q    <= 1'b0;
+      park_valid_q    <= 1'b0;
+      park_full_q     <= 1'b0;
+      park_top_q      <= 1'b0;
+      park_low_q      <= '0;
+      park_half_q     <= 1'b0;
+      park_entry_q    <= '0;
+      park_second_q   <= 1'b0;
     end else begin
       // first beat of a line has left
       if (asm_sent && asm_first) begin
@@ -313,13 +375,47 @@ module ia_fe_wr
         open_end_q   <= asm_end_q;
         open_half_q  <= asm_half_q;
         open_entry_q <= wd_entry_i;
+        open_slice_q <= asm_slice_q;
         if (continue_next) begin
           await_second_q <= 1'b1;
-        end else begin
+        end else if (!asm_park_q) begin
           zero_owed_q <= 1'b1;
         end
       end
       if (zero_sent) zero_owed_q <= 1'b0;
+
+      // line parked after its first half or after its middle beat
+      if (asm_sent && asm_park_q) begin
+        park_valid_q  <= 1'b1;
+        park_second_q <= asm_first;
+        if (asm_first) begin
+          park_full_q  <= (asm_strb_q == '1);
+          park_top_q   <= asm_top;
+          park_low_q   <= asm_low;
+          park_half_q  <= asm_half_q;
+          park_entry_q <= wd_entry_i;
+        end else begin
+          park_full_q  <= open_top_q && (asm_strb_q == '1);
+          park_top_q   <= open_top_q;
+          park_low_q   <= open_low_q;
+          park_half_q  <= open_half_q;
+          park_entry_q <= open_entry_q;
+        end
+      end
+
+      // the burst is back on its parked line
+      if (resume_take) begin
+        park_valid_q <= 1'b0;
+        open_line_q  <= ws_line;
+        open_part_q  <= ws_part_q;
+        open_stash_q <= ws_stash_q;
+        open_full_q  <= park_full_q;
+        open_top_q   <= park_top_q;
+        open_low_q   <= park_low_q;
+        open_half_q  <= park_half_q;
+        open_entry_q <= park_entry_q;
+        open_slice_q <= slice_of(ws_line);
+      end
 
       // second half left as a middle beat
       if (asm_sent && asm_second_q && revisit_next) begin
@@ -330,18 +426,28 @@ module ia_fe_wr
       if (asm_sent && !w_take) asm_valid_q <= 1'b0;
 
       if (w_take) begin
-        asm_valid_q <= 1'b1;
-        asm_end_q   <= ws_last;
+        asm_valid_q      <= 1'b1;
+        asm_end_q        <= ws_last;
+        asm_same_half_q  <= next_same_line &&
+                            (ws_next_addr[LineOffsetBits-1] == ws_addr_q[LineOffsetBits-1]);
+        asm_other_half_q <= next_same_line &&
+                            (ws_next_addr[LineOffsetBits-1] != ws_addr_q[LineOffsetBits-1]);
+        asm_parkable_q   <= ws_return_q && ws_first_visit_q;
+        asm_park_q       <= ws_return_q && ws_first_visit_q && !next_same_line;
         if (merge_next) begin
           asm_strb_q <= asm_strb_q | w_strb;
         end else begin
           asm_strb_q      <= w_strb;
           asm_line_q      <= ws_line;
+          asm_slice_q     <= slice_of(ws_line);
           asm_half_q      <= ws_half;
           asm_part_q      <= ws_part_q;
           asm_stash_q     <= ws_stash_q;
-          asm_second_q    <= await_second_q || (asm_sent && asm_first && continue_next);
-          asm_revisit_q   <= await_revisit_q || (asm_sent && asm_second_q && revisit_next);
+          asm_resume_q    <= resume_take;
+          asm_second_q    <= await_second_q || (asm_sent && asm_first && continue_next) ||
+                             (resume_take && park_second_q);
+          asm_revisit_q   <= await_revisit_q || (asm_sent && asm_second_q && revisit_next) ||
+                             (resume_take && !park_second_q);
           await_second_q  <= 1'b0;
           await_revisit_q <= 1'b0;
         end
@@ -381,7 +487,7 @@ module ia_fe_wr
         wreq_q.line  <= open_line_q;
         wreq_q.part  <= open_part_q;
         wreq_q.port  <= port_t'(PortId);
-        wreq_q.tid   <= tid_t'(walloc_q);
+        wreq_q.tid   <= tid_t'(walloc_q[WriteSlotBits-1:0]);
         wreq_q.pool  <= open_entry_q;
       end
     end
@@ -404,11 +510,11 @@ module ia_fe_wr
       wout_q    <= '0;
     end else begin
       if (wreq_load) begin
-        wout_q[walloc_q[TidBits-1:0]] <= 1'b1;
+        wout_q[walloc_q[WriteSlotBits-1:0]] <= 1'b1;
         walloc_q                      <= walloc_q + 1'b1;
       end
-      if (ack_valid_i) wout_q[ack_i.tid] <= 1'b0;
-      if (wretire_q != walloc_q && !wout_q[wretire_q[TidBits-1:0]] && !head_end_reached) begin
+      if (ack_valid_i) wout_q[ack_slot] <= 1'b0;
+      if (wretire_q != walloc_q && !wout_q[wretire_q[WriteSlotBits-1:0]] && !head_end_reached) begin
         wretire_q <= wretire_q + 1'b1;
       end
     end
@@ -454,7 +560,8 @@ module ia_fe_wr
   `IA_ASSERT_HANDSHAKE(WdHandshake, wd_valid_o, wd_ready_i, {wd_slice_o, wd_o})
   `IA_ASSERT_HANDSHAKE(PushHandshake, push_valid_o, push_ready_i, push_req_o)
   `IA_ASSERT(WLastMatchesLen, w_take |-> w_i.last == ws_last)
-  `IA_ASSERT(AckOfOutstandingSlot, ack_valid_i |-> wout_q[ack_i.tid])
+  `IA_ASSERT(AckOfOutstandingSlot, ack_valid_i |-> wout_q[ack_slot])
+  `IA_ASSERT(AckTagInRange, ack_valid_i |-> ack_i.tid < tid_t'(WriteSlots))
   `IA_ASSERT(
       SecondHalfOfOpenLine,
       w_take && await_second_q && !merge_next |-> ws_line == open_line_q && ws_half != open_half_q)
@@ -469,6 +576,17 @@ module ia_fe_wr
       w_take && await_revisit_q && !merge_next |-> ws_line == open_line_q && ws_half == open_half_q)
   `IA_ASSERT(RevisitEndsBurst, asm_valid_q && asm_revisit_q |-> !continue_next)
   `IA_ASSERT(RevisitOnlyInWrap, revisit_next |-> ws_burst_q == AxiBurstWrap)
+  `IA_ASSERT(ResumeOfParkedLine, resume_take |-> park_valid_q && !merge_next && !zero_owed_q)
+  `IA_ASSERT(ParkedLineIsOpen, asm_sent && asm_park_q |-> !park_valid_q && !continue_next)
+  `IA_ASSERT(ParkEndsFirstVisit, asm_valid_q && asm_park_q |-> !merge_next)
+  `IA_ASSERT(NoParkAcrossBursts, ws_load && !resume_take |-> !park_valid_q)
+  `IA_COVER(LineParked, asm_sent && asm_park_q)
+  `IA_COVER(ParkedAfterMiddleBeat, asm_sent && asm_park_q && asm_second_q)
+  `IA_COVER(ResumeOnOtherHalf, resume_take && park_second_q)
+  `IA_ASSERT(MergeMatchesStepper,
+             merge_next |-> ws_valid_q && ws_line == asm_line_q && ws_half == asm_half_q)
+  `IA_ASSERT(OfferSliceOfLine, wd_valid_o |-> wd_slice_o == slice_of(zero_owed_q ? open_line_q :
+                                                                                 asm_line_q))
   `IA_ASSERT(OneAwaitAtATime, !(await_second_q && await_revisit_q))
   `IA_COVER(SecondHalfMerged, asm_sent && asm_second_q)
   `IA_COVER(MiddleBeatSent, asm_sent && asm_second_q && revisit_next)

@@ -28,7 +28,7 @@ module fe_client
   localparam int KindMixed = 0;      // every burst type, size and length
   localparam int KindFullLines = 1;  // aligned whole-line writes and reads
   localparam int KindLongReads = 2;  // INCR reads of 8 lines
-  localparam int KindLineReads = 3;  // one-line reads
+  localparam int KindLineReads = 3;  // one-line bursts, full lines when written
   localparam int KindWrapRevisit = 4;  // WRAP writes that come back to their first line
 
   typedef struct {
@@ -160,10 +160,7 @@ module fe_client
 
   // Line accesses of a write burst: one for each line it touches, or for
   // each beat of a FIXED burst. A WRAP container of several lines that starts
-  // inside its first line comes back to it at the end, and the design writes
-  // that line by two accesses, against the one the specification asks for.
-  // Such a burst is counted as a known deviation, and the second access is
-  // expected so that the slots of later bursts still line up.
+  // inside a line comes back to it at the end and still writes it once.
   function automatic void accesses_of(axi_ax_t ax, ref la_t accesses[$]);
     la_t lines[$];
     accesses.delete();
@@ -173,10 +170,7 @@ module fe_client
     end
     lines_of(ax, lines);
     foreach (lines[index]) accesses.push_back(lines[index]);
-    if (lines.size() > 1 && line_of(beat_addr(ax, int'(ax.len))) == lines[0]) begin
-      accesses.push_back(lines[0]);
-      split_wraps++;
-    end
+    if (lines.size() > 1 && line_of(beat_addr(ax, int'(ax.len))) == lines[0]) split_wraps++;
   endfunction
 
   // Reads keep off lines with a write in flight and writes off lines with a
@@ -314,10 +308,10 @@ module fe_client
     burst.sent  = 0;
     accesses_of(ax, burst.accesses);
     burst.first_slot = next_slot;
-    next_slot = (next_slot + burst.accesses.size()) % (1 << TidBits);
+    next_slot = (next_slot + burst.accesses.size()) % ia_fe_pkg::WriteSlots;
     lock(burst.lines, 1'b1, 1);
     // half of the WRAP revisit bursts set every strobe, so their lines can be full
-    dense = (kind == KindFullLines) || (kind == KindWrapRevisit && $urandom_range(1) == 1);
+    dense = (kind == KindFullLines) || (kind == KindLineReads) || (kind == KindWrapRevisit && $urandom_range(1) == 1);
     for (int beat = 0; beat < burst.beats; beat++) begin
       w_item_t item;
       longint  addr;
@@ -448,7 +442,7 @@ module fe_client
     la_t line;
     for (int index = 0; index < burst.accesses.size(); index++) begin
       int slot;
-      slot = (burst.first_slot + index) % (1 << TidBits);
+      slot = (burst.first_slot + index) % ia_fe_pkg::WriteSlots;
       if (!expected.exists(burst.accesses[index])) expected[burst.accesses[index]] = 0;
       expected[burst.accesses[index]]++;
       if (wslot_lines[PortId][slot].size() == 0) begin
