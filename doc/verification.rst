@@ -678,8 +678,9 @@ They are reported and do not gate yet. The names are in
   answered, with dirty data, DirtyEvict, CleanEvict, silent drops of S and
   E, WbCmp, a back-invalidate held behind the agent's writeback and one
   crossing it at the pins, a back-invalidate while the agent's request is
-  outstanding, data beats sent half 1 first, a message in the first cycle
-  after both levels are high, the link level rising before, with or after
+  outstanding, data beats sent half 1 first, a request sent in the first
+  cycle that the block's first HREQ credit allows, sixteen data-carrying
+  messages to one slice with their second beats held back, the link level rising before, with or after
   the block's, a reset in mid-traffic, RspS sent to BISnpInv.
 - Each model case file, and each kind of unexpected host message.
 

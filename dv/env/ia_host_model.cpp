@@ -19,6 +19,7 @@ void HostModel::reset() {
   block_level_ = false;
   link_up_cycle_ = 0;
   block_rise_cycle_ = 0;
+  first_credit_cycle_ = 0;
   credits_.fill(0);
   owed_.fill(0);
   given_.fill(0);
@@ -524,6 +525,7 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
     for (int k = 0; k < 3; k++) owed_[k] = cfg.outbound_credits[k];
   }
 
+  if (in.hreq_credit && first_credit_cycle_ == 0) first_credit_cycle_ = cycle;
   credits_[0] += in.hreq_credit;
   credits_[1] += in.hwb_credit;
   credits_[2] += in.hrsp_credit;
@@ -591,7 +593,7 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
         l.pin_go = false;
         l.pin_beats = 0;
       }
-      if (cycle == link_up_cycle_ + 1) cover_.hit("host.first_cycle_message");
+      if (cycle == first_credit_cycle_ + 1) cover_.hit("host.message_on_first_credit");
     }
     if (!hwb_q_.empty() && credits_[1] > 0 && rng_.chance(cfg.p_send)) {
       OutMsg msg = hwb_q_.front();
@@ -659,7 +661,9 @@ void HostModel::queue_beats(const std::vector<HostData>& beats, uint64_t cycle, 
   bool swap = rng_.chance(cfg.p_beat_swap);
   for (size_t i = 0; i < beats.size(); i++) {
     const HostData& d = beats[swap ? beats.size() - 1 - i : i];
-    hdat_q_.push_back({d, cycle + static_cast<uint64_t>(rng_.range(0, cfg.beat_gap)), writeback});
+    uint64_t ready = cycle + static_cast<uint64_t>(rng_.range(0, cfg.beat_gap));
+    if (i > 0) ready += static_cast<uint64_t>(cfg.second_beat_delay);
+    hdat_q_.push_back({d, ready, writeback});
   }
   if (swap) cover_.hit("host.beats_swapped");
 }

@@ -66,6 +66,7 @@ struct HostLinkCfg {
   double p_send = 1.0;      // chance per cycle that an inbound channel with a credit sends
   double p_beat_swap = 0.3; // a writeback or forward sends half 1 first
   int beat_gap = 2;         // beats follow their message by up to this many cycles
+  int second_beat_delay = 0;  // the later beat of each message waits this much longer
   bool dbi_first = false;   // back-invalidates are delivered ahead of waiting DRSP and DDAT
   bool drsp_first = false;  // DRSP and DDAT are delivered ahead of waiting back-invalidates
 };
@@ -204,6 +205,7 @@ class HostModel {
   bool block_level_ = false;
   uint64_t link_up_cycle_ = 0;
   uint64_t block_rise_cycle_ = 0;
+  uint64_t first_credit_cycle_ = 0;  // first HREQ credit after the link came up
   std::array<int, 4> credits_{};  // HREQ, HWB, HRSP, HDAT credits held from the block
   std::array<int, 3> owed_{};     // DBI, DRSP, DDAT credits still to return to the block
   std::array<int, 3> given_{};    // credits the block holds

@@ -62,6 +62,8 @@ bool host_drain(Tb& tb, uint64_t limit = kHostDrain) {
     tb.step();
     if (tb.cycle - start > limit) {
       tb.host.describe(stdout);
+      std::printf("host_drain: ErrHostProto %u ErrOrphanWb %u at the time-out\n", err_count(tb, IA_LLC_ERR_HOST_PROTO),
+                  err_count(tb, IA_LLC_ERR_ORPHAN_WB));
       tb.host.check_stalled(tb.cycle, 0);
       Log::get().error("host traffic still outstanding %llu cycles after the last request", ull(limit));
       tb.stop = true;
@@ -1023,6 +1025,47 @@ void test_host_dr7(Tb& tb) {
   check_host_quiet(tb, "host_dr7");
 }
 
+// Sixteen data-carrying messages to one slice at once (eight DirtyEvicts and eight forwarding answers), each
+// with its second beat held back, so the slice holds sixteen first beats. The credits allow it, and every
+// message must complete without ErrHostProto.
+void test_host_hdat_interleave(Tb& tb) {
+  tb.host.cfg.outbound_credits = {16, 16, 16};
+  if (!host_up(tb)) return;
+  const int slice = 0;
+  for (int round = 0; round < 3 && !tb.stop; round++) {
+    std::vector<uint64_t> evicted, snooped;
+    for (int k = 0; k < kNumAgents; k++) {
+      uint64_t set = 10 + 13 * static_cast<uint64_t>(k) + static_cast<uint64_t>(round);
+      evicted.push_back(set_lines(tb, slice, set, 1, 0x5500)[0]);
+      snooped.push_back(set_lines(tb, slice, set, 1, 0x5600)[0]);
+    }
+    for (int k = 0; k < kNumAgents; k++) {
+      tb.host.read_own(k, evicted[k]);
+      tb.host.read_own(k, snooped[k]);
+    }
+    host_drain(tb);
+    for (int k = 0; k < kNumAgents; k++) {
+      tb.host.store_line(k, evicted[k]);
+      tb.host.store_line(k, snooped[k]);
+    }
+    tb.host.cfg.second_beat_delay = 60 + 40 * round;
+    tb.host.cfg.p_beat_swap = 0.5;
+    for (int k = 0; k < kNumAgents; k++) {
+      tb.host.evict(k, evicted[k]);
+      tb.client[k]->push(tb.traffic.full_line(true, snooped[k], 2));
+    }
+    host_drain(tb, 8000);
+    tb.host.cfg.second_beat_delay = 0;
+    for (int k = 0; k < kNumAgents; k++) {
+      read_line(tb, k, evicted[k]);
+      read_line(tb, k, snooped[k]);
+    }
+    check_host_quiet(tb, "host_hdat_interleave");
+    expect_host_errors(tb, "host_hdat_interleave", 0, 0);
+  }
+  tb.cover.hit("host.hdat_sixteen_open");
+}
+
 const TestTable kTests = {
     {"host_rand_mix", test_host_rand_mix},
     {"host_rand_bp", test_host_rand_bp},
@@ -1043,6 +1086,7 @@ const TestTable kTests = {
     {"host_wb_behind_miss", test_host_wb_behind_miss},
     {"host_dr1", test_host_dr1},
     {"host_dr7", test_host_dr7},
+    {"host_hdat_interleave", test_host_hdat_interleave},
 };
 
 }  // namespace
