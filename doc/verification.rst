@@ -580,6 +580,31 @@ error-set table and the error log.
        damaged entry must be disabled, counted as ErrTagUncorr and taken off
        its partition's counter
 
+``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
+copies of the tree and runs host_rand_mix, host_rand_hot and host_set_all_bi
+against each copy. Every test must fail, and the script exits non-zero when
+one passes. It is not part of CI. The bugs sit in the harness, where they
+stand for a block that misbehaves at its pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Test bug
+     - Change in the copy
+     - Caught by
+   * - ddat_byte
+     - One bit of the twentieth DDAT beat is flipped
+     - GO data against the golden memory, in all three tests
+   * - go_op
+     - The tenth GO_S arrives as GO_E
+     - The GO check at the pins, in all three tests
+   * - keep_copy
+     - Every fourth BISnpInv to an S copy is answered with RspI while the
+       agent keeps its copy
+     - The copy check in host_rand_mix and host_rand_hot, and the directory
+       check in host_set_all_bi
+
 Measured targets
 ----------------
 
@@ -798,6 +823,18 @@ These tests fail against the current design and are listed in
   the early free needs the miss path testbench's pool bookkeeping updated
   and the ranking needs a bounded wait for the other readers.
 
+- host_hdat_interleave (seed 61): sixteen data-carrying host messages to
+  slice 0 (eight DirtyEvicts and eight RspIFwdM), each with its second beat
+  sent 60 cycles after its first, which the credits allow. The slice drops
+  the ninth to sixteenth first beats and logs them as ErrHostProto (8), no
+  HDAT credit comes back, and the second beats can never be sent, so the
+  writebacks and the client writes behind them hang. The random host tests
+  send beats at most six cycles behind their message and do not reach it.
+- tag_multi_uncorr (seed 60): two entries of one tag row damaged at once
+  are both disabled, but one ErrTagUncorr is logged and the partition
+  counter falls by one, so the counters no longer match a recount. The
+  only-way setup of the host tests therefore damages one entry at a time.
+
 Not yet tested
 --------------
 
@@ -809,8 +846,8 @@ Not yet tested
   block that sent BISnpData where BISnpInv was due would be caught only
   through a later stale copy. Agents never send poisoned data of their
   own, and the host-agent partition map is left at its reset value.
-- The checkers of the host model were not shown to fail against a design
-  with a planted host fault.
+- The host checks were shown to fail only with the deliberate test bugs of
+  the harness below, not with faults planted in the design.
 - Quotas, maintenance operations and the victim partition target wait for
   their units. Of the stash target only the rate is enforced. The 2 MiB
   partition maximum, the count of stashes written through and the 95% of
