@@ -43,7 +43,8 @@ PY
 }
 
 status=0
-printf 'reduced host_rand_mix 41\nreduced host_rand_hot 43\nreduced host_set_all_bi 52\n' > "$BUILD_DIR/tests.list"
+list=$BUILD_DIR/tests.list
+printf 'reduced host_rand_mix 41\nreduced host_rand_hot 43\nreduced host_set_all_bi 52\n' > "$list"
 for fault in ddat_byte go_op keep_copy; do
   src=$BUILD_DIR/$fault/src
   rm -rf "$src"
@@ -54,7 +55,7 @@ for fault in ddat_byte go_op keep_copy; do
     status=1
     continue
   fi
-  (cd "$src" && BUILD_DIR=$BUILD_DIR/$fault/build JOBS=$JOBS TESTS=$BUILD_DIR/tests.list \
+  (cd "$src" && BUILD_DIR=$BUILD_DIR/$fault/build JOBS=$JOBS TESTS=$list \
     bash dv/top/run.sh > "$BUILD_DIR/$fault.out" 2>&1)
   results=$(grep -c '^TEST ' "$BUILD_DIR/$fault.out")
   caught=$(grep -c '^TEST .*: FAIL cycles' "$BUILD_DIR/$fault.out")
