@@ -140,9 +140,10 @@ Continuous checks
 - After reset the first client ready comes no earlier than SetsPerSlice/8
   cycles and no later than SetsPerSlice/8 + 16 cycles, and the memory ports
   stay idle until then.
-- The host port raises ``host_link_ready_o`` no earlier than the tag
-  initialization, never lowers it without a reset, and sends no credit or
-  message while either level is low. The block never holds more inbound
+- The host port never lowers ``host_link_ready_o`` without a reset and
+  sends no credit or message while either level is low (host_link_order
+  also checks that the level rises no earlier than the tag
+  initialization). The block never holds more inbound
   credits than its buffers (8, 8, 8 and 16) and never sends without a
   link credit.
 - Every DRSP and DDAT message answers a request outstanding at the pins:
@@ -167,6 +168,12 @@ simulator's C++ flow honours the same options.
 
 Tests
 -----
+
+The tests are in ``dv/env/tests``, one file per area (basic, errors,
+perf, stash and host), and each file registers its tests in a table at
+start-up. The helpers they share (bring-up, backpressure, random traffic,
+line reads and writes, the error log and occupancy registers) are in
+``ia_test_util``, and ``ia_main.cpp`` holds only the entry point.
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
 (build, test and seed on each line). Tests listed in
