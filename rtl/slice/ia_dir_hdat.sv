@@ -35,8 +35,8 @@ module ia_dir_hdat
   input  logic                      drop_claim_i,    // the data is not used and its slot is freed now
 
   // pool entries released by the tracker
-  input  logic      [2:0]           pool_free_i,
-  input  pool_idx_t [2:0]           pool_free_idx_i
+  input  logic      [PoolFreePorts-1:0] pool_free_i,
+  input  pool_idx_t [PoolFreePorts-1:0] pool_free_idx_i
 );
 
   `include "ia_assert.svh"
@@ -169,7 +169,7 @@ module ia_dir_hdat
 
   always_comb begin
     release_vec = '0;
-    for (int unsigned port = 0; port < 3; port++) begin
+    for (int unsigned port = 0; port < PoolFreePorts; port++) begin
       if (pool_free_i[port] && is_host_entry(pool_free_idx_i[port])) begin
         release_vec[slot_of(pool_free_idx_i[port])] = 1'b1;
       end

@@ -167,8 +167,8 @@ module ia_slice
   logic [TrackerBits:0] trk_free;
   logic                 trk_host_free;
   logic                 alloc_host;
-  logic [2:0]           pool_free;
-  pool_idx_t [2:0]      pool_free_idx;
+  logic [PoolFreePorts-1:0]           pool_free;
+  pool_idx_t [PoolFreePorts-1:0]      pool_free_idx;
   logic [PoolBanks-1:0] hb_next_bank;
   logic                 hb_valid;
   pool_idx_t            hb_entry;

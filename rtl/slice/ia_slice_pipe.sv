@@ -99,8 +99,8 @@ module ia_slice_pipe
   input  logic                                  release_i,
   input  la_t                                   release_line_i,
   input  logic                                  pool_freed_i,
-  input  logic          [2:0]                   pool_free_i,
-  input  pool_idx_t     [2:0]                   pool_free_idx_i,
+  input  logic          [PoolFreePorts-1:0]     pool_free_i,
+  input  pool_idx_t     [PoolFreePorts-1:0]     pool_free_idx_i,
   output logic          [PoolBanks-1:0]         hb_next_bank_o,
   output logic                                  hb_valid_o,
   output pool_idx_t                             hb_entry_o,
@@ -885,7 +885,7 @@ module ia_slice_pipe
         end
         new_row[victim_way] = new_entry;
       end
-      if (host_dir_write) begin
+      if (host_dir_write && p2_hit_q) begin
         do_row_write                   = 1'b1;
         new_row[p2_hit_way_q].sharers = host_sharers;
         new_row[p2_hit_way_q].owner   = host_owner;
@@ -1231,7 +1231,8 @@ module ia_slice_pipe
   `IA_ASSERT(RequestInSlice, req_valid_i && req_ready_o |-> slice_of(req_masked.line) == slice_t'(SliceId))
   `IA_ASSERT(SingleHitWay, p2_valid_q && !p2_err_q |-> !(p2_hit_q && p2_pend_q))
   `IA_ASSERT(HitReadOnlyWhenReady, dat_a_valid_o |-> dat_a_ready_i)
-  `IA_ASSERT(AllocOnlyWithFreeEntry, alloc_valid_o |-> trk_free_i != '0)
+  `IA_ASSERT(AllocOnlyWithFreeEntry,
+             alloc_valid_o |-> (trk_free_i != '0) || (alloc_host_o && trk_host_free_i))
   `IA_ASSERT(TakeOnlyOffered, ((pool_take_o & ~pool_cand_valid_i) == '0))
   `IA_ASSERT(AckNeverDropped, ack_push |-> ack_ok)
   `IA_ASSERT(InstallOfPendingWay,

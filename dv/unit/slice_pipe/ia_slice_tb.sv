@@ -1160,11 +1160,18 @@ module ia_slice_tb;
   int         host_wbcmp_count;
   int         host_fill_count;
   int         host_victim_count;
+  int         host_reserved_count;
+  way_t       host_fill_way[la_t];
+  int         host_full_cycles;
   bit         client_done;
 
   always @(posedge clk) begin
     if (rst_n && dut.alloc_valid && dut.alloc.kind == TrkHostFill) host_fill_count++;
     if (rst_n && dut.u_pipe.evict_valid) host_victim_count++;
+    if (rst_n && dut.alloc_valid && dut.alloc.kind == TrkHostFill) host_fill_way[dut.alloc.line] = dut.alloc.way;
+    if (rst_n && dut.alloc_valid && dut.alloc_host && dut.alloc_idx == trk_idx_t'(TrackerEntries - 1))
+      host_reserved_count++;
+    if (rst_n && host_on && dut.trk_free == '0) host_full_cycles++;
   end
 
   // a GO whose beats are still arriving
@@ -1457,6 +1464,122 @@ module ia_slice_tb;
     end
   endtask
 
+  // Thirty-two client read misses to other sets under a slow memory fill the
+  // tracker, so host data must take the entry reserved for it.
+  task automatic host_pressure(int rounds);
+    int unsigned saved;
+    saved       = mem_latency;
+    mem_latency = 400;
+    for (int r = 0; r < rounds; r++) begin
+      for (int i = 0; i < 32; i++) begin
+        fork
+          automatic int n = i;
+          automatic int round = r;
+          begin
+            la_t  l;
+            tid_t tid;
+            int   k;
+            int   prior;
+            l     = make_line(5000 + round * 32 + n, 200 + n % 16);
+            tid   = tid_t'(32 + n);
+            k     = key(3'd6, tid);
+            prior = rsp_count.exists(k) ? rsp_count[k] : 0;
+            send_req(OpRead, l, 3'd6, tid, '0, 1'b0);
+            wait_rsp(3'd6, tid, prior + 1, "read under tracker pressure");
+            if (rsp_data[k] !== golden_read(l)) fail($sformatf("read of line %h under tracker pressure: data mismatch", l));
+          end
+        join_none
+      end
+      wait fork;
+    end
+    mem_latency = saved;
+  endtask
+
+  // An agent holds a line modified when its tag entry is lost to an
+  // uncorrectable error. Its DirtyEvict then finds the line neither resident
+  // nor held: the data goes to memory, WbCmp answers it and ErrOrphanWb is
+  // logged.
+  task automatic case_host_tag_error();
+    la_t        h;
+    hreq_msg_t  rq;
+    hwb_msg_t   wb;
+    host_line_t e;
+    line_data_t value;
+    int         waited;
+    $display("case: uncorrectable tag error on a line a host agent holds modified");
+    h = make_line(3900, 48);
+    errors_expected = 1'b1;
+    host_errors_expected = 1'b1;
+    tag_events.delete();
+    host_events.delete();
+
+    rq.agent = 3'd2;
+    rq.op    = HreqRdOwn;
+    rq.line  = h;
+    e        = hget(2, h);
+    e.req_out = 1'b1;
+    hl[2][h]  = e;
+    hreq_q.push_back(rq);
+    waited = 0;
+    while (!hget(2, h).go_seen && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hget(2, h).go_seen) fail("RdOwn of the line was not granted");
+    e         = hget(2, h);
+    e.go_seen = 1'b0;
+    e.st      = HostM;
+    value     = random_line();
+    e.val     = value;
+    hl[2][h]  = e;
+    note_value(h, value);
+    begin
+      hrsp_msg_t ack;
+      ack.agent = 3'd2;
+      ack.op    = HrspGoAck;
+      ack.line  = h;
+      hrsp_q.push_back(ack);
+    end
+    settle(20);
+
+    if (!host_fill_way.exists(h)) fail("RdOwn of the line did not fill it");
+    flip_tag_bit(48, host_fill_way[h], TagEntryTagBit + 2);
+    flip_tag_bit(48, host_fill_way[h], TagEntryTagBit + 6);
+
+    wb.agent = 3'd2;
+    wb.op    = HwbDirtyEvict;
+    wb.line  = h;
+    e        = hget(2, h);
+    e.wb_out = 1'b1;
+    e.st     = HostI;
+    hl[2][h] = e;
+    hwb_q.push_back(wb);
+    send_beats(2, h, value);
+    waited = 0;
+    while (hget(2, h).wb_out && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (hget(2, h).wb_out) fail("orphan DirtyEvict was not answered with WbCmp");
+    settle(200);
+    if (!saw_event(ErrTagUncorr, 48)) fail("no uncorrectable tag error reported");
+    begin
+      bit found;
+      found = 1'b0;
+      foreach (host_events[i]) if (host_events[i].kind == ErrOrphanWb && host_events[i].line == h) found = 1'b1;
+      if (!found) fail("no ErrOrphanWb for the writeback of the lost line");
+    end
+    if (mem_read(h) !== value) fail("orphan writeback data did not reach memory");
+    if (hdat_credit != HdatCreditsTb) fail("orphan writeback beats not freed");
+
+    cfg.errset_clear = 1'b1;
+    @(posedge clk);
+    cfg.errset_clear = 1'b0;
+    settle(10);
+    errors_expected      = 1'b0;
+    host_errors_expected = 1'b0;
+  endtask
+
   function automatic bit host_quiet();
     if (hreq_q.size() != 0 || hwb_q.size() != 0 || hrsp_q.size() != 0 || go_open
         || beat_q.size() != 0)
@@ -1484,6 +1607,8 @@ module ia_slice_tb;
     host_fill_count  = 0;
     host_victim_count = 0;
     host_data_msgs   = 0;
+    host_reserved_count = 0;
+    host_full_cycles    = 0;
     host_on          = 1'b1;
     stall_pct        = 10;
     client_done = 1'b0;
@@ -1491,12 +1616,18 @@ module ia_slice_tb;
       begin
         // agents keep acknowledging and answering while the client runs
         for (int n = 0; n < steps || !client_done; n++) begin
-          host_agent_step(n < steps);
+          host_agent_step(1'b1);
           @(posedge clk);
         end
       end
       begin
-        host_client(steps / 8);
+        fork
+          host_client(steps / 8);
+          begin
+            settle(steps / 2);
+            host_pressure(6);
+          end
+        join
         client_done = 1'b1;
       end
     join
@@ -1529,6 +1660,8 @@ module ia_slice_tb;
     $display("  GO %0d, back-invalidates %0d, WbCmp %0d, host fills %0d, host-held victims %0d, data messages %0d",
              host_go_count, host_bi_count, host_wbcmp_count, host_fill_count, host_victim_count,
              host_data_msgs);
+    $display("  host data in the reserved tracker entry %0d, cycles with the tracker full %0d",
+             host_reserved_count, host_full_cycles);
     if (host_go_count == 0 || host_bi_count == 0 || host_wbcmp_count == 0 || host_fill_count == 0
         || host_victim_count == 0 || host_data_msgs == 0)
       fail("host traffic missed a GO, back-invalidate, WbCmp, host fill or host-held victim");
@@ -1562,6 +1695,7 @@ module ia_slice_tb;
     end
 
     if ($test$plusargs("host_only")) begin
+      case_host_tag_error();
       case_host(20000, 24);
       settle(200);
     end else begin
@@ -1583,6 +1717,7 @@ module ia_slice_tb;
     settle(200);
     case_miss_throughput();
     settle(200);
+    case_host_tag_error();
     case_host(20000, 24);
     settle(200);
     end
@@ -1601,16 +1736,19 @@ module ia_slice_tb;
 
   // error events are expected only inside the error cases
   bit         errors_expected;
+  bit         host_errors_expected;
   err_event_t tag_events[$];
+  err_event_t host_events[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < SliceErrSources; s++) begin
-        if (err[s].valid && !(errors_expected && s == 0)) begin
+        if (err[s].valid && !(errors_expected && s == 0) && !(host_errors_expected && s == 3)) begin
           fail($sformatf("error event kind %0d on source %0d", err[s].kind, s));
         end
       end
       if (err[0].valid && errors_expected) tag_events.push_back(err[0]);
+      if (err[3].valid && host_errors_expected) host_events.push_back(err[3]);
     end
   end
 
