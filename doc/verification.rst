@@ -50,7 +50,8 @@ the clock, and then lets each model drive its inputs for the next cycle.
        block's), credits in both directions with a settable grant per
        outbound channel, delivery to the agents delayed at random or held
        back per agent, inbound data beats sent up to a few cycles behind
-       their message and in either half order
+       their message and in either half order, with at most eight messages
+       per slice that have one beat sent and the other not
    * - Host agents (x8)
      - One cache per agent in I, S, E or M that follows the host agent rules:
        one request or writeback per line, GOAck after GO and both beats, an
@@ -581,6 +582,14 @@ error-set table and the error log.
        DirtyEvict that follows is logged as ErrOrphanWb, answered and
        written to memory, and the line's miss returns poison until the
        error-set table is cleared
+   * - host_hdat_interleave
+     - 61
+     - Eight data-carrying messages to one slice (DirtyEvicts and RspIFwdM)
+       with every second beat held back 60 to 140 cycles, the most that the
+       slice keeps open
+   * - host_hdat_sixteen
+     - 62
+     - The same with sixteen open messages, within the HDAT credits
    * - tag_multi_uncorr
      - 60
      - Two, five and fifteen entries of one tag row damaged at once. Each
@@ -830,13 +839,22 @@ These tests fail against the current design and are listed in
   the early free needs the miss path testbench's pool bookkeeping updated
   and the ranking needs a bounded wait for the other readers.
 
-- host_hdat_interleave (seed 61): sixteen data-carrying host messages to
+- host_hdat_interleave (seed 61): the link model keeps at most eight
+  messages per slice with one beat sent and the other held back, yet the
+  slice drops one beat and logs ErrHostProto, and the RspIFwdM it belongs
+  to never completes, so the client write behind it hangs. The slice keeps
+  a message's beats until the message is processed, which the link cannot
+  see, and a forwarding answer gets no reply that would tell it.
+- host_hdat_sixteen (seed 62): sixteen data-carrying host messages to
   slice 0 (eight DirtyEvicts and eight RspIFwdM), each with its second beat
   sent 60 cycles after its first, which the credits allow. The slice drops
-  the ninth to sixteenth first beats and logs them as ErrHostProto (8), no
-  HDAT credit comes back, and the second beats can never be sent, so the
-  writebacks and the client writes behind them hang. The random host tests
-  send beats at most six cycles behind their message and do not reach it.
+  the ninth to sixteenth first beats and logs them as ErrHostProto (8), as
+  the specification now states for a ninth open message. It returns no
+  HDAT credit for the dropped beats either, so no second beat can be sent
+  and all sixteen messages hang, with the client writes behind them. The
+  limit is stated as a behaviour of the block, not as a rule for the link,
+  so a link within its credits can stop the slice. The link model keeps to
+  eight half-sent messages per slice in every other test.
 - tag_multi_uncorr (seed 60): two entries of one tag row damaged at once
   are both disabled, but one ErrTagUncorr is logged and the partition
   counter falls by one, so the counters no longer match a recount. The

@@ -27,6 +27,8 @@ void HostModel::reset() {
   hwb_q_.clear();
   hrsp_q_.clear();
   hdat_q_.clear();
+  open_beats_.clear();
+  open_per_slice_.fill(0);
   dbi_in_.clear();
   drsp_in_.clear();
   forced_.clear();
@@ -626,6 +628,18 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
     // beats go out no earlier than their message, in any order
     for (auto it = hdat_q_.begin(); it != hdat_q_.end(); ++it) {
       if (it->ready > cycle || credits_[3] == 0) continue;
+      auto key = std::make_pair(it->data.agent, it->data.line);
+      int slice = slice_of(it->data.line & la_mask());
+      auto open = open_beats_.find(key);
+      if (open == open_beats_.end()) {
+        if (cfg.max_open_per_slice > 0 && open_per_slice_[slice] >= cfg.max_open_per_slice) continue;
+        open_beats_[key] = slice;
+        open_per_slice_[slice]++;
+        if (open_per_slice_[slice] == 8) cover_.hit("host.eight_open_messages");
+      } else {
+        open_beats_.erase(open);
+        open_per_slice_[slice]--;
+      }
       credits_[3]--;
       out_.hdat_valid = true;
       out_.hdat = it->data;

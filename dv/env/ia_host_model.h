@@ -67,6 +67,8 @@ struct HostLinkCfg {
   double p_beat_swap = 0.3; // a writeback or forward sends half 1 first
   int beat_gap = 2;         // beats follow their message by up to this many cycles
   int second_beat_delay = 0;  // the later beat of each message waits this much longer
+  // Messages per slice with one beat sent and the other not, as the slice keeps at most eight (0 for no limit).
+  int max_open_per_slice = 8;
   bool dbi_first = false;   // back-invalidates are delivered ahead of waiting DRSP and DDAT
   bool drsp_first = false;  // DRSP and DDAT are delivered ahead of waiting back-invalidates
 };
@@ -211,6 +213,8 @@ class HostModel {
   std::array<int, 3> given_{};    // credits the block holds
   std::deque<OutMsg> hreq_q_, hwb_q_, hrsp_q_;
   std::deque<TimedData> hdat_q_;
+  std::map<std::pair<int, uint64_t>, int> open_beats_;  // agent and line of a message with one beat sent
+  std::array<int, kNumSlices> open_per_slice_{};
   std::deque<Inbound> dbi_in_, drsp_in_;  // DRSP and DDAT share one queue, in arrival order
   std::deque<HostPinsOut> forced_;
   uint64_t cycle_ = 0;

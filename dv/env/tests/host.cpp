@@ -1025,12 +1025,13 @@ void test_host_dr7(Tb& tb) {
   check_host_quiet(tb, "host_dr7");
 }
 
-// Sixteen data-carrying messages to one slice at once (eight DirtyEvicts and eight forwarding answers), each
-// with its second beat held back, so the slice holds sixteen first beats. The credits allow it, and every
-// message must complete without ErrHostProto.
-void test_host_hdat_interleave(Tb& tb) {
+// Data-carrying messages to one slice at once (DirtyEvicts and forwarding answers), each with its second beat
+// held back. With the link keeping to eight open messages per slice every message must complete without
+// ErrHostProto. With no limit the slice holds sixteen first beats, which the credits allow.
+void run_hdat_interleave(Tb& tb, int open_limit) {
   tb.host.cfg.outbound_credits = {16, 16, 16};
   if (!host_up(tb)) return;
+  tb.host.cfg.max_open_per_slice = open_limit;
   const int slice = 0;
   for (int round = 0; round < 3 && !tb.stop; round++) {
     std::vector<uint64_t> evicted, snooped;
@@ -1063,8 +1064,12 @@ void test_host_hdat_interleave(Tb& tb) {
     check_host_quiet(tb, "host_hdat_interleave");
     expect_host_errors(tb, "host_hdat_interleave", 0, 0);
   }
-  tb.cover.hit("host.hdat_sixteen_open");
+  if (open_limit == 0) tb.cover.hit("host.hdat_sixteen_open");
 }
+
+void test_host_hdat_interleave(Tb& tb) { run_hdat_interleave(tb, 8); }
+
+void test_host_hdat_sixteen(Tb& tb) { run_hdat_interleave(tb, 0); }
 
 const TestTable kTests = {
     {"host_rand_mix", test_host_rand_mix},
@@ -1087,6 +1092,7 @@ const TestTable kTests = {
     {"host_dr1", test_host_dr1},
     {"host_dr7", test_host_dr7},
     {"host_hdat_interleave", test_host_hdat_interleave},
+    {"host_hdat_sixteen", test_host_hdat_sixteen},
 };
 
 }  // namespace
