@@ -280,7 +280,7 @@ void test_host_rand_mix(Tb& tb) {
   cfg.region_lines = 1024;
   HostMix mix;
   mix.lines = region_lines(cfg, 256, 4);
-  host_rounds(tb, cfg, mix, 120, 1.0, 1.0, false, "host_rand_mix");
+  host_rounds(tb, cfg, mix, 300, 1.0, 1.0, false, "host_rand_mix");
 }
 
 void test_host_rand_bp(Tb& tb) {
@@ -288,7 +288,7 @@ void test_host_rand_bp(Tb& tb) {
   cfg.region_lines = 1024;
   HostMix mix;
   mix.lines = region_lines(cfg, 256, 4);
-  host_rounds(tb, cfg, mix, 120, 0.6, 0.5, true, "host_rand_bp");
+  host_rounds(tb, cfg, mix, 250, 0.6, 0.5, true, "host_rand_bp");
 }
 
 void test_host_rand_hot(Tb& tb) {
@@ -298,7 +298,7 @@ void test_host_rand_hot(Tb& tb) {
   HostMix mix;
   mix.p_act = 0.08;
   mix.lines = region_lines(cfg, 64, 1);
-  host_rounds(tb, cfg, mix, 150, 1.0, 0.8, false, "host_rand_hot");
+  host_rounds(tb, cfg, mix, 300, 1.0, 0.8, false, "host_rand_hot");
 }
 
 // More lines than the reduced cache holds, so host-held lines are evicted with back-invalidates.
@@ -310,7 +310,7 @@ void test_host_rand_evict(Tb& tb) {
   mix.p_act = 0.06;
   mix.max_outstanding = 8;
   mix.lines = region_lines(cfg, 2048, 11);
-  host_rounds(tb, cfg, mix, 250, 1.0, 0.7, false, "host_rand_evict");
+  host_rounds(tb, cfg, mix, 400, 1.0, 0.7, false, "host_rand_evict");
 }
 
 // CASE FILES
