@@ -50,7 +50,8 @@ the clock, and then lets each model drive its inputs for the next cycle.
        block's), credits in both directions with a settable grant per
        outbound channel, delivery to the agents delayed at random or held
        back per agent, inbound data beats sent up to a few cycles behind
-       their message and in either half order
+       their message and in either half order, with at most eight messages
+       per slice that have one beat sent and the other not
    * - Host agents (x8)
      - One cache per agent in I, S, E or M that follows the host agent rules:
        one request or writeback per line, GOAck after GO and both beats, an
@@ -140,9 +141,10 @@ Continuous checks
 - After reset the first client ready comes no earlier than SetsPerSlice/8
   cycles and no later than SetsPerSlice/8 + 16 cycles, and the memory ports
   stay idle until then.
-- The host port raises ``host_link_ready_o`` no earlier than the tag
-  initialization, never lowers it without a reset, and sends no credit or
-  message while either level is low. The block never holds more inbound
+- The host port never lowers ``host_link_ready_o`` without a reset and
+  sends no credit or message while either level is low (host_link_order
+  also checks that the level rises no earlier than the tag
+  initialization). The block never holds more inbound
   credits than its buffers (8, 8, 8 and 16) and never sends without a
   link credit.
 - Every DRSP and DDAT message answers a request outstanding at the pins:
@@ -167,6 +169,12 @@ simulator's C++ flow honours the same options.
 
 Tests
 -----
+
+The tests are in ``dv/env/tests``, one file per area (basic, errors,
+perf, stash and host), and each file registers its tests in a table at
+start-up. The helpers they share (bring-up, backpressure, random traffic,
+line reads and writes, the error log and occupancy registers) are in
+``ia_test_util``, and ``ia_main.cpp`` holds only the entry point.
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
 (build, test and seed on each line). Tests listed in
@@ -574,11 +582,44 @@ error-set table and the error log.
        DirtyEvict that follows is logged as ErrOrphanWb, answered and
        written to memory, and the line's miss returns poison until the
        error-set table is cleared
+   * - host_hdat_interleave
+     - 61
+     - Eight data-carrying messages to one slice (DirtyEvicts and RspIFwdM)
+       with every second beat held back 60 to 140 cycles, the most that the
+       slice keeps open
+   * - host_hdat_sixteen
+     - 62
+     - The same with sixteen open messages, within the HDAT credits
    * - tag_multi_uncorr
      - 60
      - Two, five and fifteen entries of one tag row damaged at once. Each
        damaged entry must be disabled, counted as ErrTagUncorr and taken off
        its partition's counter
+
+``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
+copies of the tree and runs host_rand_mix, host_rand_hot and host_set_all_bi
+against each copy. Every test must fail, and the script exits non-zero when
+one passes. It is not part of CI. The bugs sit in the harness, where they
+stand for a block that misbehaves at its pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Test bug
+     - Change in the copy
+     - Caught by
+   * - ddat_byte
+     - One bit of the twentieth DDAT beat is flipped
+     - GO data against the golden memory, in all three tests
+   * - go_op
+     - The tenth GO_S arrives as GO_E
+     - The GO check at the pins, in all three tests
+   * - keep_copy
+     - Every fourth BISnpInv to an S copy is answered with RspI while the
+       agent keeps its copy
+     - The copy check in host_rand_mix and host_rand_hot, and the directory
+       check in host_set_all_bi
 
 Measured targets
 ----------------
@@ -717,8 +758,9 @@ They are reported and do not gate yet. The names are in
   answered, with dirty data, DirtyEvict, CleanEvict, silent drops of S and
   E, WbCmp, a back-invalidate held behind the agent's writeback and one
   crossing it at the pins, a back-invalidate while the agent's request is
-  outstanding, data beats sent half 1 first, a message in the first cycle
-  after both levels are high, the link level rising before, with or after
+  outstanding, data beats sent half 1 first, a request sent in the first
+  cycle that the block's first HREQ credit allows, sixteen data-carrying
+  messages to one slice with their second beats held back, the link level rising before, with or after
   the block's, a reset in mid-traffic, RspS sent to BISnpInv.
 - Each model case file, and each kind of unexpected host message.
 
@@ -819,6 +861,27 @@ These tests fail against the current design and are listed in
   the early free needs the miss path testbench's pool bookkeeping updated
   and the ranking needs a bounded wait for the other readers.
 
+- host_hdat_interleave (seed 61): the link model keeps at most eight
+  messages per slice with one beat sent and the other held back, yet the
+  slice drops one beat and logs ErrHostProto, and the RspIFwdM it belongs
+  to never completes, so the client write behind it hangs. The slice keeps
+  a message's beats until the message is processed, which the link cannot
+  see, and a forwarding answer gets no reply that would tell it.
+- host_hdat_sixteen (seed 62): sixteen data-carrying host messages to
+  slice 0 (eight DirtyEvicts and eight RspIFwdM), each with its second beat
+  sent 60 cycles after its first, which the credits allow. The slice drops
+  the ninth to sixteenth first beats and logs them as ErrHostProto (8), as
+  the specification now states for a ninth open message. It returns no
+  HDAT credit for the dropped beats either, so no second beat can be sent
+  and all sixteen messages hang, with the client writes behind them. The
+  limit is stated as a behaviour of the block, not as a rule for the link,
+  so a link within its credits can stop the slice. The link model keeps to
+  eight half-sent messages per slice in every other test.
+- tag_multi_uncorr (seed 60): two entries of one tag row damaged at once
+  are both disabled, but one ErrTagUncorr is logged and the partition
+  counter falls by one, so the counters no longer match a recount. The
+  only-way setup of the host tests therefore damages one entry at a time.
+
 Not yet tested
 --------------
 
@@ -830,8 +893,8 @@ Not yet tested
   block that sent BISnpData where BISnpInv was due would be caught only
   through a later stale copy. Agents never send poisoned data of their
   own, and the host-agent partition map is left at its reset value.
-- The checkers of the host model were not shown to fail against a design
-  with a planted host fault.
+- The host checks were shown to fail only with the deliberate test bugs of
+  the harness below, not with faults planted in the design.
 - Quotas, maintenance operations and the victim partition target wait for
   their units. Of the stash target only the rate is enforced. The 2 MiB
   partition maximum, the count of stashes written through and the 95% of

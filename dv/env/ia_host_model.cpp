@@ -19,6 +19,7 @@ void HostModel::reset() {
   block_level_ = false;
   link_up_cycle_ = 0;
   block_rise_cycle_ = 0;
+  first_credit_cycle_ = 0;
   credits_.fill(0);
   owed_.fill(0);
   given_.fill(0);
@@ -26,6 +27,8 @@ void HostModel::reset() {
   hwb_q_.clear();
   hrsp_q_.clear();
   hdat_q_.clear();
+  open_beats_.clear();
+  open_per_slice_.fill(0);
   dbi_in_.clear();
   drsp_in_.clear();
   forced_.clear();
@@ -524,6 +527,7 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
     for (int k = 0; k < 3; k++) owed_[k] = cfg.outbound_credits[k];
   }
 
+  if (in.hreq_credit && first_credit_cycle_ == 0) first_credit_cycle_ = cycle;
   credits_[0] += in.hreq_credit;
   credits_[1] += in.hwb_credit;
   credits_[2] += in.hrsp_credit;
@@ -591,7 +595,7 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
         l.pin_go = false;
         l.pin_beats = 0;
       }
-      if (cycle == link_up_cycle_ + 1) cover_.hit("host.first_cycle_message");
+      if (cycle == first_credit_cycle_ + 1) cover_.hit("host.message_on_first_credit");
     }
     if (!hwb_q_.empty() && credits_[1] > 0 && rng_.chance(cfg.p_send)) {
       OutMsg msg = hwb_q_.front();
@@ -624,6 +628,18 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
     // beats go out no earlier than their message, in any order
     for (auto it = hdat_q_.begin(); it != hdat_q_.end(); ++it) {
       if (it->ready > cycle || credits_[3] == 0) continue;
+      auto key = std::make_pair(it->data.agent, it->data.line);
+      int slice = slice_of(it->data.line & la_mask());
+      auto open = open_beats_.find(key);
+      if (open == open_beats_.end()) {
+        if (cfg.max_open_per_slice > 0 && open_per_slice_[slice] >= cfg.max_open_per_slice) continue;
+        open_beats_[key] = slice;
+        open_per_slice_[slice]++;
+        if (open_per_slice_[slice] == 8) cover_.hit("host.eight_open_messages");
+      } else {
+        open_beats_.erase(open);
+        open_per_slice_[slice]--;
+      }
       credits_[3]--;
       out_.hdat_valid = true;
       out_.hdat = it->data;
@@ -659,7 +675,9 @@ void HostModel::queue_beats(const std::vector<HostData>& beats, uint64_t cycle, 
   bool swap = rng_.chance(cfg.p_beat_swap);
   for (size_t i = 0; i < beats.size(); i++) {
     const HostData& d = beats[swap ? beats.size() - 1 - i : i];
-    hdat_q_.push_back({d, cycle + static_cast<uint64_t>(rng_.range(0, cfg.beat_gap)), writeback});
+    uint64_t ready = cycle + static_cast<uint64_t>(rng_.range(0, cfg.beat_gap));
+    if (i > 0) ready += static_cast<uint64_t>(cfg.second_beat_delay);
+    hdat_q_.push_back({d, ready, writeback});
   }
   if (swap) cover_.hit("host.beats_swapped");
 }
