@@ -53,6 +53,7 @@ void AxiClient::cover_burst(const AxiBurst& b) {
 // QUEUES
 void AxiClient::push(const AxiBurst& burst) {
   auto b = std::make_shared<AxiBurst>(burst);
+  b->serial = next_serial_++;
   if (b->write) {
     todo_write_.push_back(b);
   } else {
@@ -91,6 +92,8 @@ void AxiClient::reset() {
   out_ = ClientPinsOut();
   ar_shown_ = aw_shown_ = w_shown_ = false;
   prev_r_stall_ = prev_b_stall_ = false;
+  seen_.clear();
+  reads_of_line_.clear();
 }
 
 // CHECKS
@@ -148,7 +151,9 @@ void AxiClient::check_r_beat(AxiBurst& b, const ClientPinsIn& in, uint64_t cycle
     uint64_t addr = base + static_cast<uint64_t>(lane);
     if (poison != Poison::kClean && golden_.tainted(addr)) continue;
     uint8_t expect = 0;
-    if (!golden_.check_byte(addr, in.r_data[lane], b.handshake_cycle, cycle, &expect)) {
+    if (golden_.check_byte(addr, in.r_data[lane], b.handshake_cycle, cycle, &expect)) {
+      check_read_order(b, addr, in.r_data[lane], cycle);
+    } else {
       if (bad == 0) {
         Log::get().error(
             "port %d id %d burst %010llx len %d size %d type %d beat %d: byte %010llx read %02x, newest write %02x, "
@@ -162,9 +167,73 @@ void AxiClient::check_r_beat(AxiBurst& b, const ClientPinsIn& in, uint64_t cycle
   }
 }
 
+// SAME-ID READ ORDER
+// Same-ID reads of one line are placed in issue order, so a read may not return a byte from a write that is known
+// to precede every write the previous read of that ID and line may have returned it from. Value matches are
+// ambiguous, so a byte is flagged only when every candidate pair is in the wrong order.
+void AxiClient::check_read_order(const AxiBurst& b, uint64_t addr, uint8_t value, uint64_t cycle) {
+  uint64_t masked = golden_.mask(addr);
+  auto key = std::make_pair(b.id, masked & ~63ULL);
+  int offset = static_cast<int>(masked & 63);
+  golden_.matching_writes(addr, value, b.handshake_cycle, cycle, &found_);
+  SeenLine& seen = seen_[key];
+  auto& earlier = seen.writes[offset];
+  // beats of one INCR or WRAP burst that visit a byte again belong to one access
+  bool same_access = seen.serial[offset] == b.serial && b.burst != kFixed;
+  if (!earlier.empty() && !found_.empty() && !same_access) {
+    bool older = true;
+    for (uint32_t newer : found_) {
+      for (uint32_t before : earlier) {
+        if (!golden_.precedes(newer, before)) older = false;
+      }
+    }
+    if (older) {
+      cover_.hit("client.read_order_violation");
+      Log::get().error("port %d id %d byte %010llx: read with AR at %llu returned %02x from write %u, older than "
+                       "write %u seen by the previous read of that ID and line",
+                       port_, b.id, static_cast<unsigned long long>(addr),
+                       static_cast<unsigned long long>(b.handshake_cycle), value, found_.front(), earlier.front());
+    } else {
+      cover_.hit("client.read_order_compared");
+    }
+  }
+  earlier = found_;
+  seen.serial[offset] = b.serial;
+  seen.last_cycle = cycle;
+}
+
+void AxiClient::count_read_lines(const AxiBurst& b, int delta) {
+  uint64_t previous = ~0ULL;
+  for (int n = 0; n < b.beats(); n++) {
+    uint64_t line = golden_.mask(b.beat_addr(n)) & ~63ULL;
+    if (line == previous) continue;
+    previous = line;
+    int& count = reads_of_line_[std::make_pair(b.id, line)];
+    count += delta;
+  }
+}
+
+// Lines without a read of that ID in flight are forgotten some time after their last beat.
+void AxiClient::sweep_read_order(uint64_t cycle) {
+  constexpr uint64_t kKeep = 2000;
+  for (auto it = seen_.begin(); it != seen_.end();) {
+    auto pending = reads_of_line_.find(it->first);
+    bool busy = pending != reads_of_line_.end() && pending->second > 0;
+    if (!busy && it->second.last_cycle + kKeep < cycle) {
+      it = seen_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  for (auto it = reads_of_line_.begin(); it != reads_of_line_.end();) {
+    it = it->second <= 0 ? reads_of_line_.erase(it) : std::next(it);
+  }
+}
+
 // HANDSHAKES
 void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
   check_stable(in);
+  if ((cycle & 1023) == 0) sweep_read_order(cycle);
 
   // responses first, so a response in the cycle of its own address handshake is caught
   if (in.r_valid && out_.r_ready) {
@@ -205,6 +274,7 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
       if (!q.empty() && q.front() == b) q.pop_front();
       r_current_.reset();
       if (record_reads) completed_reads.push_back({b->addr, b->handshake_cycle, cycle});
+      count_read_lines(*b, -1);
       reads_out_--;
       reads_done++;
     } else {
@@ -280,6 +350,7 @@ void AxiClient::drive(ClientPinsOut& out, uint64_t cycle) {
     todo_read_.pop_front();
     b->present_cycle = cycle;
     ar_queue_.push_back(b);
+    count_read_lines(*b, 1);
     reads_out_++;
     cover_burst(*b);
   }

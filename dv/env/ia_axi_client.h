@@ -33,6 +33,7 @@ struct AxiBurst {
   int beat = 0;
   bool addr_done = false;
   int w_sent = 0;
+  uint64_t serial = 0;
 
   int beats() const { return len + 1; }
   int bytes() const { return 1 << size; }
@@ -115,6 +116,9 @@ class AxiClient {
   void check_r_beat(AxiBurst& b, const ClientPinsIn& in, uint64_t cycle);
   void check_stable(const ClientPinsIn& in);
   void cover_burst(const AxiBurst& b);
+  void check_read_order(const AxiBurst& b, uint64_t addr, uint8_t value, uint64_t cycle);
+  void count_read_lines(const AxiBurst& b, int delta);
+  void sweep_read_order(uint64_t cycle);
 
   int port_;
   const BuildCfg& cfg_;
@@ -132,6 +136,18 @@ class AxiClient {
   BurstPtr r_current_;
   int reads_out_ = 0;
   int writes_out_ = 0;
+
+  // SAME-ID READ ORDER
+  // Writes each byte of a line may have come from, as seen by the newest read of that ID and line.
+  struct SeenLine {
+    std::array<std::vector<uint32_t>, kLineBytes> writes;
+    std::array<uint64_t, kLineBytes> serial{};
+    uint64_t last_cycle = 0;
+  };
+  std::map<std::pair<int, uint64_t>, SeenLine> seen_;
+  std::map<std::pair<int, uint64_t>, int> reads_of_line_;  // issued and not complete
+  std::vector<uint32_t> found_;
+  uint64_t next_serial_ = 1;
 
   ClientPinsOut out_;
   bool ar_shown_ = false, aw_shown_ = false, w_shown_ = false;

@@ -131,13 +131,23 @@ void Golden::prune(uint64_t horizon) {
 }
 
 bool Golden::check_byte(uint64_t addr, uint8_t value, uint64_t ar_cycle, uint64_t now, uint8_t* expect) {
+  if (mask(addr) == trace_addr) {
+    Log::get().info("trace %010llx: read with AR at %llu returns %02x", static_cast<unsigned long long>(trace_addr),
+                    static_cast<unsigned long long>(ar_cycle), value);
+  }
+  matching_writes(addr, value, ar_cycle, now, &found_);
+  if (!found_.empty()) return true;
+  const auto& list = line(mask(addr) & ~63ULL).versions[mask(addr) & 63];
+  if (expect) *expect = list.empty() ? 0 : list.back().value;
+  return false;
+}
+
+void Golden::matching_writes(uint64_t addr, uint8_t value, uint64_t ar_cycle, uint64_t now,
+                             std::vector<uint32_t>* out) {
+  out->clear();
   addr = mask(addr);
   LineState& state = line(addr & ~63ULL);
   const auto& list = state.versions[addr & 63];
-  if (addr == trace_addr) {
-    Log::get().info("trace %010llx: read with AR at %llu returns %02x", static_cast<unsigned long long>(addr),
-                    static_cast<unsigned long long>(ar_cycle), value);
-  }
   // newest write whose B came before the AR is the floor
   for (const auto& v : list) {
     const WriteRec& rec = writes_[v.wid];
@@ -152,10 +162,8 @@ bool Golden::check_byte(uint64_t addr, uint8_t value, uint64_t ar_cycle, uint64_
     }
     if (stale) continue;
     if (!v.final_value && rec.done <= ar_cycle) continue;
-    if (v.value == value) return true;
+    if (v.value == value) out->push_back(v.wid);
   }
-  if (expect) *expect = list.empty() ? 0 : list.back().value;
-  return false;
 }
 
 Poison Golden::poison_of(uint64_t addr) const {

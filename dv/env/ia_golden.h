@@ -29,6 +29,10 @@ class Golden {
   // READS
   // Checks one byte returned with OKAY; ar_cycle is the AR handshake, now the R beat.
   bool check_byte(uint64_t addr, uint8_t value, uint64_t ar_cycle, uint64_t now, uint8_t* expect);
+  // Writes (0 for the base image) whose version of the byte a read with these cycles may return as value.
+  void matching_writes(uint64_t addr, uint8_t value, uint64_t ar_cycle, uint64_t now, std::vector<uint32_t>* out);
+  // Write a is known to be ordered before write b in the slice order.
+  bool precedes(uint32_t a, uint32_t b) const { return a != b && superseded(writes_[a], writes_[b]); }
   Poison poison_of(uint64_t addr) const;
   bool tainted(uint64_t addr) const;
 
@@ -83,6 +87,7 @@ class Golden {
   std::vector<WriteRec> writes_;
   std::deque<uint32_t> closed_;  // closed writes not yet pruned, in close order
   size_t open_count_ = 0;
+  std::vector<uint32_t> found_;
 };
 
 }  // namespace ia
