@@ -542,6 +542,138 @@ module tb_top
       default: ;
     endcase
   endtask
+
+  // BUFFER BACKDOOR
+  // Line buffer pools of the slices and reorder buffers of the client ports, read and flipped for error
+  // injection. Rows are returned zero-extended, because the harness finds its data in them by search.
+  localparam int unsigned BufRowWidth = 512;
+
+  export "DPI-C" task tb_pool_read;
+  export "DPI-C" task tb_pool_flip;
+  export "DPI-C" task tb_rob_read;
+  export "DPI-C" task tb_rob_flip;
+
+  task automatic tb_pool_read(input int slice, input int bank, input int addr, output bit [BufRowWidth-1:0] row);
+    row = '0;
+    case (slice * 4 + bank)
+      0: row = BufRowWidth'(u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_read(addr));
+      1: row = BufRowWidth'(u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_read(addr));
+      2: row = BufRowWidth'(u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_read(addr));
+      3: row = BufRowWidth'(u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_read(addr));
+      4: row = BufRowWidth'(u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_read(addr));
+      5: row = BufRowWidth'(u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_read(addr));
+      6: row = BufRowWidth'(u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_read(addr));
+      7: row = BufRowWidth'(u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_read(addr));
+      8: row = BufRowWidth'(u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_read(addr));
+      9: row = BufRowWidth'(u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_read(addr));
+      10: row = BufRowWidth'(u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_read(addr));
+      11: row = BufRowWidth'(u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_read(addr));
+      12: row = BufRowWidth'(u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_read(addr));
+      13: row = BufRowWidth'(u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_read(addr));
+      14: row = BufRowWidth'(u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_read(addr));
+      15: row = BufRowWidth'(u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_read(addr));
+      default: ;
+    endcase
+  endtask
+
+  task automatic tb_pool_flip(input int slice, input int bank, input int addr, input int position);
+    case (slice * 4 + bank)
+      0: u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      1: u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      2: u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      3: u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      4: u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      5: u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      6: u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      7: u_dut.gen_slice[1].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      8: u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      9: u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      10: u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      11: u_dut.gen_slice[2].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      12: u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      13: u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      14: u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      15: u_dut.gen_slice[3].u_slice.u_miss_path.u_mem_if.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      default: ;
+    endcase
+  endtask
+
+  task automatic tb_rob_read(input int port, input int bank, input int addr, output bit [BufRowWidth-1:0] row);
+    row = '0;
+    case (port * 4 + bank)
+      0: row = BufRowWidth'(u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      1: row = BufRowWidth'(u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      2: row = BufRowWidth'(u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      3: row = BufRowWidth'(u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      4: row = BufRowWidth'(u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      5: row = BufRowWidth'(u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      6: row = BufRowWidth'(u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      7: row = BufRowWidth'(u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      8: row = BufRowWidth'(u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      9: row = BufRowWidth'(u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      10: row = BufRowWidth'(u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      11: row = BufRowWidth'(u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      12: row = BufRowWidth'(u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      13: row = BufRowWidth'(u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      14: row = BufRowWidth'(u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      15: row = BufRowWidth'(u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      16: row = BufRowWidth'(u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      17: row = BufRowWidth'(u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      18: row = BufRowWidth'(u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      19: row = BufRowWidth'(u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      20: row = BufRowWidth'(u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      21: row = BufRowWidth'(u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      22: row = BufRowWidth'(u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      23: row = BufRowWidth'(u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      24: row = BufRowWidth'(u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      25: row = BufRowWidth'(u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      26: row = BufRowWidth'(u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      27: row = BufRowWidth'(u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      28: row = BufRowWidth'(u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_read(addr));
+      29: row = BufRowWidth'(u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_read(addr));
+      30: row = BufRowWidth'(u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_read(addr));
+      31: row = BufRowWidth'(u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_read(addr));
+      default: ;
+    endcase
+  endtask
+
+  task automatic tb_rob_flip(input int port, input int bank, input int addr, input int position);
+    case (port * 4 + bank)
+      0: u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      1: u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      2: u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      3: u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      4: u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      5: u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      6: u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      7: u_dut.u_fe.gen_port[1].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      8: u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      9: u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      10: u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      11: u_dut.u_fe.gen_port[2].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      12: u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      13: u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      14: u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      15: u_dut.u_fe.gen_port[3].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      16: u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      17: u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      18: u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      19: u_dut.u_fe.gen_port[4].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      20: u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      21: u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      22: u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      23: u_dut.u_fe.gen_port[5].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      24: u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      25: u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      26: u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      27: u_dut.u_fe.gen_port[6].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      28: u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[0].u_ram.backdoor_flip(addr, position);
+      29: u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[1].u_ram.backdoor_flip(addr, position);
+      30: u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[2].u_ram.backdoor_flip(addr, position);
+      31: u_dut.u_fe.gen_port[7].u_port.u_rd.u_rob.gen_bank[3].u_ram.backdoor_flip(addr, position);
+      default: ;
+    endcase
+  endtask
 `endif
 
 endmodule
