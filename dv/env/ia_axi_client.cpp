@@ -263,6 +263,12 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
       b->first_data_cycle = cycle;
       read_latency.push_back(cycle - b->handshake_cycle);
     }
+    if (record_beats) {
+      int lo, hi;
+      uint64_t base;
+      b->lanes(b->beat, &lo, &hi, &base);
+      beats.push_back({base, b->id, in.r_resp, in.r_data});
+    }
     bool expect_last = (b->beat == b->len);
     if (in.r_last != expect_last) {
       Log::get().error("port %d id %d: RLAST %d on beat %d of %d", port_, b->id, in.r_last, b->beat, b->beats());
@@ -305,6 +311,7 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
       }
       q.pop_front();
       if (record_writes) completed_writes.push_back({b->addr, cycle});
+      if (record_handshakes) b_handshakes.push_back(cycle);
       b_wait_sum += cycle - b->handshake_cycle;
       golden_.close_write(b->wid, cycle);
       writes_out_--;
@@ -326,6 +333,7 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
     b->handshake_cycle = cycle;
     b->addr_done = true;
     writes_by_id_[b->id].push_back(b);
+    if (record_handshakes) aw_handshakes.push_back(cycle);
     aw_shown_ = false;
     if (b->w_sent > 0) cover_.hit("client.w_taken_before_aw");
   }

@@ -79,6 +79,8 @@ class AxiClient {
   int max_writes = 8;
   bool record_writes = false;  // keep the address and B cycle of every completed write
   bool record_reads = false;   // keep the address, AR cycle and last R cycle of every completed read
+  bool record_handshakes = false;  // keep the cycle of every AW and B handshake
+  bool record_beats = false;       // keep every R beat with its address and response
 
   void push(const AxiBurst& burst);
   void sample(const ClientPinsIn& in, uint64_t cycle);
@@ -109,6 +111,15 @@ class AxiClient {
   std::deque<ReadRecord> completed_reads;
   uint64_t last_progress = 0;
   std::vector<uint64_t> read_latency;
+  std::vector<uint64_t> aw_handshakes;
+  std::vector<uint64_t> b_handshakes;
+  struct BeatRecord {
+    uint64_t addr;  // bus-aligned address of the beat
+    int id;
+    int resp;
+    std::array<uint8_t, kBeatBytes> data;
+  };
+  std::deque<BeatRecord> beats;
 
  private:
   using BurstPtr = std::shared_ptr<AxiBurst>;
