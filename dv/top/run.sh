@@ -61,7 +61,7 @@ build() {
     -CFLAGS "-O1 -std=c++17 -DIA_SETS_PER_SLICE=$sets -DIA_PA_WIDTH=$pa -I$ROOT/dv/env -I$ROOT/sw" \
     -Irtl/common "${extra[@]}" "${lists[@]}" "$ROOT/dv/top/tb_top.sv" \
     "$env/ia_main.cpp" "$env/ia_tb.cpp" "$env/ia_golden.cpp" "$env/ia_axi_client.cpp" \
-    "$env/ia_mem_model.cpp" "$env/ia_host_model.cpp" "$env/ia_traffic.cpp" "$env/ia_test_util.cpp" \
+    "$env/ia_mem_model.cpp" "$env/ia_host_model.cpp" "$env/ia_traffic.cpp" "$env/ia_test_util.cpp" "$env/ia_part_model.cpp" \
     "${tests[@]}") \
     > "$out/build.log" 2>&1
   local rc=$?
@@ -115,7 +115,7 @@ if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   while read -r build test seed; do
     log=$BUILD_DIR/logs/$build.$test.$seed.log
     line=$(grep -E '^TEST ' "$log" 2>/dev/null | tail -1)
-    grep -E '^(hit_latency|throughput|reset_mid|mem_err):' "$log" 2>/dev/null
+    grep -E '^(hit_latency|throughput|reset_mid|mem_err):|^MEASURED ' "$log" 2>/dev/null
     if echo "$line" | grep -q ': PASS'; then
       passed=$((passed + 1))
       echo "$line"

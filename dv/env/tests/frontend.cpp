@@ -1,0 +1,165 @@
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "ia_test_util.h"
+
+namespace ia {
+namespace {
+
+// WRITE STREAMING
+constexpr double kWriteStreamTarget = 0.5;  // one single-line write every two cycles per port
+constexpr int kStreamWrites = 400;
+constexpr int kStreamSkip = 32;  // handshakes left out at each end of a run
+constexpr uint64_t kStreamLines = 4096;
+
+constexpr uint64_t kStreamLatencySlack = 32;  // growth of AW-to-B time allowed over a run
+
+struct StreamRate {
+  double aw = 0.0;
+  double b = 0.0;
+  int64_t latency_growth = 0;  // AW-to-B cycles of the last write counted less those of the first
+};
+
+// Rate between handshake kStreamSkip and the one kStreamSkip before the end, so the ramp and the tail stay out.
+double handshake_rate(const std::vector<uint64_t>& cycles) {
+  if (cycles.size() < 2 * kStreamSkip + 2) return 0.0;
+  size_t first = kStreamSkip;
+  size_t last = cycles.size() - 1 - kStreamSkip;
+  uint64_t span = cycles[last] - cycles[first];
+  return span == 0 ? 0.0 : static_cast<double>(last - first) / static_cast<double>(span);
+}
+
+// Ports in the mask stream full-line writes to resident lines, so every write hits and the slices have room.
+std::vector<StreamRate> stream_writes(Tb& tb, int mask, const std::vector<uint64_t>& lines) {
+  for (int p = 0; p < kNumPorts; p++) {
+    tb.client[p]->aw_handshakes.clear();
+    tb.client[p]->b_handshakes.clear();
+    if (!((mask >> p) & 1)) continue;
+    for (int n = 0; n < kStreamWrites; n++) {
+      uint64_t line = lines[tb.rng.below(lines.size())];
+      tb.client[p]->push(tb.traffic.full_line(true, line, n & 15));
+    }
+  }
+  tb.drain(200000);
+  std::vector<StreamRate> rates(kNumPorts);
+  for (int p = 0; p < kNumPorts; p++) {
+    if (!((mask >> p) & 1)) continue;
+    const AxiClient& client = *tb.client[p];
+    if (client.aw_handshakes.size() != kStreamWrites || client.b_handshakes.size() != kStreamWrites) {
+      Log::get().error("write_stream: port %d made %zu AW and %zu B handshakes for %d writes", p,
+                       client.aw_handshakes.size(), client.b_handshakes.size(), kStreamWrites);
+    }
+    rates[p] = {handshake_rate(client.aw_handshakes), handshake_rate(client.b_handshakes), 0};
+    if (client.aw_handshakes.size() == kStreamWrites && client.b_handshakes.size() == kStreamWrites) {
+      size_t first = kStreamSkip, last = kStreamWrites - 1 - kStreamSkip;
+      rates[p].latency_growth = static_cast<int64_t>(client.b_handshakes[last] - client.aw_handshakes[last]) -
+                                static_cast<int64_t>(client.b_handshakes[first] - client.aw_handshakes[first]);
+    }
+  }
+  return rates;
+}
+
+void test_write_stream(Tb& tb) {
+  if (!bring_up(tb)) return;
+  for (auto& c : tb.client) {
+    c->max_writes = 64;
+    c->record_handshakes = true;
+  }
+
+  // resident lines over every slice, written once before the runs
+  std::vector<uint64_t> lines;
+  const uint64_t base = 0x2000000 >> 6;
+  for (uint64_t n = 0; n < kStreamLines; n++) lines.push_back(base + n);
+  for (uint64_t n = 0; n < kStreamLines; n++) {
+    tb.client[n % kNumPorts]->push(tb.traffic.full_line(true, lines[n], static_cast<int>(n & 7)));
+  }
+  tb.drain(200000);
+  if (tb.stop) return;
+
+  int below = 0;
+  // The rate is judged at AW. B must keep pace, so AW-to-B time may not grow by more than the slack over the run.
+  auto judge = [&](const char* run, int port, const StreamRate& rate) {
+    std::printf("MEASURED write_stream %s port %d: %.3f lines per cycle at AW, %.3f at B, AW-to-B time grew %lld "
+                "cycles (target %.3f)\n",
+                run, port, rate.aw, rate.b, static_cast<long long>(rate.latency_growth), kWriteStreamTarget);
+    if (rate.aw < kWriteStreamTarget || rate.latency_growth > static_cast<int64_t>(kStreamLatencySlack)) {
+      below++;
+      Log::get().error("write_stream %s: port %d reached %.3f lines per cycle at AW (target %.3f), and its AW-to-B "
+                       "time grew by %lld cycles",
+                       run, port, rate.aw, kWriteStreamTarget, static_cast<long long>(rate.latency_growth));
+    }
+  };
+
+  // one port at a time, then all together
+  bool keep = tb.keep_going;
+  tb.keep_going = true;
+  for (int p = 0; p < kNumPorts && !tb.stop; p++) {
+    auto rates = stream_writes(tb, 1 << p, lines);
+    judge("alone", p, rates[p]);
+  }
+  if (!tb.stop) {
+    auto rates = stream_writes(tb, 0xFF, lines);
+    for (int p = 0; p < kNumPorts; p++) judge("all ports", p, rates[p]);
+  }
+  tb.keep_going = keep;
+  std::printf("write_stream: %d of 16 port runs below %.3f lines per cycle\n", below, kWriteStreamTarget);
+}
+
+// SAME-ID READS OF ONE LINE
+// Cores read a few lines with one ID back to back while packet engines rewrite them, so every read of a line can
+// return a newer write than the one before it. The response checker judges each read against the last one of its
+// ID and line. Reads go to lines in different slices so their data returns out of issue order across lines.
+void test_read_order(Tb& tb) {
+  if (!bring_up(tb)) return;
+  const uint64_t base = 0x5000000 >> 6;
+  std::vector<uint64_t> lines;
+  for (uint64_t n = 0; n < 4; n++) lines.push_back(base + n);
+  for (auto& m : tb.mem) m->jitter = 20;
+  const int kRounds = 1500;
+  uint64_t start = tb.cycle;
+  int written = 0, read = 0;
+  while (!tb.stop && (written < kRounds || read < kRounds)) {
+    for (int p = 0; p < 4 && written < kRounds; p++) {
+      if (tb.client[p]->pending() >= 4) continue;
+      uint64_t line = lines[tb.rng.below(lines.size())];
+      AxiBurst b = tb.traffic.full_line(true, line, p);
+      if (tb.rng.chance(0.5)) {
+        // a narrow write of a few bytes
+        b.size = 2;
+        b.len = 0;
+        b.addr = (line << 6) + 4 * tb.rng.below(16);
+        tb.traffic.fill_write(b, 0.0);
+      }
+      tb.client[p]->push(b);
+      written++;
+    }
+    for (int p = 4; p < kNumPorts && read < kRounds; p++) {
+      if (tb.client[p]->pending() >= 8) continue;
+      AxiBurst b = tb.traffic.full_line(false, lines[tb.rng.below(lines.size())], 7);
+      if (tb.rng.chance(0.3)) b.len = 3;  // two lines
+      tb.client[p]->push(b);
+      read++;
+    }
+    tb.step();
+    if (tb.cycle - start > 300000) {
+      Log::get().error("read_order: traffic did not finish in 300,000 cycles");
+      tb.stop = true;
+    }
+  }
+  tb.drain(50000);
+  uint64_t compared = tb.cover.count("client.read_order_compared");
+  std::printf("read_order: %d writes and %d reads of one ID per port over %zu lines, %llu bytes compared with the "
+              "read before them\n",
+              written, read, lines.size(), static_cast<unsigned long long>(compared));
+  if (compared == 0) Log::get().error("read_order: no byte was compared with an earlier read of its ID");
+}
+
+const TestTable kTests = {
+    {"write_stream", test_write_stream},
+    {"read_order", test_read_order},
+};
+
+}  // namespace
+}  // namespace ia
