@@ -16,7 +16,7 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab mutants mutant-proofs model coverage clean
+.PHONY: all ci lint test elab mutants mutant-proofs model coverage victim-partition clean
 
 all: lint elab mutants test
 
@@ -75,6 +75,11 @@ mutant-proofs: | $(BUILD)
 # MODEL CHECK (outside CI)
 model:
 	@bash dv/model/run.sh -o $(BUILD)/model
+
+# VICTIM PARTITION TARGET (outside CI, full build)
+victim-partition: | $(BUILD)
+	@SIM_VERILATE="$(SIM_VERILATE)" BUILD_DIR=$(CURDIR)/$(BUILD)/victim TESTS=dv/top/tests_victim.list \
+	  TEST_TIMEOUT=14400 bash dv/top/run.sh
 
 # COVERAGE (outside CI)
 coverage: | $(BUILD)

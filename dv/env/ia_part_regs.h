@@ -16,22 +16,10 @@ constexpr bool kHaveQuotaRegs = true;
 constexpr bool kHaveQuotaRegs = false;
 #endif
 
-#if defined(IA_LLC_HIT_COUNT_OFFSET) && defined(IA_LLC_MISS_COUNT_OFFSET)
-constexpr bool kHaveHitCounters = true;
+#if defined(IA_LLC_CNT_LO_OFFSET) && defined(IA_LLC_CNT_HI_OFFSET)
+constexpr bool kHaveCounters = true;
 #else
-constexpr bool kHaveHitCounters = false;
-#endif
-
-#if defined(IA_LLC_STASH_WT_AT_MAX_OFFSET) && defined(IA_LLC_STASH_WT_NO_WAY_OFFSET)
-constexpr bool kHaveStashCounters = true;
-#else
-constexpr bool kHaveStashCounters = false;
-#endif
-
-#if defined(IA_LLC_QUOTA_OVERRIDE_OFFSET)
-constexpr bool kHaveOverrideCounter = true;
-#else
-constexpr bool kHaveOverrideCounter = false;
+constexpr bool kHaveCounters = false;
 #endif
 
 inline void write_quota(Tb& tb, int part, uint32_t min_lines, uint32_t max_lines) {
@@ -45,45 +33,47 @@ inline void write_quota(Tb& tb, int part, uint32_t min_lines, uint32_t max_lines
 #endif
 }
 
-inline uint32_t read_hits(Tb& tb, int part) {
-#if defined(IA_LLC_HIT_COUNT_OFFSET)
-  return tb.apb_read(static_cast<uint16_t>(IA_LLC_HIT_COUNT_OFFSET(part)));
+// Event counter of one kind and partition, 48 bits read as LO and then HI.
+inline uint64_t read_counter(Tb& tb, uint32_t kind, int part) {
+#if defined(IA_LLC_CNT_LO_OFFSET) && defined(IA_LLC_CNT_HI_OFFSET)
+  uint64_t lo = tb.apb_read(static_cast<uint16_t>(IA_LLC_CNT_LO_OFFSET(kind, part)));
+  uint64_t hi = tb.apb_read(static_cast<uint16_t>(IA_LLC_CNT_HI_OFFSET(kind, part))) & IA_LLC_CNT_HI_MASK;
+  return (hi << 32) | lo;
 #else
   (void)tb;
-  Log::get().error("hit counter of partition %d is not in the register header", part);
+  Log::get().error("event counter %u of partition %d is not in the register header", kind, part);
   return 0;
 #endif
 }
 
-inline uint32_t read_misses(Tb& tb, int part) {
-#if defined(IA_LLC_MISS_COUNT_OFFSET)
-  return tb.apb_read(static_cast<uint16_t>(IA_LLC_MISS_COUNT_OFFSET(part)));
+// COUNTER KINDS
+#if defined(IA_LLC_CNT_HIT)
+constexpr uint32_t kCountHit = IA_LLC_CNT_HIT;
+constexpr uint32_t kCountMiss = IA_LLC_CNT_MISS;
+constexpr uint32_t kCountStashAtMax = IA_LLC_CNT_STASH_WT_AT_MAX;
+constexpr uint32_t kCountStashNoWay = IA_LLC_CNT_STASH_WT_NO_WAY;
+constexpr uint32_t kCountOverride = IA_LLC_CNT_QUOTA_OVERRIDE;
 #else
-  (void)tb;
-  Log::get().error("miss counter of partition %d is not in the register header", part);
-  return 0;
+constexpr uint32_t kCountHit = 0;
+constexpr uint32_t kCountMiss = 1;
+constexpr uint32_t kCountStashAtMax = 2;
+constexpr uint32_t kCountStashNoWay = 3;
+constexpr uint32_t kCountOverride = 4;
 #endif
+
+inline uint64_t read_hits(Tb& tb, int part) { return read_counter(tb, kCountHit, part); }
+inline uint64_t read_misses(Tb& tb, int part) { return read_counter(tb, kCountMiss, part); }
+
+// Stash write-throughs of one partition by reason: 1 at its maximum with none of its lines in the set, 2 no eligible
+// way.
+inline uint64_t read_stash_write_through(Tb& tb, int reason, int part) {
+  return read_counter(tb, reason == 1 ? kCountStashAtMax : kCountStashNoWay, part);
 }
 
-// Stash write-throughs by reason: 1 partition at its maximum with none of its lines in the set, 2 no eligible way.
-inline uint32_t read_stash_write_through(Tb& tb, int reason) {
-#if defined(IA_LLC_STASH_WT_AT_MAX_OFFSET) && defined(IA_LLC_STASH_WT_NO_WAY_OFFSET)
-  return tb.apb_read(static_cast<uint16_t>(reason == 1 ? IA_LLC_STASH_WT_AT_MAX_OFFSET : IA_LLC_STASH_WT_NO_WAY_OFFSET));
-#else
-  (void)tb;
-  Log::get().error("stash write-through counter of reason %d is not in the register header", reason);
-  return 0;
-#endif
-}
-
-inline uint32_t read_quota_override(Tb& tb) {
-#if defined(IA_LLC_QUOTA_OVERRIDE_OFFSET)
-  return tb.apb_read(static_cast<uint16_t>(IA_LLC_QUOTA_OVERRIDE_OFFSET));
-#else
-  (void)tb;
-  Log::get().error("quota override counter is not in the register header");
-  return 0;
-#endif
+inline uint64_t read_quota_override(Tb& tb) {
+  uint64_t total = 0;
+  for (int part = 0; part < kNumParts; part++) total += read_counter(tb, kCountOverride, part);
+  return total;
 }
 
 // Guard band of the quota unit, in lines: how far a total may pass its maximum, and the margin above a

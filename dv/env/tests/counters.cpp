@@ -194,18 +194,19 @@ void test_part_counters(Tb& tb) {
   std::printf("part_counters: %llu line accesses, %llu hits and %llu misses in the model, %llu lines resident\n",
               static_cast<unsigned long long>(accesses), static_cast<unsigned long long>(total_hits),
               static_cast<unsigned long long>(total_misses), static_cast<unsigned long long>(total_lines));
-  if (!kHaveHitCounters) {
+  if (!kHaveCounters) {
     Log::get().error("part_counters: the hit and miss counters are not in the register header, so only OCC was "
                      "compared");
     return;
   }
   for (int part = 0; part < kNumParts && wrong < 8; part++) {
-    uint32_t hits = read_hits(tb, part);
-    uint32_t misses = read_misses(tb, part);
+    uint64_t hits = read_hits(tb, part);
+    uint64_t misses = read_misses(tb, part);
     if (hits != model.hits[part] || misses != model.misses[part]) {
       wrong++;
-      Log::get().error("part_counters: partition %d counted %u hits and %u misses, the model %llu and %llu", part, hits,
-                       misses, static_cast<unsigned long long>(model.hits[part]),
+      Log::get().error("part_counters: partition %d counted %llu hits and %llu misses, the model %llu and %llu", part,
+                       static_cast<unsigned long long>(hits), static_cast<unsigned long long>(misses),
+                       static_cast<unsigned long long>(model.hits[part]),
                        static_cast<unsigned long long>(model.misses[part]));
     }
   }

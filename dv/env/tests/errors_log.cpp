@@ -115,6 +115,28 @@ std::array<uint8_t, kBeatBytes> beat_of(const AxiBurst& write, int beat) {
 }
 
 // ERROR LOG
+// Buffer errors have kinds of their own once the register header has them, and the reorder buffers report through
+// the front end. Before that, pool errors are data errors and reorder buffer errors are not logged.
+#if defined(IA_LLC_ERR_BUF_CORR)
+constexpr bool kBufferKinds = true;
+constexpr uint32_t kPoolCorr = IA_LLC_ERR_BUF_CORR;
+constexpr uint32_t kPoolUncorr = IA_LLC_ERR_BUF_UNCORR;
+#else
+constexpr bool kBufferKinds = false;
+constexpr uint32_t kPoolCorr = IA_LLC_ERR_DATA_CORR;
+constexpr uint32_t kPoolUncorr = IA_LLC_ERR_DATA_UNCORR;
+#endif
+
+uint32_t capture_unit(Tb& tb) {
+#if defined(IA_LLC_ERR_CAPTURE_UNIT_MASK)
+  uint32_t value = tb.apb_read(IA_LLC_ERR_CAPTURE_OFFSET);
+  return (value & IA_LLC_ERR_CAPTURE_UNIT_MASK) >> IA_LLC_ERR_CAPTURE_UNIT_SHIFT;
+#else
+  (void)tb;
+  return 0;
+#endif
+}
+
 struct LogState {
   uint32_t status;
   std::array<uint32_t, IA_LLC_ERR_KINDS> count;
@@ -241,8 +263,8 @@ bool pool_case(Tb& tb, int slice, uint64_t set, bool uncorrectable) {
     }
   }
 
-  // Pool errors are logged as data errors. The capture address may name the victim or the miss that evicted it.
-  uint32_t kind = uncorrectable ? IA_LLC_ERR_DATA_UNCORR : IA_LLC_ERR_DATA_CORR;
+  // The capture address may name the victim or the miss that evicted it.
+  uint32_t kind = uncorrectable ? kPoolUncorr : kPoolCorr;
   std::array<uint32_t, IA_LLC_ERR_KINDS> expect{};
   expect[kind] = 1;
   expect_log(tb, uncorrectable ? "pool, double-bit error" : "pool, single-bit error", expect);
@@ -336,9 +358,22 @@ bool rob_case(Tb& tb, int port, uint64_t first_line) {
   client.record_beats = false;
   tb.golden.clear_poison(damaged, tb.cycle);
 
-  // The reorder buffers do not log in this version.
   std::array<uint32_t, IA_LLC_ERR_KINDS> expect{};
+  if (kBufferKinds) {
+    expect[kPoolCorr] = 1;
+    expect[kPoolUncorr] = 1;
+  }
   expect_log(tb, "reorder buffer", expect);
+  if (kBufferKinds) {
+    Capture capture = read_capture(tb);
+    uint32_t unit = capture_unit(tb);
+    if (!capture.valid || capture.kind != kPoolCorr || unit != 2) {
+      Log::get().error("reorder buffer case port %d: ERR_CAPTURE valid %d kind %u unit %u, expected kind %u from the "
+                       "front end (unit 2)",
+                       port, capture.valid, capture.kind, unit, kPoolCorr);
+    }
+    if (!tb.irq_level()) Log::get().error("reorder buffer case port %d: irq_o low after an uncorrectable error", port);
+  }
   std::printf("error_buffers: reorder buffer of port %d, single-bit error in beat %d (bank %d row %d), double-bit "
               "error in beat %d (bank %d row %d), %zu beats held\n",
               port, single_beat, single.bank, single.row, double_beat, twice.bank, twice.row, held.size());

@@ -282,17 +282,17 @@ void test_quota_override(Tb& tb) {
                      "sent");
     return;
   }
-  uint32_t overrides = read_quota_override(tb);
+  uint64_t overrides = read_quota_override(tb);
   uint64_t host_line = set_lines(tb, 2, 40, kNumWays + 3, 0x700).back();
   if (!tb.host.read_shared(0, host_line)) Log::get().error("quota_override: the host model refused the request");
   uint64_t start = tb.cycle;
   while (!tb.stop && !tb.host.idle() && tb.cycle - start < 20000) tb.step();
   tb.steps(400);
   if (tb.find_way(host_line) < 0) Log::get().error("quota_override: the host request did not allocate its line");
-  uint32_t after = read_quota_override(tb);
+  uint64_t after = read_quota_override(tb);
   if (after != overrides + 1) {
-    Log::get().error("quota_override: the override counter went from %u to %u for one host request", overrides,
-                     after);
+    Log::get().error("quota_override: the override counters went from %llu to %llu for one host request",
+                     static_cast<unsigned long long>(overrides), static_cast<unsigned long long>(after));
   }
   tb.cover.hit("quota.override");
 }
@@ -372,14 +372,17 @@ void test_stash_wt_reasons(Tb& tb) {
     Log::get().error("stash_wt_reasons: a stash to a set of pending fills did not write through before they returned");
   }
 
-  // the counters start at zero after reset
-  uint32_t at_max = read_stash_write_through(tb, 1);
-  uint32_t no_way = read_stash_write_through(tb, 2);
-  std::printf("stash_wt_reasons: %u write-throughs at the maximum (expected 1), %u with no eligible way (expected 2)\n",
-              at_max, no_way);
-  if (at_max != 1 || no_way != 2) {
-    Log::get().error("stash_wt_reasons: counted %u at the maximum and %u with no eligible way, expected 1 and 2", at_max,
-                     no_way);
+  // the counters start at zero after reset, and count for the partition of the stash
+  uint64_t header_at_max = read_stash_write_through(tb, 1, kHeader);
+  uint64_t header_no_way = read_stash_write_through(tb, 2, kHeader);
+  uint64_t other_at_max = read_stash_write_through(tb, 1, kOther);
+  uint64_t other_no_way = read_stash_write_through(tb, 2, kOther);
+  std::printf("stash_wt_reasons: partition %d counted %llu write-throughs at the maximum (expected 1) and %llu with "
+              "no eligible way (expected 0), partition %d %llu and %llu (expected 0 and 2)\n",
+              kHeader, static_cast<unsigned long long>(header_at_max), static_cast<unsigned long long>(header_no_way),
+              kOther, static_cast<unsigned long long>(other_at_max), static_cast<unsigned long long>(other_no_way));
+  if (header_at_max != 1 || header_no_way != 0 || other_at_max != 0 || other_no_way != 2) {
+    Log::get().error("stash_wt_reasons: write-through counters differ from the three cases forced");
   }
 }
 
@@ -454,15 +457,20 @@ void test_stash_no_fallback(Tb& tb) {
     written += tb.store.line(line_addr(tb, line)).writes > 0;
     missing += tb.find_way(line) < 0;
   }
-  uint32_t at_max = read_stash_write_through(tb, 1);
-  uint32_t no_way = read_stash_write_through(tb, 2);
+  uint64_t at_max = 0, no_way = 0;
+  for (int part = 0; part < kNumParts; part++) {
+    at_max += read_stash_write_through(tb, 1, part);
+    no_way += read_stash_write_through(tb, 2, part);
+  }
   std::printf("stash_no_fallback: %zu stashes behind full trackers and pools, %d reached memory, %d not resident, "
-              "write-throughs counted %u and %u\n",
-              headers.size(), written, missing, at_max, no_way);
+              "write-throughs counted %llu and %llu\n",
+              headers.size(), written, missing, static_cast<unsigned long long>(at_max),
+              static_cast<unsigned long long>(no_way));
   if (written > 0 || missing > 0 || at_max > 0 || no_way > 0) {
-    Log::get().error("stash_no_fallback: %d of %zu stashes under the maximum wrote through (%d not resident, counters %u "
-                     "and %u)",
-                     written, headers.size(), missing, at_max, no_way);
+    Log::get().error("stash_no_fallback: %d of %zu stashes under the maximum wrote through (%d not resident, counters "
+                     "%llu and %llu)",
+                     written, headers.size(), missing, static_cast<unsigned long long>(at_max),
+                     static_cast<unsigned long long>(no_way));
   }
   uint32_t held = occ(tb, kHeader);
   if (held != headers.size()) {

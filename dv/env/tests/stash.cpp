@@ -9,6 +9,7 @@
 #include <unordered_set>
 
 #include "ia_llc_regs.h"
+#include "ia_part_regs.h"
 #include "ia_test_util.h"
 
 namespace ia {
@@ -54,9 +55,13 @@ void run_stash_rate(Tb& tb, bool loaded) {
   const uint64_t kTailLimit = 100000;
   const uint64_t kInterval = 2000;
   const double kTarget = 0.939;
+  const double kHitTarget = 0.95;
   const uint64_t base = 0x40000000 >> 6;
   const uint64_t kRegion = 1ULL << 24;
   tb.apb_write(static_cast<uint16_t>(IA_LLC_QUEUE_PART_OFFSET(kQueue)), kHeaderPart);
+  // Four lines a set, 2 MiB in the full build, as the stash target states. The reduced build keeps the share per set.
+  const uint32_t header_max = 4U * static_cast<uint32_t>(tb.build.sets_per_slice) * kNumSlices;
+  if (loaded && kHaveQuotaRegs) write_quota(tb, static_cast<int>(kHeaderPart), 0, header_max);
   for (auto& m : tb.mem) m->latency = 45;
   for (int p = 0; p < 2; p++) {
     tb.client[p]->max_writes = 64;
@@ -266,7 +271,7 @@ void run_stash_rate(Tb& tb, bool loaded) {
               kCoreReads, kCoreIds);
   double hits = core_reads ? static_cast<double>(core_hits) / static_cast<double>(core_reads) : 0.0;
   std::printf("stash_rate: %.1f%% of %llu core reads hit (%llu missed, %llu memory reads in all), AR within %llu packets "
-              "of the header's B (%.0f on average, %llu later than %llu), the 95%% target is not enforced in this build\n",
+              "of the header's B (%.0f on average, %llu later than %llu), target 95%%\n",
               100.0 * hits, static_cast<unsigned long long>(core_reads),
               static_cast<unsigned long long>(core_reads - core_hits), static_cast<unsigned long long>(mem_reads),
               static_cast<unsigned long long>(max_lag),
@@ -283,6 +288,29 @@ void run_stash_rate(Tb& tb, bool loaded) {
                      static_cast<unsigned long long>(late), static_cast<unsigned long long>(kPacketWindow));
   }
   if (rate < kTarget) Log::get().error("stash rate %.3f lines per cycle is below the target of %.3f", rate, kTarget);
+
+  // hit share and write-throughs by reason, with the header partition's maximum set
+  if (!kHaveQuotaRegs) {
+    Log::get().error("stash_rate: the header partition's maximum of %u lines cannot be set, so the hit share is not "
+                     "judged",
+                     header_max);
+    return;
+  }
+  if (hits < kHitTarget) {
+    Log::get().error("stash_rate: %.1f%% of the core reads hit, below %.0f%%", 100.0 * hits, 100.0 * kHitTarget);
+  }
+  uint64_t at_max = read_stash_write_through(tb, 1, static_cast<int>(kHeaderPart));
+  uint64_t no_way = read_stash_write_through(tb, 2, static_cast<int>(kHeaderPart));
+  uint64_t stashes = sum(&AxiClient::writes_done);
+  std::printf("stash_rate: %llu of %llu stashes written through at the maximum of %u lines, %llu with no eligible way\n",
+              static_cast<unsigned long long>(at_max), static_cast<unsigned long long>(stashes), header_max,
+              static_cast<unsigned long long>(no_way));
+  // A partition under its maximum always has an eligible way once its lines fill the sets, so any write-through
+  // without the maximum as its reason is a stash that fell back.
+  if (no_way > 0) {
+    Log::get().error("stash_rate: %llu stashes of the header partition wrote through with no eligible way",
+                     static_cast<unsigned long long>(no_way));
+  }
 }
 
 void test_stash_rate(Tb& tb) { run_stash_rate(tb, false); }
