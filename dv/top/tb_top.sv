@@ -548,10 +548,21 @@ module tb_top
   // injection. Rows are returned zero-extended, because the harness finds its data in them by search.
   localparam int unsigned BufRowWidth = 512;
 
+  export "DPI-C" function tb_pool_rows;
+  export "DPI-C" function tb_rob_rows;
   export "DPI-C" task tb_pool_read;
   export "DPI-C" task tb_pool_flip;
   export "DPI-C" task tb_rob_read;
   export "DPI-C" task tb_rob_flip;
+
+  // rows of one bank, from the wrapper's own parameter
+  function automatic int tb_pool_rows();
+    return int'(u_dut.gen_slice[0].u_slice.u_miss_path.u_mem_if.gen_bank[0].u_ram.Depth);
+  endfunction
+
+  function automatic int tb_rob_rows();
+    return int'(u_dut.u_fe.gen_port[0].u_port.u_rd.u_rob.gen_bank[0].u_ram.Depth);
+  endfunction
 
   task automatic tb_pool_read(input int slice, input int bank, input int addr, output bit [BufRowWidth-1:0] row);
     row = '0;

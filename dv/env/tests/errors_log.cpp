@@ -16,9 +16,7 @@ namespace {
 // on where the buffers place their check bits, strobes or poison.
 constexpr int kBufRowBits = 512;
 constexpr int kPoolBanks = 4;
-constexpr int kPoolRows = 2 * 64 / kPoolBanks;  // two beats of each of 64 entries
 constexpr int kRobBanks = 4;
-constexpr int kRobRows = 2 * 32 / kRobBanks;  // two beats of each of 32 lines
 
 using BufRow = std::array<svBitVecVal, kBufRowBits / 32>;
 
@@ -59,8 +57,9 @@ int g_pool_offset = -1;
 // Rows of the pool that hold the beat at the known offset, one DPI read a row.
 BufHit search_pool_fast(int slice, const std::vector<std::array<uint8_t, kBeatBytes>>& beats, size_t* which) {
   if (g_pool_offset < 0 || g_pool_offset % 8 != 0 || !buffer_scope()) return BufHit();
+  int rows = tb_pool_rows();
   for (int bank = 0; bank < kPoolBanks; bank++) {
-    for (int row = 0; row < kPoolRows; row++) {
+    for (int row = 0; row < rows; row++) {
       BufRow value{};
       tb_pool_read(slice, bank, row, value.data());
       const uint8_t* bytes = reinterpret_cast<const uint8_t*>(value.data()) + g_pool_offset / 8;
@@ -78,8 +77,9 @@ BufHit search_pool_fast(int slice, const std::vector<std::array<uint8_t, kBeatBy
 std::vector<BufHit> search_pool_all(int slice, const std::array<uint8_t, kBeatBytes>& beat) {
   std::vector<BufHit> hits;
   if (!buffer_scope()) return hits;
+  int rows = tb_pool_rows();
   for (int bank = 0; bank < kPoolBanks; bank++) {
-    for (int row = 0; row < kPoolRows; row++) {
+    for (int row = 0; row < rows; row++) {
       BufRow value{};
       tb_pool_read(slice, bank, row, value.data());
       int offset = find_beat(value, beat);
@@ -97,8 +97,9 @@ BufHit search_pool(int slice, const std::array<uint8_t, kBeatBytes>& beat) {
 BufHit search_rob(int port, const std::array<uint8_t, kBeatBytes>& beat) {
   BufHit hit;
   if (!buffer_scope()) return hit;
+  int rows = tb_rob_rows();
   for (int bank = 0; bank < kRobBanks; bank++) {
-    for (int row = 0; row < kRobRows; row++) {
+    for (int row = 0; row < rows; row++) {
       BufRow value{};
       tb_rob_read(port, bank, row, value.data());
       int offset = find_beat(value, beat);
