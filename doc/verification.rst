@@ -54,7 +54,13 @@ the clock, and then lets each model drive its inputs for the next cycle.
      - Tasks exported from ``tb_top`` read, write and flip bits of the tag
        and data RAMs of every slice and bank. The harness decodes tag words
        with the field layout of ``tag_entry_t`` and never uses the design's
-       own decoder
+       own decoder. Further tasks read and flip the rows of the line buffer
+       pools (four banks a slice) and the reorder buffers (four banks a
+       port) through the RAM wrapper's own backdoor, with the row count taken
+       from the wrapper's depth
+   * - Partition model
+     - Per-partition hits, misses and occupancy, and the victim classes and
+       stash write-through reasons of the quota rules (see below)
 
 Reference model
 ---------------
@@ -90,6 +96,39 @@ the read's AR handshake. The rules we apply are these:
 After a reset the cache is empty and dirty data is lost, so the memory store
 becomes the new golden image.
 
+Partition and counter model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The partition model follows the interface specification, sections Caching,
+replacement and partitions, Stash, and Registers. We count as follows:
+
+- A line access is one line of a burst, or one beat of a FIXED burst. Each
+  one is either a hit or a miss.
+- A hit is a line access whose line is resident (pending its fill, clean or
+  dirty) at its order point. Every other line access is a miss.
+- Both are counted for the partition of the request, from AxUSER or the
+  queue table, and not for the partition of the line.
+- Occupancy counts each resident way for the partition that allocated it.
+  A hit with another partition changes nothing.
+- A miss allocates in an invalid way while its partition is below its
+  maximum, then takes a way of a partition at its maximum, then any other
+  eligible way. A way is eligible when it belongs to the requester's
+  partition, or when the requester is below its maximum and the way's
+  partition is not protected.
+- With no eligible way a read goes around the cache and a write or stash
+  writes through. A stash that writes through is counted as at its maximum
+  when its partition is at its maximum and holds no line in the set, and as
+  having no eligible way otherwise.
+
+The model places accesses in the order the test hands them over. This is the
+slice order only while no two accesses to one line are in flight, so
+part_counters never issues a burst that shares a line with one in flight.
+Within a victim class the re-reference value and the way number decide,
+which the model does not keep, so it records the victim as ambiguous
+whenever the class holds ways of more than one partition. The quota tests
+check bounds (minimum, maximum plus guard band, no growth) instead of exact
+victims for that reason.
+
 Continuous checks
 -----------------
 
@@ -115,6 +154,12 @@ Continuous checks
 - After reset the first client ready comes no earlier than SetsPerSlice/8
   cycles and no later than SetsPerSlice/8 + 16 cycles, and the memory ports
   stay idle until then.
+- Same-ID reads of one line are placed in issue order. For each port, ID and
+  line the checker keeps, byte by byte, the writes the last read may have
+  returned. A later read fails when every write its byte may come from is
+  known to be ordered before every write the earlier read may have returned
+  (closed before it was presented, or an older same-ID write of the same
+  port). A value that two writes share is never flagged.
 - The host port stays silent: ``host_link_ready_o`` low, no credit and no
   message.
 - A cycle watchdog ends every test, and a stall watchdog fails a test when no
@@ -393,8 +438,12 @@ simulator, and Verilator serves the coverage run.
        as above, and fails as not valid when any read has its AR handshake
        more than 2,000 packets after the B. A read hits when its line had no
        memory read between its hand-over to the port and its last R beat.
-       Prints the hit share, ARREADY stalls and read latency per port, and
-       stashes and core reads accepted per 2,000 cycles
+       The header partition's maximum is four lines a set (2 MiB in the full
+       build, 256 KiB in the reduced one, the same share of each set). Fails
+       below 95% hits and on any stash of the header partition written
+       through with no eligible way, and prints the write-throughs at the
+       maximum. Prints the hit share, ARREADY stalls and read latency per
+       port, and stashes and core reads accepted per 2,000 cycles
    * - stash_rate_steady
      - reduced
      - 34
@@ -421,6 +470,111 @@ simulator, and Verilator serves the coverage run.
      - full
      - 18
      - The smoke test and a short random run on the full build
+
+The tests below cover partitions, quotas, counters, buffer errors and the
+client front end's capacity and ordering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Test
+     - Build
+     - Seed
+     - What it checks
+   * - write_stream
+     - reduced
+     - 40
+     - Each port alone, then all eight together, streams 400 single-line
+       full writes to 4,096 resident lines, so every write hits and the
+       slices have room. The rate is taken from the AW handshakes between
+       the 32nd and the 32nd-last write, and fails below one line every two
+       cycles. B must keep pace, so the AW-to-B time may not grow by more
+       than 32 cycles over that span. Prints a MEASURED line per port and run
+   * - read_order
+     - reduced
+     - 48
+     - Ports 4 to 7 read four lines, one ID per port, while ports 0 to 3
+       rewrite them whole or in 4-byte pieces, with memory jitter. Every byte
+       is judged by the same-ID order check, and the test fails when no byte
+       was compared
+   * - error_buffers
+     - reduced
+     - 41
+     - A dirty victim is held in the line buffer pool of each slice while the
+       memory port refuses AW and W. The pool is searched every cycle and the
+       error goes in as soon as the victim's beat appears: one flipped bit in
+       half 0, or two bits 16 apart in one 64-bit word of half 1, so they share
+       a code word also under bit interleaving of up to 16. Free rows that
+       still hold the client data are spoiled first. Memory must get the
+       corrected half, or WUSER on the damaged half and the good data on the
+       other. The count, status, capture (kind, slice, the victim's or the
+       request's line or zero) and interrupt are checked, and the line is read
+       back. Then a four-line read on each port waits in the reorder buffer
+       with RREADY low, and two of its beats get a single and a double-bit
+       error: the first must come back OKAY with its data, the second SLVERR,
+       the others OKAY. The cached line is read again unharmed. The log is
+       checked against the kinds of the register header (data kinds for the
+       pool and nothing for the reorder buffers, or the buffer kinds once the
+       header has them)
+   * - part_counters
+     - reduced
+     - 42
+     - 1,500 bursts a port over a region of eight lines a set: whole lines,
+       stashes on ports 0 and 1, narrow accesses, two to four lines, FIXED
+       bursts, random queue table. No burst shares a line with one in
+       flight. OCC, hits and misses of every partition must equal the
+       partition model, and OCC the recount of the tag arrays
+   * - quota_lower
+     - reduced
+     - 43
+     - Partition 3 fills 64 sets, then reads 64 more lines with 3,000-cycle
+       memory. Once all are accepted its maximum drops to 1,000, below its
+       1,088 lines. Fails if the fills do not all stay, if partition 3 grows
+       while partition 4 allocates into its sets, if it is left above 1,011
+       lines, or if its later misses into empty sets take it above 1,011
+   * - quota_guard
+     - reduced
+     - 44
+     - Partition 5 (minimum 2,000) holds 2,600 lines, 1,600 of them in slice
+       0. Partition 6 streams 49,152 write misses with a maximum of 13,984.
+       OCC is sampled every 32 cycles. Fails if partition 5 drops below 2,000,
+       if partition 6 passes its maximum by more than the guard band, or if
+       partition 5 never lost a line
+   * - quota_override
+     - reduced
+     - 45
+     - A set full of a protected partition's lines. A read and a
+       write of another partition may not take a way, and the write goes to
+       memory. A host request must then take a way, and the override counters
+       must rise by one
+   * - stash_wt_reasons
+     - reduced
+     - 46
+     - A header partition at its maximum of 64 lines: a stash to a set without
+       its lines writes through, one to a set with its line replaces it. A
+       stash to a set full of a protected partition, and one to a set whose
+       ways all await fills (3,000-cycle memory), write through. The
+       counters must show one write-through at the maximum and two with no
+       eligible way, each for the stash's partition
+   * - stash_no_fallback
+     - reduced
+     - 47
+     - Write-backs held at blocked memory ports and reads on 2,000-cycle
+       memory fill the trackers and pools. 256 stashes under their maximum
+       into sets with room must wait, then all be resident, none written to
+       memory, and both write-through counters zero. The run is invalid
+       unless evicting writes were still waiting and the stash ports were
+       held back
+   * - victim_partition
+     - full
+     - 60
+     - The victim partition target, run by ``make victim-partition`` outside
+       CI. Partition 1 (minimum 1 MiB) reads a 512 KiB working set on ports 4
+       to 7, 40,000 reads alone and then while partition 2 streams write
+       misses over four times the capacity on ports 0 to 3. A read hits when
+       its line had no memory read between its hand-over and its last beat.
+       Fails below 98% of the standalone hit share
 
 Measured targets
 ----------------
@@ -468,16 +622,28 @@ stash_rate measures mostly the filling phase, so only stash_rate_steady
 shows the rate against it. In seed 34 its window ran from cycle 31,644 to
 51,644 of the test, after 30,669 stashes (1.87 times the line count).
 
-The stash target is set
-with the header partition at a 2 MiB maximum and also asks that no stash
-write through for lack of resources and that 95% of the core reads hit.
-Partition maxima and the write-through counters come with the quota unit, so
-the maximum is not set, write-throughs are not counted apart from evictions,
-and the hit fraction is printed but does not fail the test.
+The stash target is set with the header partition at a 2 MiB maximum and
+also asks that no stash write through for lack of resources and that 95% of
+the core reads hit. stash_rate_loaded sets the maximum at four lines a set,
+which is 2 MiB in the full build and keeps the share of each set in the
+reduced one, because the write-throughs at the maximum depend on how many
+header lines a set holds. It fails below 95% hits and on any write-through of
+the header partition with no eligible way. The counters have no reason for a
+lack of resources, because the specification allows none, so a stash that
+fell back would show as a core read miss or as a write-through with no
+eligible way. Until the quota registers exist the test cannot set the
+maximum and fails with that reason.
 
-Three more figures are printed by their tests. Only pool_bandwidth fails
-on its figure. The first two are not targets of the interface specification,
-and the third is a part of the stash target that is not enforced yet.
+The victim partition target takes the full build and streams 524,288 write
+misses, far past the time a CI test may take, so ``make victim-partition``
+runs it outside CI from its own list, ``dv/top/tests_victim.list``. It has
+not produced a figure in this version, because the quota registers are not
+built.
+
+More figures are printed by their tests. Of the four below, pool_bandwidth
+and write_stream fail on their figures. The first two are not targets of the
+interface specification, the third is a part of the stash target, and the
+fourth is the write capacity of a client port.
 
 .. list-table::
    :header-rows: 1
@@ -497,8 +663,14 @@ and the third is a part of the stash target that is not enforced yet.
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
      - Not measured. 92.3% of 21,219 reads hit, but 5,821 reads were
-       accepted later than 2,000 packets (up to 5,319, seed 28)
+       accepted later than 2,000 packets (up to 5,319, seed 28), and the
+       header partition's maximum could not be set
      - stash_rate_loaded
+   * - Single-line full writes accepted per port, slices with room (one every
+       two cycles required)
+     - Alone, 0.500 lines per cycle on ports 0 and 1 and 0.330 to 0.333 on
+       ports 2 to 7. All eight ports together, 0.25 to 0.33 (seed 40)
+     - write_stream
 
 Cover points
 ------------
@@ -516,6 +688,12 @@ They are reported and do not gate yet. The names are in
 - Memory reads completed out of order, memory W before AW, each kind of
   injected memory error, WUSER poison written.
 - Reset, interrupt raised, host link ready.
+- Same-ID reads of one line compared with the read before them, single and
+  double-bit errors in the line buffer pools and the reorder buffers.
+- A quota lowered with fills in flight, a client miss in a set of protected
+  lines, a host request that overrides a protection, stash write-throughs for
+  each reason, and stashes held back while trackers and pools are full. Each
+  is counted only where its test showed the condition.
 
 Memory W before AW is hit in rand_mix and wb_then_read, where the memory
 model holds AWREADY low at random while WREADY is high, and the block then
@@ -611,7 +789,8 @@ These tests fail against the current design and are listed in
   stashes, with ARVALID waiting for ARREADY in about 72% of its cycles. 5,821 of 21,219 reads had
   their AR handshake more than 2,000 packets after their header's B (up to
   5,319), so the hit share of 92.3% is not measured under the stated
-  condition.
+  condition. The header partition's maximum cannot be set either, so the
+  95% hit share and the write-through counters are not judged.
 - stash_rate_steady (seed 34): with the cache full of stashed dirty lines,
   ports 0 and 1 reach 0.885 lines per cycle against 0.939. Memory writes
   keep pace with the stashes (0.884 per cycle), AWVALID waits for AWREADY
@@ -631,6 +810,19 @@ These tests fail against the current design and are listed in
   the early free needs the miss path testbench's pool bookkeeping updated
   and the ranking needs a bounded wait for the other readers.
 
+- write_stream (seed 40): ports 0 and 1 take a single-line full write every
+  two cycles, but ports 2 to 7 take one every three (0.330 to 0.333 lines
+  per cycle alone). The front end keeps four bursts in the B queue of these
+  ports, against 16 on the stash ports. With all eight ports streaming,
+  every port gets 0.25 to 0.33.
+- part_counters (seed 42): OCC of every partition equals the model after
+  21,725 line accesses, but the hit and miss counters are not built.
+- quota_lower, quota_guard, stash_wt_reasons and stash_no_fallback (seeds
+  43, 44, 46 and 47): the quota unit, the QUOTA_MIN and QUOTA_MAX registers
+  and the stash write-through counters are not built.
+- quota_override (seed 45): as above, and the directory engine is not built,
+  so no host request can be sent.
+
 Not yet tested
 --------------
 
@@ -638,17 +830,26 @@ Not yet tested
   the directory engine is not built, so the tests only check that the host
   port stays silent. Single writer, inclusion and the host corner cases wait
   for it.
-- Quotas, maintenance operations and the victim partition target wait for
-  their units. Of the stash target only the rate is enforced. The 2 MiB
-  partition maximum, the count of stashes written through and the 95% of
-  core reads that hit wait for the quota unit and the stash counters.
-- ECC errors in the line buffer pools and reorder buffers, and errors that
-  meet traffic to the same set, are not injected. The rewritten tag check
+- Maintenance operations wait for their unit. The quota, counter and stash
+  write-through tests are written and fail until the quota unit, its
+  registers and the event counters are built. The quota override needs host
+  requests as well.
+- Errors that meet traffic to the same set are not injected. Buffer errors
+  are injected into rows at rest only: a victim in the pool as soon as it
+  appears there and read data waiting in a reorder buffer. The write-data
+  entries of clients and the fill entries of the pool are not injected. The
+  rewritten tag check
   bits are shown valid by a further scrub pass that logs nothing, not by an
   independent decoder, because the code's matrix is not specified.
 - Whether a demand access with a tag error is delayed rather than failed is
   seen only through the golden memory, not timed.
 - The checker compares bytes one by one, so it would not notice a read that
   returns part of one write and part of an older one where both are allowed
-  byte by byte. Same-ID reads of one line are not checked for their order
-  either.
+  byte by byte. The same-ID order check works on candidate writes per byte,
+  so a value that an older and a newer write share hides an order fault in
+  that byte.
+- The quota tests judge bounds, not each victim, because the partition model
+  does not keep re-reference values and way numbers. part_counters is exact
+  only because no set overflows and no two accesses to a line overlap, so
+  hits on lines whose fill is in flight and misses that evict are not
+  counted against the model.
