@@ -531,8 +531,9 @@ client front end's capacity and ordering.
      - Partition 3 fills 64 sets, then reads 64 more lines with 3,000-cycle
        memory. Once all are accepted its maximum drops to 1,000, below its
        1,088 lines. Fails if the fills do not all stay, if partition 3 grows
-       while partition 4 allocates into its sets, if it is left above 1,011
-       lines, or if its later misses into empty sets take it above 1,011
+       while partition 4 allocates into its sets, if it is left above 1,007
+       lines (the maximum and the guard band of 7), or if its later misses
+       into empty sets take it above 1,007
    * - quota_guard
      - reduced
      - 44

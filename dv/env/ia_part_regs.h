@@ -76,12 +76,8 @@ inline uint64_t read_quota_override(Tb& tb) {
   return total;
 }
 
-// Guard band of the quota unit, in lines: how far a total may pass its maximum, and the margin above a
-// minimum within which a partition is protected.
-#if defined(IA_LLC_QUOTA_GUARD_LINES)
-constexpr uint32_t kQuotaGuard = IA_LLC_QUOTA_GUARD_LINES;
-#else
-constexpr uint32_t kQuotaGuard = 11;
-#endif
+// Guard band of the quota rules, in lines: how far a total may pass its maximum, and the margin above a minimum
+// within which a partition is protected.
+constexpr uint32_t kQuotaGuard = 7;
 
 }  // namespace ia
