@@ -78,6 +78,10 @@ inline uint64_t read_quota_override(Tb& tb) {
 
 // Guard band of the quota rules, in lines: how far a total may pass its maximum, and the margin above a minimum
 // within which a partition is protected.
+#if defined(IA_LLC_QUOTA_GUARD_LINES)
+constexpr uint32_t kQuotaGuard = IA_LLC_QUOTA_GUARD_LINES;
+#else
 constexpr uint32_t kQuotaGuard = 7;
+#endif
 
 }  // namespace ia
