@@ -164,6 +164,31 @@ module ia_llc_top
     .sl_ack_i      (sl_ack)
   );
 
+  // SLICE HOST CHANNELS
+  logic        [NumSlices-1:0] sl_hreq_valid;
+  hreq_msg_t   [NumSlices-1:0] sl_hreq;
+  logic        [NumSlices-1:0] sl_hreq_ready;
+  logic        [NumSlices-1:0] sl_hwb_valid;
+  hwb_msg_t    [NumSlices-1:0] sl_hwb;
+  logic        [NumSlices-1:0] sl_hwb_ready;
+  logic        [NumSlices-1:0] sl_hrsp_valid;
+  hrsp_msg_t   [NumSlices-1:0] sl_hrsp;
+  logic        [NumSlices-1:0] sl_hrsp_ready;
+  logic        [NumSlices-1:0] sl_hdat_valid;
+  hdat_msg_t                   sl_hdat;
+  logic        [NumSlices-1:0] sl_hdat_free;
+  logic        [NumSlices-1:0] sl_dbi_valid;
+  logic        [NumSlices-1:0] sl_dbi_ready;
+  dbi_msg_t    [NumSlices-1:0] sl_dbi;
+  logic        [NumSlices-1:0] sl_drsp_valid;
+  logic        [NumSlices-1:0] sl_drsp_ready;
+  drsp_msg_t   [NumSlices-1:0] sl_drsp;
+  logic        [NumSlices-1:0] sl_ddat_valid;
+  logic        [NumSlices-1:0] sl_ddat_ready;
+  ddat_msg_t   [NumSlices-1:0] sl_ddat;
+  slice_stat_t [NumSlices-1:0] sl_stat;
+  logic                        host_link_up;
+
   // SLICES
   for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
     ia_slice #(
@@ -187,6 +212,28 @@ module ia_llc_top
       .ack_valid_o   (sl_ack_valid[s]),
       .ack_ready_i   (sl_ack_ready[s]),
       .ack_o         (sl_ack[s]),
+      .hreq_valid_i  (sl_hreq_valid[s]),
+      .hreq_ready_o  (sl_hreq_ready[s]),
+      .hreq_i        (sl_hreq[s]),
+      .hwb_valid_i   (sl_hwb_valid[s]),
+      .hwb_ready_o   (sl_hwb_ready[s]),
+      .hwb_i         (sl_hwb[s]),
+      .hrsp_valid_i  (sl_hrsp_valid[s]),
+      .hrsp_ready_o  (sl_hrsp_ready[s]),
+      .hrsp_i        (sl_hrsp[s]),
+      .hdat_valid_i  (sl_hdat_valid[s]),
+      .hdat_i        (sl_hdat),
+      .hdat_free_o   (sl_hdat_free[s]),
+      .dbi_valid_o   (sl_dbi_valid[s]),
+      .dbi_ready_i   (sl_dbi_ready[s]),
+      .dbi_o         (sl_dbi[s]),
+      .drsp_valid_o  (sl_drsp_valid[s]),
+      .drsp_ready_i  (sl_drsp_ready[s]),
+      .drsp_o        (sl_drsp[s]),
+      .ddat_valid_o  (sl_ddat_valid[s]),
+      .ddat_ready_i  (sl_ddat_ready[s]),
+      .ddat_o        (sl_ddat[s]),
+      .agent_part_i  (agent_part),
       .mem_aw_valid_o(mem_aw_valid_o[s]),
       .mem_aw_ready_i(mem_aw_ready_i[s]),
       .mem_aw_o      (mem_aw_o[s]),
@@ -206,12 +253,15 @@ module ia_llc_top
       .quota_i       (quota),
       .occ_o         (occ[s]),
       .occ_approx_o  (occ_approx[s]),
+      .stat_o        (sl_stat[s]),
       .err_o         (slice_err[s])
     );
   end
 
   // HOST PORT
-  ia_host_port u_host (
+  ia_host_port #(
+    .PaWidth(PaWidth)
+  ) u_host (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .init_done_i      (init_done),
@@ -238,14 +288,37 @@ module ia_llc_top
     .ddat_valid_o     (ddat_valid_o),
     .ddat_o           (ddat_o),
     .ddat_credit_i    (ddat_credit_i),
+    .sl_hreq_valid_o  (sl_hreq_valid),
+    .sl_hreq_ready_i  (sl_hreq_ready),
+    .sl_hreq_o        (sl_hreq),
+    .sl_hwb_valid_o   (sl_hwb_valid),
+    .sl_hwb_ready_i   (sl_hwb_ready),
+    .sl_hwb_o         (sl_hwb),
+    .sl_hrsp_valid_o  (sl_hrsp_valid),
+    .sl_hrsp_ready_i  (sl_hrsp_ready),
+    .sl_hrsp_o        (sl_hrsp),
+    .sl_hdat_valid_o  (sl_hdat_valid),
+    .sl_hdat_o        (sl_hdat),
+    .sl_hdat_free_i   (sl_hdat_free),
+    .sl_dbi_valid_i   (sl_dbi_valid),
+    .sl_dbi_ready_o   (sl_dbi_ready),
+    .sl_dbi_i         (sl_dbi),
+    .sl_drsp_valid_i  (sl_drsp_valid),
+    .sl_drsp_ready_o  (sl_drsp_ready),
+    .sl_drsp_i        (sl_drsp),
+    .sl_ddat_valid_i  (sl_ddat_valid),
+    .sl_ddat_ready_o  (sl_ddat_ready),
+    .sl_ddat_i        (sl_ddat),
+    .link_up_o        (host_link_up),
     .err_o            (host_err)
   );
 
-  // Host port errors travel in the host slot of slice 0, which the slices
-  // leave idle until the directory engine is built.
+  // Host port errors borrow the host slot of slice 0 until the error log has
+  // a source of its own for them. A slice 0 host error in the same cycle
+  // goes first and the port's event is lost.
   always_comb begin
     err = slice_err;
-    err[0][SliceErrSources-1] = host_err;
+    if (!slice_err[0][SliceErrSources-1].valid) err[0][SliceErrSources-1] = host_err;
   end
 
   // CONFIGURATION
@@ -273,9 +346,9 @@ module ia_llc_top
     .irq_o        (irq_o)
   );
 
-  // The host-agent partition map is used by the directory engine.
-  logic unused_agent_part;
-  assign unused_agent_part = ^agent_part;
+  // The slice counter events wait for their counters in the configuration unit.
+  logic unused_host;
+  assign unused_host = ^{sl_stat, host_link_up};
 
   `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
                                                       (cl_ar_ready_o == '0) &&
