@@ -52,21 +52,22 @@ struct BufHit {
 };
 
 // Offset of the data in a pool row, once the first full search has found it.
-int g_pool_offset = -1;
+int pool_data_offset = -1;
 
 // Rows of the pool that hold the beat at the known offset, one DPI read a row.
 BufHit search_pool_fast(int slice, const std::vector<std::array<uint8_t, kBeatBytes>>& beats, size_t* which) {
-  if (g_pool_offset < 0 || g_pool_offset % 8 != 0 || !buffer_scope()) return BufHit();
+  if (pool_data_offset < 0 || pool_data_offset % 8 != 0 || !buffer_scope()) return BufHit();
   int rows = tb_pool_rows();
   for (int bank = 0; bank < kPoolBanks; bank++) {
     for (int row = 0; row < rows; row++) {
       BufRow value{};
       tb_pool_read(slice, bank, row, value.data());
-      const uint8_t* bytes = reinterpret_cast<const uint8_t*>(value.data()) + g_pool_offset / 8;
+      // DPI words are little-endian on the hosts we build on, so the row reads as bytes in bit order
+      const uint8_t* bytes = reinterpret_cast<const uint8_t*>(value.data()) + pool_data_offset / 8;
       for (size_t n = 0; n < beats.size(); n++) {
         if (std::equal(beats[n].begin(), beats[n].end(), bytes)) {
           *which = n;
-          return {bank, row, g_pool_offset};
+          return {bank, row, pool_data_offset};
         }
       }
     }
@@ -208,7 +209,7 @@ bool pool_case(Tb& tb, int slice, uint64_t set, bool uncorrectable) {
   BufHit held;
   uint64_t searched = tb.cycle;
   uint64_t seen_after = 0;
-  for (int n = 0; n < 300 && victim < 0 && g_pool_offset >= 0; n++) {
+  for (int n = 0; n < 300 && victim < 0 && pool_data_offset >= 0; n++) {
     tb.step();
     size_t which = 0;
     held = search_pool_fast(slice, wanted, &which);
@@ -402,16 +403,16 @@ bool find_pool_offset(Tb& tb) {
   tb.mem[0]->p_aw_ready = tb.mem[0]->p_w_ready = 0.0;
   tb.client[5]->push(writes.back());
   tb.steps(300);
-  for (int n = 0; n < kNumWays && g_pool_offset < 0; n++) {
+  for (int n = 0; n < kNumWays && pool_data_offset < 0; n++) {
     BufHit hit = search_pool(0, beat_of(writes[static_cast<size_t>(n)], 1));
-    if (hit.bank >= 0) g_pool_offset = hit.offset;
+    if (hit.bank >= 0) pool_data_offset = hit.offset;
   }
   tb.mem[0]->p_aw_ready = tb.mem[0]->p_w_ready = 1.0;
   tb.drain(50000);
   for (int n = 0; n < 2000 && !tb.mem[0]->idle(); n++) tb.step();
-  if (g_pool_offset < 0 || g_pool_offset % 8 != 0) {
+  if (pool_data_offset < 0 || pool_data_offset % 8 != 0) {
     Log::get().error("error_buffers: the victim's data was not found byte-aligned in the pool of slice 0 (offset %d)",
-                     g_pool_offset);
+                     pool_data_offset);
     return false;
   }
   return true;
