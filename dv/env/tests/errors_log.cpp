@@ -422,6 +422,7 @@ void test_error_buffers(Tb& tb) {
   if (!bring_up(tb)) return;
   // every case runs and reads the log after a mismatch
   tb.keep_going = true;
+  Log::get().max_print = 200;
   if (!find_pool_offset(tb)) return;
   for (int n = 0; n < 2 * kNumSlices && !tb.stop; n++) {
     pool_case(tb, n % kNumSlices, 9 + static_cast<uint64_t>(n) * 17, n >= kNumSlices);
