@@ -577,6 +577,41 @@ client front end's capacity and ordering.
        its line had no memory read between its hand-over and its last beat.
        Fails below 98% of the standalone hit share
 
+Error kinds
+~~~~~~~~~~~
+
+Each error kind is injected at the top level by at least one test, which
+checks its count, status bit, capture and interrupt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Kind
+     - Injected by
+     - Tests
+   * - ErrTagCorr, ErrTagUncorr, ErrErrsetFull
+     - Tag RAM backdoor
+     - tag_errors, scrub_under_load, scrub_saturated
+   * - ErrDataCorr, ErrDataUncorr
+     - Data RAM backdoor
+     - data_errors
+   * - Pool and reorder buffer errors
+     - Buffer backdoor
+     - error_buffers
+   * - ErrMemRead, ErrMemWrite
+     - Memory model RRESP, RUSER and BRESP
+     - mem_err_read, mem_err_write, rand_err
+   * - ErrOrphanWb, ErrHostProto
+     - Host link model
+     - host_unexpected
+
+error_buffers reads the kinds of buffer errors from the register header. With
+kinds 10 and 11 there, pool and reorder buffer errors must be logged as
+ErrBufCorr and ErrBufUncorr, the reorder buffers through the front end. Without
+them, pool errors must be data errors and reorder buffer errors must not be
+logged, as the interface specification says in Data errors and poison.
+
 Measured targets
 ----------------
 
