@@ -580,8 +580,8 @@ client front end's capacity and ordering.
 Error kinds
 ~~~~~~~~~~~
 
-Each error kind is injected at the top level by at least one test, which
-checks its count, status bit, capture and interrupt.
+Each error kind is injected at the top level by at least one test. What each
+test checks of the log is given in its row of the test tables.
 
 .. list-table::
    :header-rows: 1
