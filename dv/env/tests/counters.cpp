@@ -177,7 +177,8 @@ void test_part_counters(Tb& tb) {
   tb.steps(400);
   if (tb.stop) return;
 
-  // counters against the model
+  // counters against the model, every partition reported
+  tb.keep_going = true;
   auto occupancy = read_occupancy(tb);
   uint64_t total_hits = 0, total_misses = 0, total_lines = 0;
   int wrong = 0;
@@ -199,7 +200,7 @@ void test_part_counters(Tb& tb) {
                      "compared");
     return;
   }
-  for (int part = 0; part < kNumParts && wrong < 8; part++) {
+  for (int part = 0; part < kNumParts; part++) {
     uint64_t hits = read_hits(tb, part);
     uint64_t misses = read_misses(tb, part);
     if (hits != model.hits[part] || misses != model.misses[part]) {
