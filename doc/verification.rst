@@ -852,7 +852,14 @@ These tests fail against the current design and are listed in
   ports, against 16 on the stash ports. With all eight ports streaming,
   every port gets 0.25 to 0.33.
 - part_counters (seed 42): OCC of every partition equals the model after
-  21,725 line accesses, but the hit and miss counters are not built.
+  21,725 line accesses, but the hit and miss counters are not built. Run
+  with the counters and the slice events connected, every miss matched, but
+  each partition counted fewer hits. A probe showed why: a FIXED read of four
+  beats to a missing line counted one miss and no hit, and two reads of one
+  missing line in the same cycle counted one miss. An access that meets its
+  line pending a fill is counted as neither, while the specification makes
+  every line access (each beat of a FIXED burst) a hit or a miss. Without
+  FIXED bursts the same run matched exactly.
 - quota_lower, quota_guard, stash_wt_reasons and stash_no_fallback (seeds
   43, 44, 46 and 47): the quota unit, the QUOTA_MIN and QUOTA_MAX registers
   and the stash write-through counters are not built.
