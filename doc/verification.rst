@@ -46,8 +46,19 @@ the clock, and then lets each model drive its inputs for the next cycle.
        writes per line. Write data can be held back and stored only with its
        B response, so a read issued too early returns the old line
    * - Host link model
-     - Link-ready level, credits per channel and one cache per agent (I, S, E,
-       M) that follows the host agent rules
+     - Link-ready level with a settable rise time (before, with or after the
+       block's), credits in both directions with a settable grant per
+       outbound channel, delivery to the agents delayed at random or held
+       back per agent, inbound data beats sent up to a few cycles behind
+       their message and in either half order, with at most eight messages
+       per slice that have one beat sent and the other not
+   * - Host agents (x8)
+     - One cache per agent in I, S, E or M that follows the host agent rules:
+       one request or writeback per line, GOAck after GO and both beats, an
+       answer to every back-invalidate (held behind its own writeback until
+       WbCmp), silent drops of S and E, stores that open a write in the
+       golden memory, random RdShared, RdOwn, DirtyEvict and CleanEvict.
+       Every message of the block is checked on arrival (see below)
    * - APB driver
      - APB4 transfers with byte strobes, using the register header
    * - RAM backdoor
@@ -95,6 +106,21 @@ the read's AR handshake. The rules we apply are these:
 
 After a reset the cache is empty and dirty data is lost, so the memory store
 becomes the new golden image.
+
+Host agents take part in the same slice order. An agent's stores form one
+write that opens at its first store and closes when the agent gives the
+data up (a DirtyEvict or a forwarding answer is queued). GO data is a read
+whose window runs from the request's HREQ cycle to the beat, and each half
+carries its poison bit under the client rules. The golden memory also keeps,
+for each line, the agents that hold it and since when, and checks the single
+writer rule from the client side:
+
+- A client write whose B arrives while an agent has held the line since
+  before the write was presented was performed without back-invalidating
+  that agent.
+- A client read whose data arrives while an agent has held the line in E or
+  M since before the read's AR handshake was served without downgrading the
+  owner.
 
 Partition and counter model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -160,8 +186,24 @@ Continuous checks
   known to be ordered before every write the earlier read may have returned
   (closed before it was presented, or an older same-ID write of the same
   port). A value that two writes share is never flagged.
-- The host port stays silent: ``host_link_ready_o`` low, no credit and no
-  message.
+- The host port never lowers ``host_link_ready_o`` without a reset and
+  sends no credit or message while either level is low (host_link_order
+  also checks that the level rises no earlier than the tag
+  initialization). The block never holds more inbound
+  credits than its buffers (8, 8, 8 and 16) and never sends without a
+  link credit.
+- Every DRSP and DDAT message answers a request outstanding at the pins:
+  GO_S only for RdShared and GO_E only for RdOwn, no second GO, beats only
+  after their GO, half 0 before half 1, WbCmp only for a writeback whose
+  beats have all been sent.
+- No back-invalidate arrives while the agent's answer to an earlier one for
+  the line is unsent, or while a grant of the line is on its way (GO or
+  data received, GOAck not yet sent).
+- Every 64 cycles of random host traffic, no line has two agents in E or M
+  or one in E or M beside one in S, and the copy of every line held in S or
+  E still equals the last write in the slice order.
+- A host request or writeback without its answer for 20,000 cycles ends the
+  test.
 - A cycle watchdog ends every test, and a stall watchdog fails a test when no
   R or B handshake happens for 20,000 cycles with transactions outstanding.
 - RTL assertions are compiled in, and any failure ends the test.
@@ -172,6 +214,12 @@ simulator's C++ flow honours the same options.
 
 Tests
 -----
+
+The tests are in ``dv/env/tests``, one file per area (basic, errors,
+perf, stash and host), and each file registers its tests in a table at
+start-up. The helpers they share (bring-up, backpressure, random traffic,
+line reads and writes, the error log and occupancy registers) are in
+``ia_test_util``, and ``ia_main.cpp`` holds only the entry point.
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
 (build, test and seed on each line). Tests listed in
@@ -612,6 +660,157 @@ ErrBufCorr and ErrBufUncorr, the reorder buffers through the front end. Without
 them, pool errors must be data errors and reorder buffer errors must not be
 logged, as the interface specification says in Data errors and poison.
 
+Host coherence tests
+~~~~~~~~~~~~~~~~~~~~
+
+The host tests are in their own file of the test folder and run with all
+eight agents. At each quiet point (clients and agents idle, every credit
+back) they check the directory through the tag RAM backdoor. Every line an
+agent holds must be resident (clean or dirty, not pending) with the agent's
+sharer bit, an agent in E or M must be the only sharer and the owner, and
+no entry may record as owner an agent that holds the line in S. The
+occupancy counters are compared with a recount of the tag arrays, and
+ErrHostProto and ErrOrphanWb must read zero unless the test provokes them.
+
+The four case files of the protocol models are run by a small interpreter
+of their statements. The arbiter cycle that a statement names is not
+visible at the pins, so each sweep is widened by four cycles at both ends.
+The only-way setup has no quota unit to lean on, so it leaves the named
+line the only usable way of its set by disabling the other fifteen ways
+with double-bit tag errors, one way at a time, and then clears the
+error-set table and the error log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - What it checks
+   * - host_rand_mix
+     - 41
+     - Random client traffic at full rate over 1,024 lines with agents
+       working on 256 of them, three rounds each ending at a quiet point
+   * - host_rand_bp
+     - 42
+     - The same with client and memory backpressure and a tight link: one to
+       three credits per outbound channel, slow delivery and late data beats
+   * - host_rand_hot
+     - 43
+     - 64 hot lines shared by clients, stashes and agents
+   * - host_rand_evict
+     - 44
+     - 24,000 lines, more than the reduced cache holds, so host-held lines
+       are evicted with back-invalidates
+   * - host_case_victim_older_pass
+     - 45
+     - Model case: a miss whose only candidate is a line just granted to an
+       agent, with back-invalidates delivered ahead of DRSP
+   * - host_case_victim_merge
+     - 46
+     - Model case: a host miss whose only candidate has a partial write
+       merging
+   * - host_case_wb_behind_victim
+     - 47
+     - Model case: a DirtyEvict behind the host miss that evicts its line. At
+       shifts where the back-invalidate reaches the agent first, the agent
+       has no line left and sends nothing
+   * - host_case_link_credits_reset
+     - 48
+     - Model case: the link leaves reset 16 cycles before to 4 cycles after
+       the block, then a RdOwn and a client read of the line
+   * - host_bi_cross_wb
+     - 49
+     - A client write back-invalidates an agent in M whose DirtyEvict is sent
+       6 cycles before to 6 cycles after it
+   * - host_stash_modified
+     - 50
+     - Stashes from ports 0 and 1 to lines an agent holds modified
+   * - host_dirty_victim_uncorr
+     - 51
+     - A dirty line held in S by two agents takes a double-bit data error
+       and is evicted. Both agents are invalidated, ErrDataUncorr is logged
+       and the read-back gets SLVERR
+   * - host_set_all_bi
+     - 52
+     - All sixteen ways of a set held by agents and evicted by sixteen client
+       misses while the link holds every back-invalidate, then host requests
+       to the set while it is locked
+   * - host_link_order
+     - 53
+     - The link level rising 8 cycles before to 8 cycles after reset release
+       and one cycle before, with and after the block's level, with a request
+       waiting in the agent so that it goes out in the first cycle it can
+   * - host_reset_mid
+     - 54
+     - Three block resets in mid-traffic with the agents active, the link
+       model reset with the block
+   * - host_unexpected
+     - 55
+     - A message and a credit pulse while the link level is low, GOAck with
+       no grant, RspI with no back-invalidate, RspS to BISnpInv, an orphan
+       DirtyEvict (written to memory) and a DirtyEvict of a resident line the
+       agent does not hold (discarded). Each is counted as ErrHostProto or
+       ErrOrphanWb and both writebacks get WbCmp
+   * - host_no_join_fill
+     - 56
+     - DR4: a client read served without allocation and a host RdShared of
+       the same line, 0 to 5 cycles apart. The host request waits and
+       allocates, and a later client write back-invalidates it
+   * - host_wb_behind_miss
+     - 57
+     - R2-2: a DirtyEvict 2 cycles before to 6 cycles after the client miss
+       that picks its line as the only victim
+   * - host_dr1
+     - 58
+     - DR1 host half: RdOwn and a partial client write of one line 4 cycles
+       apart either way, and a host-held victim read again by another agent
+       at once
+   * - host_dr7
+     - 59
+     - DR7 host half: the tag entry of a line held in M is lost. The
+       DirtyEvict that follows is logged as ErrOrphanWb, answered and
+       written to memory, and the line's miss returns poison until the
+       error-set table is cleared
+   * - host_hdat_interleave
+     - 61
+     - Eight data-carrying messages to one slice (DirtyEvicts and RspIFwdM)
+       with every second beat held back 60 to 140 cycles, the most that the
+       slice keeps open
+   * - host_hdat_sixteen
+     - 62
+     - The same with sixteen open messages, within the HDAT credits
+   * - tag_multi_uncorr
+     - 60
+     - Two, five and fifteen entries of one tag row damaged at once. Each
+       damaged entry must be disabled, counted as ErrTagUncorr and taken off
+       its partition's counter
+
+``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
+copies of the tree and runs host_rand_mix, host_rand_hot and host_set_all_bi
+against each copy. Every test must fail, and the script exits non-zero when
+one passes. It is not part of CI. The bugs sit in the harness, where they
+stand for a block that misbehaves at its pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Test bug
+     - Change in the copy
+     - Caught by
+   * - ddat_byte
+     - One bit of the twentieth DDAT beat is flipped
+     - GO data against the golden memory, in all three tests
+   * - go_op
+     - The tenth GO_S arrives as GO_E
+     - The GO check at the pins, in all three tests
+   * - keep_copy
+     - Every fourth BISnpInv to an S copy is answered with RspI while the
+       agent keeps its copy
+     - The copy check in host_rand_mix and host_rand_hot, and the directory
+       check in host_set_all_bi
+
 Measured targets
 ----------------
 
@@ -730,6 +929,15 @@ They are reported and do not gate yet. The names are in
   lines, a host request that overrides a protection, stash write-throughs for
   each reason, and stashes held back while trackers and pools are full. Each
   is counted only where its test showed the condition.
+- Host traffic: GO_S and GO_E, an upgrade from S, BISnpInv and BISnpData
+  answered, with dirty data, DirtyEvict, CleanEvict, silent drops of S and
+  E, WbCmp, a back-invalidate held behind the agent's writeback and one
+  crossing it at the pins, a back-invalidate while the agent's request is
+  outstanding, data beats sent half 1 first, a request sent in the first
+  cycle that the block's first HREQ credit allows, sixteen data-carrying
+  messages to one slice with their second beats held back, the link level rising before, with or after
+  the block's, a reset in mid-traffic, RspS sent to BISnpInv.
+- Each model case file, and each kind of unexpected host message.
 
 Memory W before AW is hit in rand_mix and wb_then_read, where the memory
 model holds AWREADY low at random while WREADY is high, and the block then
@@ -863,27 +1071,52 @@ These tests fail against the current design and are listed in
 - quota_lower, quota_guard, stash_wt_reasons and stash_no_fallback (seeds
   43, 44, 46 and 47): the quota unit, the QUOTA_MIN and QUOTA_MAX registers
   and the stash write-through counters are not built.
-- quota_override (seed 45): as above, and the directory engine is not built,
-  so no host request can be sent.
+- quota_override (seed 45): the quota unit, its registers and the override
+  counter are not built.
+- host_hdat_interleave (seed 61): the link model keeps at most eight
+  messages per slice with one beat sent and the other held back, yet the
+  slice drops one beat and logs ErrHostProto, and the RspIFwdM it belongs
+  to never completes, so the client write behind it hangs. The slice keeps
+  a message's beats until the message is processed, which the link cannot
+  see, and a forwarding answer gets no reply that would tell it.
+- host_hdat_sixteen (seed 62): sixteen data-carrying host messages to
+  slice 0 (eight DirtyEvicts and eight RspIFwdM), each with its second beat
+  sent 60 cycles after its first, which the credits allow. The slice drops
+  the ninth to sixteenth first beats and logs them as ErrHostProto (8), as
+  the specification now states for a ninth open message. It returns no
+  HDAT credit for the dropped beats either, so no second beat can be sent
+  and all sixteen messages hang, with the client writes behind them. The
+  limit is stated as a behaviour of the block, not as a rule for the link,
+  so a link within its credits can stop the slice. The link model keeps to
+  eight half-sent messages per slice in every other test.
+- tag_multi_uncorr (seed 60): two entries of one tag row damaged at once
+  are both disabled, but one ErrTagUncorr is logged and the partition
+  counter falls by one, so the counters no longer match a recount. The
+  only-way setup of the host tests therefore damages one entry at a time.
 
 Not yet tested
 --------------
 
-- Host coherence. The host link model and the agent caches are written, but
-  the directory engine is not built, so the tests only check that the host
-  port stays silent. Single writer, inclusion and the host corner cases wait
-  for it.
+- The directory is checked against the agents only at quiet points. While
+  traffic runs, an evicted host-held line that waits for its
+  back-invalidates is not looked up in the victim records, which the
+  backdoor cannot reach.
+- The host model answers a back-invalidate from its own state only, so a
+  block that sent BISnpData where BISnpInv was due would be caught only
+  through a later stale copy. Agents never send poisoned data of their
+  own, and the host-agent partition map is left at its reset value.
+- The host checks were shown to fail only with the deliberate test bugs of
+  the harness below, not with faults planted in the design.
 - Maintenance operations wait for their unit. The quota, counter and stash
   write-through tests are written and fail until the quota unit, its
-  registers and the event counters are built. The quota override needs host
-  requests as well.
+  registers and the event counters are built.
 - Errors that meet traffic to the same set are not injected. Buffer errors
   are injected into rows at rest only: a victim in the pool as soon as it
   appears there and read data waiting in a reorder buffer. The write-data
   entries of clients and the fill entries of the pool are not injected. The
-  rewritten tag check
-  bits are shown valid by a further scrub pass that logs nothing, not by an
-  independent decoder, because the code's matrix is not specified.
+  rewritten tag check bits are shown valid by a further scrub pass that logs
+  nothing, not by an independent decoder, because the code's matrix is not
+  specified.
 - Whether a demand access with a tag error is delayed rather than failed is
   seen only through the golden memory, not timed.
 - The checker compares bytes one by one, so it would not notice a read that

@@ -58,13 +58,14 @@ module ia_slice_pipe_rsp
   assign dat_entry.host = dat_rsp_i.tag[DatTagBits-1];
   assign dat_entry.rsp  = dat_rsp;
 
-  // The queue head goes first; a fresh response only bypasses an empty queue.
-  // GO data never bypasses, because it stays until its beats are sent.
+  // Hit data arrives straight from the data array's decoders, so every
+  // response is registered in the queue before it leaves. GO data stays at
+  // the head until its beats are sent.
   logic       hit_valid;
   slice_rsp_t hit_rsp;
 
-  assign hit_valid = queue_valid ? !queue_head.host : (dat_rsp_valid_i && !dat_entry.host);
-  assign hit_rsp   = queue_valid ? queue_head.rsp : dat_rsp;
+  assign hit_valid = queue_valid && !queue_head.host;
+  assign hit_rsp   = queue_head.rsp;
 
   // SOURCE CHOICE
   // The source of an offered response is held until it is taken, so the
@@ -100,8 +101,8 @@ module ia_slice_pipe_rsp
     end
   end
 
-  assign queue_pop  = (take_hit && fire && queue_valid) || go_pop_i;
-  assign queue_push = dat_rsp_valid_i && !(take_hit && fire && !queue_valid);
+  assign queue_pop  = (take_hit && fire) || go_pop_i;
+  assign queue_push = dat_rsp_valid_i;
 
   assign go_valid_o  = queue_valid && queue_head.host;
   assign go_tag_o    = queue_head.rsp.tid;

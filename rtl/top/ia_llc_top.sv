@@ -117,6 +117,9 @@ module ia_llc_top
   logic         [NumAgents-1:0][PartBits-1:0] agent_part;
   slice_cfg_t                                 slice_cfg;
   quota_flags_t                               quota;
+  quota_t       [NumParts-1:0]                quota_min;
+  quota_t       [NumParts-1:0]                quota_max;
+  slice_stat_t  [NumSlices-1:0]               slice_stat;
   occ_count_t   [NumSlices-1:0][NumParts-1:0] occ;
   logic         [NumSlices-1:0]               occ_approx;
   err_event_t   [NumSlices-1:0][SliceErrSources-1:0] slice_err;
@@ -186,7 +189,6 @@ module ia_llc_top
   logic        [NumSlices-1:0] sl_ddat_valid;
   logic        [NumSlices-1:0] sl_ddat_ready;
   ddat_msg_t   [NumSlices-1:0] sl_ddat;
-  slice_stat_t [NumSlices-1:0] sl_stat;
   logic                        host_link_up;
 
   // SLICES
@@ -253,7 +255,7 @@ module ia_llc_top
       .quota_i       (quota),
       .occ_o         (occ[s]),
       .occ_approx_o  (occ_approx[s]),
-      .stat_o        (sl_stat[s]),
+      .stat_o        (slice_stat[s]),
       .err_o         (slice_err[s])
     );
   end
@@ -313,13 +315,9 @@ module ia_llc_top
     .err_o            (host_err)
   );
 
-  // Host port errors borrow the host slot of slice 0 until the error log has
-  // a source of its own for them. A slice 0 host error in the same cycle
-  // goes first and the port's event is lost.
-  always_comb begin
-    err = slice_err;
-    if (!slice_err[0][SliceErrSources-1].valid) err[0][SliceErrSources-1] = host_err;
-  end
+  // The slices report their own host errors in their host slot, and the
+  // host port reports on a source of its own.
+  assign err = slice_err;
 
   // CONFIGURATION
   ia_cfg u_cfg (
@@ -339,16 +337,21 @@ module ia_llc_top
     .part_table_o (part_table),
     .agent_part_o (agent_part),
     .slice_cfg_o  (slice_cfg),
-    .quota_o      (quota),
+    .quota_min_o  (quota_min),
+    .quota_max_o  (quota_max),
     .occ_i        (occ),
     .occ_approx_i (occ_approx),
     .err_i        (err),
+    .stat_i       (slice_stat),
+    .err_host_i   (host_err),
+    .err_fe_i     ('0),
     .irq_o        (irq_o)
   );
 
-  // The slice counter events wait for their counters in the configuration unit.
-  logic unused_host;
-  assign unused_host = ^{sl_stat, host_link_up};
+  // Quota bounds are used by the quota unit.
+  logic unused_quota;
+  assign quota = '0;
+  assign unused_quota = ^{quota_min, quota_max, host_link_up};
 
   `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
                                                       (cl_ar_ready_o == '0) &&

@@ -62,6 +62,8 @@ bool host_drain(Tb& tb, uint64_t limit = kHostDrain) {
     tb.step();
     if (tb.cycle - start > limit) {
       tb.host.describe(stdout);
+      std::printf("host_drain: ErrHostProto %u ErrOrphanWb %u at the time-out\n", err_count(tb, IA_LLC_ERR_HOST_PROTO),
+                  err_count(tb, IA_LLC_ERR_ORPHAN_WB));
       tb.host.check_stalled(tb.cycle, 0);
       Log::get().error("host traffic still outstanding %llu cycles after the last request", ull(limit));
       tb.stop = true;
@@ -431,20 +433,22 @@ bool only_way(Tb& tb, uint64_t line) {
     if (f != line) read_line(tb, 2, f);
   }
   read_line(tb, 1, line);
+  // the hit's row write waits in the tag write buffer and would undo the flips
+  tb.steps(100);
   auto row = tb.tag_row(slice, set);
   int keep = tb.find_way(line);
   if (keep < 0) {
     Log::get().error("only-way setup: line %09llx is not resident", ull(line));
     return false;
   }
-  for (int w = 0; w < kNumWays; w++) {
+  // One entry at a time, each found by a hit in the set, because the hit's row read reports the damaged entries.
+  for (int w = 0; w < kNumWays && !tb.stop; w++) {
     if (w == keep || !entry_counts(row[w])) continue;
     tb.tag_flip(slice, set, w, 20);
     tb.tag_flip(slice, set, w, 21);
+    read_line(tb, 3, line);
+    tb.steps(100);
   }
-  // a hit in the set reads the row and finds the damaged entries
-  read_line(tb, 3, line);
-  tb.steps(200);
   row = tb.tag_row(slice, set);
   int usable = 0;
   for (int w = 0; w < kNumWays; w++) usable += !entry_disabled(row[w]);
@@ -478,7 +482,15 @@ void issue_event(Tb& tb, const CaseFile& c, const CaseEvent& e) {
     bool ok = false;
     if (e.what == "RdShared") ok = tb.host.read_shared(e.index, line);
     if (e.what == "RdOwn") ok = tb.host.read_own(e.index, line);
-    if (e.what == "DirtyEvict" || e.what == "CleanEvict") ok = tb.host.evict(e.index, line);
+    if (e.what == "DirtyEvict" || e.what == "CleanEvict") {
+      // a back-invalidate that arrived first has taken the line, and at this shift the writeback does not cross it
+      if (tb.host.state(e.index, line) == HostState::kI && !tb.host.busy(e.index, line)) {
+        std::printf("case: agent %d no longer holds %s at cycle %llu, so it sends no %s\n", e.index, e.line.c_str(),
+                    ull(tb.cycle), e.what.c_str());
+        return;
+      }
+      ok = tb.host.evict(e.index, line);
+    }
     if (!ok) Log::get().error("case: agent %d cannot send %s for %s in its state", e.index, e.what.c_str(), e.line.c_str());
   } else if (e.who == "nic") {
     if (e.what == "read") {
@@ -652,8 +664,10 @@ void test_host_dirty_victim_uncorr(Tb& tb) {
   clear_error_log(tb);
   const int slice = 1;
   const uint64_t set = 77;
-  auto lines = set_lines(tb, slice, set, kNumWays + 4, 0x2200);
+  auto lines = set_lines(tb, slice, set, 4, 0x2200);
   uint64_t victim = lines[0];
+  // host-held lines are evicted last, so the line is left the only way of its set
+  if (!only_way(tb, victim)) return;
   write_line(tb, 0, victim);
   tb.host.read_shared(2, victim);
   tb.host.read_shared(5, victim);
@@ -667,7 +681,7 @@ void test_host_dirty_victim_uncorr(Tb& tb) {
   tb.data_flip(slice, set, way, bits[3]);
   tb.data_flip(slice, set, way, bits[9]);
   tb.golden.poison_half(victim << 6, 0, true, tb.cycle);
-  // misses fill the set until the victim is chosen
+  tb.steps(100);
   for (size_t k = 1; k < lines.size() && !tb.stop && tb.find_way(victim) >= 0; k++) {
     tb.client[k % kNumPorts]->push(tb.traffic.full_line(true, lines[k], 2));
     host_drain(tb);
@@ -974,6 +988,8 @@ void test_host_dr7(Tb& tb) {
   clear_error_log(tb);
   const uint64_t line = la_of(0x1234, 50, 3, tb.build.set_bits());
   auto [slice, set] = slice_set(tb, line);
+  uint64_t neighbour = set_lines(tb, slice, set, 1, 0x1300)[0];
+  read_line(tb, 2, neighbour);
   tb.host.read_own(0, line);
   host_drain(tb);
   tb.host.store_line(0, line);
@@ -982,9 +998,11 @@ void test_host_dr7(Tb& tb) {
     Log::get().error("line %09llx held in M is not resident", ull(line));
     return;
   }
+  tb.steps(100);
   tb.tag_flip(slice, set, way, 22);
   tb.tag_flip(slice, set, way, 30);
-  read_line(tb, 2, set_lines(tb, slice, set, 1, 0x1300)[0]);
+  // a hit in the set finds the damaged entry
+  read_line(tb, 2, neighbour);
   tb.steps(200);
   if (err_count(tb, IA_LLC_ERR_TAG_UNCORR) != 1) Log::get().error("no ErrTagUncorr for the damaged entry");
   tb.host.evict(0, line);
@@ -1007,6 +1025,52 @@ void test_host_dr7(Tb& tb) {
   check_host_quiet(tb, "host_dr7");
 }
 
+// Data-carrying messages to one slice at once (DirtyEvicts and forwarding answers), each with its second beat
+// held back. With the link keeping to eight open messages per slice every message must complete without
+// ErrHostProto. With no limit the slice holds sixteen first beats, which the credits allow.
+void run_hdat_interleave(Tb& tb, int open_limit) {
+  tb.host.cfg.outbound_credits = {16, 16, 16};
+  if (!host_up(tb)) return;
+  tb.host.cfg.max_open_per_slice = open_limit;
+  const int slice = 0;
+  for (int round = 0; round < 3 && !tb.stop; round++) {
+    std::vector<uint64_t> evicted, snooped;
+    for (int k = 0; k < kNumAgents; k++) {
+      uint64_t set = 10 + 13 * static_cast<uint64_t>(k) + static_cast<uint64_t>(round);
+      evicted.push_back(set_lines(tb, slice, set, 1, 0x5500)[0]);
+      snooped.push_back(set_lines(tb, slice, set, 1, 0x5600)[0]);
+    }
+    for (int k = 0; k < kNumAgents; k++) {
+      tb.host.read_own(k, evicted[k]);
+      tb.host.read_own(k, snooped[k]);
+    }
+    host_drain(tb);
+    for (int k = 0; k < kNumAgents; k++) {
+      tb.host.store_line(k, evicted[k]);
+      tb.host.store_line(k, snooped[k]);
+    }
+    tb.host.cfg.second_beat_delay = 60 + 40 * round;
+    tb.host.cfg.p_beat_swap = 0.5;
+    for (int k = 0; k < kNumAgents; k++) {
+      tb.host.evict(k, evicted[k]);
+      tb.client[k]->push(tb.traffic.full_line(true, snooped[k], 2));
+    }
+    host_drain(tb, 8000);
+    tb.host.cfg.second_beat_delay = 0;
+    for (int k = 0; k < kNumAgents; k++) {
+      read_line(tb, k, evicted[k]);
+      read_line(tb, k, snooped[k]);
+    }
+    check_host_quiet(tb, "host_hdat_interleave");
+    expect_host_errors(tb, "host_hdat_interleave", 0, 0);
+  }
+  if (open_limit == 0) tb.cover.hit("host.hdat_sixteen_open");
+}
+
+void test_host_hdat_interleave(Tb& tb) { run_hdat_interleave(tb, 8); }
+
+void test_host_hdat_sixteen(Tb& tb) { run_hdat_interleave(tb, 0); }
+
 const TestTable kTests = {
     {"host_rand_mix", test_host_rand_mix},
     {"host_rand_bp", test_host_rand_bp},
@@ -1027,6 +1091,8 @@ const TestTable kTests = {
     {"host_wb_behind_miss", test_host_wb_behind_miss},
     {"host_dr1", test_host_dr1},
     {"host_dr7", test_host_dr7},
+    {"host_hdat_interleave", test_host_hdat_interleave},
+    {"host_hdat_sixteen", test_host_hdat_sixteen},
 };
 
 }  // namespace
