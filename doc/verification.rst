@@ -1073,6 +1073,13 @@ These tests fail against the current design and are listed in
   and the stash write-through counters are not built.
 - quota_override (seed 45): the quota unit, its registers and the override
   counter are not built.
+- error_buffers (seed 41): the register header now has the buffer error
+  kinds 10 and 11, but a pool error is still logged as ErrDataCorr or
+  ErrDataUncorr and a reorder buffer error is not logged, which is what the
+  specification's Data errors and poison section still says. Its Error log
+  table gives kinds 10 and 11 to both buffers. The data, the poison, the
+  count of the logged kind and the capture of the pool cases are as
+  required, and every reorder buffer beat is corrected or answered SLVERR.
 - host_hdat_interleave (seed 61): the link model keeps at most eight
   messages per slice with one beat sent and the other held back, yet the
   slice drops one beat and logs ErrHostProto, and the RspIFwdM it belongs
