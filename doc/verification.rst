@@ -1068,11 +1068,13 @@ These tests fail against the current design and are listed in
   line pending a fill is counted as neither, while the specification makes
   every line access (each beat of a FIXED burst) a hit or a miss. Without
   FIXED bursts the same run matched exactly.
-- quota_lower, quota_guard, stash_wt_reasons and stash_no_fallback (seeds
-  43, 44, 46 and 47): the quota unit, the QUOTA_MIN and QUOTA_MAX registers
-  and the stash write-through counters are not built.
-- quota_override (seed 45): the quota unit, its registers and the override
-  counter are not built.
+- quota_lower, quota_guard, quota_override and stash_wt_reasons (seeds 43,
+  44, 45 and 46): the quota registers are written, but the quota unit is not
+  built, so nothing enforces them. The lowered partition grows to 1,088
+  lines against 1,000, the protected partition falls to zero, a client miss
+  takes protected ways, and a stash at its maximum allocates.
+  stash_no_fallback (seed 47) passes, as nothing writes through without
+  the quota unit either.
 - error_buffers (seed 41): the register header now has the buffer error
   kinds 10 and 11, but a pool error is still logged as ErrDataCorr or
   ErrDataUncorr and a reorder buffer error is not logged, which is what the
@@ -1114,9 +1116,8 @@ Not yet tested
   own, and the host-agent partition map is left at its reset value.
 - The host checks were shown to fail only with the deliberate test bugs of
   the harness below, not with faults planted in the design.
-- Maintenance operations wait for their unit. The quota, counter and stash
-  write-through tests are written and fail until the quota unit, its
-  registers and the event counters are built.
+- Maintenance operations wait for their unit. The quota tests are written
+  and fail until the quota unit is built.
 - Errors that meet traffic to the same set are not injected. Buffer errors
   are injected into rows at rest only: a victim in the pool as soon as it
   appears there and read data waiting in a reorder buffer. The write-data
