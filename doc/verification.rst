@@ -866,13 +866,13 @@ header lines a set holds. It fails below 95% hits and on any write-through of
 the header partition with no eligible way. The counters have no reason for a
 lack of resources, because the specification allows none, so a stash that
 fell back would show as a core read miss or as a write-through with no
-eligible way. Until the quota registers exist the test cannot set the
-maximum and fails with that reason.
+eligible way. Until the quota unit is built the maximum is written but not
+enforced.
 
 The victim partition target takes the full build and streams 524,288 write
 misses, far past the time a CI test may take, so ``make victim-partition``
 runs it outside CI from its own list, ``dv/top/tests_victim.list``. It has
-not produced a figure in this version, because the quota registers are not
+not produced a figure in this version, because the quota unit is not
 built.
 
 More figures are printed by their tests. Of the four below, pool_bandwidth
@@ -899,7 +899,7 @@ fourth is the write capacity of a client port.
        of the line's arrival (target 95%)
      - Not measured. 92.3% of 21,219 reads hit, but 5,821 reads were
        accepted later than 2,000 packets (up to 5,319, seed 28), and the
-       header partition's maximum could not be set
+       header partition's maximum was not enforced
      - stash_rate_loaded
    * - Single-line full writes accepted per port, slices with room (one every
        two cycles required)
@@ -1033,8 +1033,8 @@ These tests fail against the current design and are listed in
   stashes, with ARVALID waiting for ARREADY in about 72% of its cycles. 5,821 of 21,219 reads had
   their AR handshake more than 2,000 packets after their header's B (up to
   5,319), so the hit share of 92.3% is not measured under the stated
-  condition. The header partition's maximum cannot be set either, so the
-  95% hit share and the write-through counters are not judged.
+  condition. The header partition's maximum is written but not enforced
+  while the quota unit is not built.
 - stash_rate_steady (seed 34): with the cache full of stashed dirty lines,
   ports 0 and 1 reach 0.885 lines per cycle against 0.939. Memory writes
   keep pace with the stashes (0.884 per cycle), AWVALID waits for AWREADY
@@ -1059,10 +1059,8 @@ These tests fail against the current design and are listed in
   per cycle alone). The front end keeps four bursts in the B queue of these
   ports, against 16 on the stash ports. With all eight ports streaming,
   every port gets 0.25 to 0.33.
-- part_counters (seed 42): OCC of every partition equals the model after
-  21,725 line accesses, but the hit and miss counters are not built. Run
-  with the counters and the slice events connected, every miss matched, but
-  each partition counted fewer hits. A probe showed why: a FIXED read of four
+- part_counters (seed 42): OCC of every partition and every miss counter
+  equal the model, but each partition counts fewer hits. A probe showed why: a FIXED read of four
   beats to a missing line counted one miss and no hit, and two reads of one
   missing line in the same cycle counted one miss. An access that meets its
   line pending a fill is counted as neither, while the specification makes
