@@ -33,6 +33,7 @@ struct AxiBurst {
   int beat = 0;
   bool addr_done = false;
   int w_sent = 0;
+  uint64_t serial = 0;
 
   int beats() const { return len + 1; }
   int bytes() const { return 1 << size; }
@@ -78,6 +79,8 @@ class AxiClient {
   int max_writes = 8;
   bool record_writes = false;  // keep the address and B cycle of every completed write
   bool record_reads = false;   // keep the address, AR cycle and last R cycle of every completed read
+  bool record_handshakes = false;  // keep the cycle of every AW and B handshake
+  bool record_beats = false;       // keep every R beat with its address and response
 
   void push(const AxiBurst& burst);
   void sample(const ClientPinsIn& in, uint64_t cycle);
@@ -108,6 +111,15 @@ class AxiClient {
   std::deque<ReadRecord> completed_reads;
   uint64_t last_progress = 0;
   std::vector<uint64_t> read_latency;
+  std::vector<uint64_t> aw_handshakes;
+  std::vector<uint64_t> b_handshakes;
+  struct BeatRecord {
+    uint64_t addr;  // bus-aligned address of the beat
+    int id;
+    int resp;
+    std::array<uint8_t, kBeatBytes> data;
+  };
+  std::deque<BeatRecord> beats;
 
  private:
   using BurstPtr = std::shared_ptr<AxiBurst>;
@@ -115,6 +127,9 @@ class AxiClient {
   void check_r_beat(AxiBurst& b, const ClientPinsIn& in, uint64_t cycle);
   void check_stable(const ClientPinsIn& in);
   void cover_burst(const AxiBurst& b);
+  void check_read_order(const AxiBurst& b, uint64_t addr, uint8_t value, uint64_t cycle);
+  void count_read_lines(const AxiBurst& b, int delta);
+  void sweep_read_order(uint64_t cycle);
 
   int port_;
   const BuildCfg& cfg_;
@@ -132,6 +147,18 @@ class AxiClient {
   BurstPtr r_current_;
   int reads_out_ = 0;
   int writes_out_ = 0;
+
+  // SAME-ID READ ORDER
+  // Writes each byte of a line may have come from, as seen by the newest read of that ID and line.
+  struct SeenLine {
+    std::array<std::vector<uint32_t>, kLineBytes> writes;
+    std::array<uint64_t, kLineBytes> serial{};
+    uint64_t last_cycle = 0;
+  };
+  std::map<std::pair<int, uint64_t>, SeenLine> seen_;
+  std::map<std::pair<int, uint64_t>, int> reads_of_line_;  // issued and not complete
+  std::vector<uint32_t> found_;
+  uint64_t next_serial_ = 1;
 
   ClientPinsOut out_;
   bool ar_shown_ = false, aw_shown_ = false, w_shown_ = false;
