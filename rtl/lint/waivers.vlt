@@ -5,6 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // The synchronizer chain is data inside the synchronizer and its last stage
 // is the asynchronous reset of the rest of the block.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/ia_rst_sync.sv"
-// The front end's buffer error events have no reader until the configuration
-// unit takes them as an error source.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ia_llc_top.sv" -match "*'fe_err'*"

@@ -645,7 +645,7 @@ module ia_slice_pipe
     .part_i        (p2_req_q.part),
     .excl_i        (p2_excl_q),
     .quota_i       (quota_i),
-    .host_req_i    (1'b0),
+    .host_req_i    (p2_hreq),
     .victim_valid_o(victim_valid),
     .override_o    (repl_override),
     .victim_way_o  (victim_way),
@@ -1239,8 +1239,8 @@ module ia_slice_pipe
       stat_q.hit            <= stat_hit;
       stat_q.miss           <= stat_miss;
       stat_q.part           <= p2_req_q.part;
-      stat_q.stash_wt       <= (do_alloc && p2_stash && (kind == TrkWriteThrough)) ? WtNoWay : WtNone;
-      stat_q.quota_override <= 1'b0;
+      stat_q.stash_wt       <= stash_wt;
+      stat_q.quota_override <= quota_override;
     end
   end
 
@@ -1251,7 +1251,7 @@ module ia_slice_pipe
 
   assign unused_ok = ^{rq_count, ack_count, go_head_tag, p2_inst_q.set, p2_inst_q.part, victim_entry.sharers,
                        victim_entry.owner, victim_entry.rrpv, victim_entry.disabled,
-                       victim_entry.reserved, stash_binv, stash_wt, quota_override};
+                       victim_entry.reserved, stash_binv};
 
   // ===========================================================================
   // ASSERTIONS

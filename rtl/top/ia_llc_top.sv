@@ -346,7 +346,7 @@ module ia_llc_top
     .err_i        (err),
     .stat_i       (slice_stat),
     .err_host_i   (host_err),
-    .err_fe_i     ('0),
+    .err_fe_i     (fe_err),
     .irq_o        (irq_o)
   );
 
