@@ -119,6 +119,7 @@ module ia_llc_top
   quota_flags_t                               quota;
   quota_t       [NumParts-1:0]                quota_min;
   quota_t       [NumParts-1:0]                quota_max;
+  slice_stat_t  [NumSlices-1:0]               slice_stat;
   occ_count_t   [NumSlices-1:0][NumParts-1:0] occ;
   logic         [NumSlices-1:0]               occ_approx;
   err_event_t   [NumSlices-1:0][SliceErrSources-1:0] slice_err;
