@@ -467,6 +467,7 @@ module ia_mem_if (
   localparam int unsigned WaitBits = $clog2(EngineWaitLimit + 1);
 
   typedef logic [$clog2(Readers)-1:0] reader_t;
+  typedef logic [$clog2(OutEngines)-1:0] engine_t;
 
   logic [Readers-1:0]      rd_req;
   pool_idx_t [Readers-1:0] rd_entry;
@@ -491,21 +492,21 @@ module ia_mem_if (
   // order of the readers in this cycle
   always_comb begin
     int unsigned place;
-    reader_t     engine;
+    engine_t     engine;
     place = 0;
     for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
-      engine = reader_t'(engine_step) ^ reader_t'(engine_turn_q);
+      engine = engine_t'(engine_step) ^ engine_t'(engine_turn_q);
       if (engine_urgent[engine]) begin
-        reader_order[place] = engine;
+        reader_order[place] = reader_t'(engine);
         place++;
       end
     end
     reader_order[place] = reader_t'(MemReader);
     place++;
     for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
-      engine = reader_t'(engine_step) ^ reader_t'(engine_turn_q);
+      engine = engine_t'(engine_step) ^ engine_t'(engine_turn_q);
       if (!engine_urgent[engine]) begin
-        reader_order[place] = engine;
+        reader_order[place] = reader_t'(engine);
         place++;
       end
     end
