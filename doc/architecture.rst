@@ -66,8 +66,8 @@ Cycle  Work
 4      tag data, raw compare on 16 ways, syndromes, CAM result (S1)
 5      decision (S2), data macro address, tag row write
 6      data macro output registered
-7      SECDED correction and poison
-8      slice response register, response crossbar
+7      SECDED correction and poison, response queue write
+8      response queue head, response crossbar
 9      reorder buffer bypass or write, R output register
 10     first RVALID
 =====  ==========================================================
@@ -229,6 +229,60 @@ The pool is stored a beat per row with SECDED, 321 bits a row, in four banks
 interleaved by entry. Allocation steers new entries to free banks so that
 ingress, fill, install, victim and memory traffic proceed in parallel.
 
+An entry is freed as soon as its data has been read for the last time:
+
+- A fill entry is freed when its tracker entry releases, because a read miss
+  with a dirty victim reads its fill twice, once to answer and once to write
+  the data array.
+- A victim entry is freed by the memory writer when it reads the second
+  half, and so is the client data of a write-through.
+- Any other client data entry is freed by the out engine that reads its last
+  row into an out slot.
+
+Without this, the client share of 24 entries would wait for the write
+response of every victim, which is what limited the stash rate once each
+stash evicted a dirty line.
+
+Writers take the pool banks first: fill beats, the second half of a victim,
+row merges, the two write-data lanes and the first half of a victim. Three
+readers share the banks that are left. The two out engines feed the data
+array write port and the response port, and the memory writer feeds the
+memory W channel. The memory writer goes first, because in steady stashing
+every line leaves the slice through it. An out engine that has lost its bank
+to the memory writer four times without a grant goes ahead of it, so an
+install waits a bounded time. The two engines alternate between themselves.
+
+The out stage holds three lines in flops. A response moves from its slot into
+an output register, so the slice's miss responses leave from flops, and the
+tracker hears of the answer when that register is taken.
+
+Data array
+----------
+
+The data array has eight single-port banks of 578-bit lines, selected by the
+low set bits. Port A carries hits and merge reads, port B carries victim
+reads and W carries writes.
+
+- Port A: macro, raw register, correction. The corrected line goes straight
+  to the response queue of the pipeline, which registers it.
+- Port B: macro, raw register, correction. The raw register also holds the
+  line until the pool takes it, so both the victim data and the error log
+  start from a register rather than from the macro.
+- W: two write entries. The coded line of each entry is written into a RAM of
+  its own in the accept cycle and read back in the next, and the RAM output
+  then holds it until the entry leaves. A write issues one cycle later than it
+  would from flops, and the port takes at most two writes every three cycles.
+  A single-bit error in this RAM is corrected on the way to the bank, and a
+  double-bit error poisons its beat. Neither is logged.
+
+A write goes when every older read and write of its line has gone. A partial
+write reads the stored line in lane A, merges the bytes without a strobe in
+the third cycle and writes the coded result.
+
+The tag array writes a row straight to its bank when no read uses the bank,
+and otherwise holds it in a write buffer of two rows until the bank is free.
+A read of a buffered set takes the buffered row.
+
 Arrays
 ------
 
@@ -239,12 +293,18 @@ Tag                slice     2048 x 768      24 of 256x256
 Data               slice     32768 x 578     512 (256x256 x2,
                                              256x34, 256x32 per
                                              256-row group)
+Data write entry   slice     2 x 578         10 (64x256 x2, 64x25,
+                                             64x21, 64x20 per
+                                             entry)
 Line buffer pool   slice     128 x 321       64-deep macros
 Reorder buffer     port      64 beats        64-deep macros
 =================  ========  ==============  ======================
 
 All arrays over 4,096 bits go through the RAM wrapper ``ia_ram``, which tiles
-them onto the platform's single-port fakeram macros. Smaller ones are flops.
+them onto the platform's single-port fakeram macros. Smaller ones are flops. Each data write entry is
+declared with eight rows, of which only the first is used, so that it is
+placed in macros. This trades macro area for about a thousand flops in each
+slice.
 
 Host port
 ---------

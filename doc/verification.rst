@@ -442,31 +442,35 @@ each test fails when its target is missed.
      - hit_latency
    * - All-hit read throughput, 8 ports
      - 3.0 lines per cycle
-     - 3.04 lines per cycle (seed 15)
+     - 3.07 lines per cycle (seed 15)
      - throughput
    * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
-     - 0.990 lines per cycle (seed 27)
+     - 0.994 lines per cycle (seed 27)
      - stash_rate
    * - Stash rate, ports 0 and 1, every stash evicting a dirty line
      - 0.939 lines per cycle
-     - 0.885 lines per cycle (seed 34)
+     - 0.975 lines per cycle (seed 34)
      - stash_rate_steady
    * - Stash rate, ports 0 and 1, with core reads
      - 0.939 lines per cycle
-     - 0.963 lines per cycle (seed 28), but the run is not valid because
+     - 0.966 lines per cycle (seed 28), but the run is not valid because
        core reads fall behind (see Known failures)
      - stash_rate_loaded
 
 The throughput figure is the sustained rate, from 64 cycles after the first
 beat until the first port has no read left. The whole run, ramp and tail
-included, gives 3.00. The margin is small, and other seeds give 3.00 to 3.04.
+included, gives 3.01. The margin is small. Other seeds gave 3.00 to 3.04
+before the hit data went straight into the response queue, and have not been
+run since.
 
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
 stash_rate measures mostly the filling phase, so only stash_rate_steady
-shows the rate against it. In seed 34 its window ran from cycle 31,644 to
-51,644 of the test, after 30,669 stashes (1.87 times the line count).
+shows the rate against it. In seed 34 its window ran from cycle 35,811 to
+55,811 of the test, after 35,328 stashes (2.16 times the line count). In the
+window the memory took 0.974 line writes per cycle, AWVALID waited for
+AWREADY in 51.3% of port-cycles, and a stash took 20.6 cycles from AW to B.
 
 The stash target is set
 with the header partition at a 2 MiB maximum and also asks that no stash
@@ -488,16 +492,16 @@ and the third is a part of the stash target that is not enforced yet.
      - Test
    * - Read misses per slice, offered at 0.5 lines per cycle with 45-cycle
        memory (the tracker is sized for this rate)
-     - 0.25 lines per cycle, about 12 reads outstanding at memory (seed 24)
+     - 0.251 lines per cycle, about 12 reads outstanding at memory (seed 24)
      - pool_bandwidth
    * - Write misses into sets of dirty lines, one port, with four ports
        reading
-     - 0.32 write lines and 0.64 read lines per cycle (seed 23)
+     - 0.493 write lines and 0.986 read lines per cycle (seed 23)
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
-     - Not measured. 92.3% of 21,219 reads hit, but 5,821 reads were
-       accepted later than 2,000 packets (up to 5,319, seed 28)
+     - Not measured. 90.7% of 21,283 reads hit, but 6,423 reads were
+       accepted later than 2,000 packets (up to 7,202, seed 28)
      - stash_rate_loaded
 
 Cover points
@@ -592,7 +596,7 @@ These tests fail against the current design and are listed in
 ``dv/top/known_issues.list``.
 
 - pool_bandwidth: each slice keeps about 12 read misses outstanding at
-  memory and reaches 0.255 lines per cycle, with no backpressure from the
+  memory and reaches 0.251 lines per cycle, with no backpressure from the
   memory model. The tracker is sized for 0.5 lines per cycle at 45 cycles.
   Probes of the design found each client port's eight read bursts full,
   with each burst living about 66 cycles, while the slices were idle.
@@ -604,32 +608,20 @@ These tests fail against the current design and are listed in
   26 poisoned cases fail, which are all the cases with 8 and 16-byte beats
   that start inside a half. Starts on a half or line boundary pass, and so
   do all 52 clean cases, so the data of both visits is written.
-- stash_rate_loaded (seed 28): the stash rate is met at 0.963 lines per
+- stash_rate_loaded (seed 28): the stash rate is met at 0.966 lines per
   cycle, but the core reads fall behind once the cache is full and every
   stash evicts a dirty line. In the last six intervals of 2,000 cycles the
-  core ports got 1,154 to 1,630 reads accepted against 1,697 to 1,930
-  stashes, with ARVALID waiting for ARREADY in about 72% of its cycles. 5,821 of 21,219 reads had
-  their AR handshake more than 2,000 packets after their header's B (up to
-  5,319), so the hit share of 92.3% is not measured under the stated
-  condition.
-- stash_rate_steady (seed 34): with the cache full of stashed dirty lines,
-  ports 0 and 1 reach 0.885 lines per cycle against 0.939. Memory writes
-  keep pace with the stashes (0.884 per cycle), AWVALID waits for AWREADY
-  in 56% of port-cycles, and a stash takes 15.7 cycles from AW to B.
-  Variants run outside the list changed only the memory write response
-  time, 22 cycles in the test. B after 2 cycles gave 0.918 and B after 90
-  gave 0.656 (seed 34). This suggests that an eviction holds a resource
-  until its memory B, and that another limit remains with a fast memory.
-  Seed 35 gave 0.887. Probes bound into the slices of a copy found two
-  causes. The client data entry of a stash is freed only when its tracker
-  entry releases, after the victim's memory B, so the client pool share of
-  24 fills. Freeing it once the array write completes gave 0.929. The
-  single reader that moves victims from the pool to the memory W channel
-  ranks first for the pool banks in one cycle of three. Ranking it first
-  always gave 0.950 alone and 0.981 with the early free, and first in four
-  of six cycles gave 0.922. Neither change is in the design yet, because
-  the early free needs the miss path testbench's pool bookkeeping updated
-  and the ranking needs a bounded wait for the other readers.
+  core ports got 1,046 to 1,749 reads accepted against 1,876 to 1,934
+  stashes, with ARVALID waiting for ARREADY in about 73% of its cycles.
+  6,423 of 21,283 reads had their AR handshake more than 2,000 packets after
+  their header's B (up to 7,202), so the hit share of 90.7% is not measured
+  under the stated condition. Counters bound into a scratch build showed the
+  read burst table of the core ports full in about 91% of the cycles in which
+  ARVALID waited, while a client request waited at the slice pipeline in
+  about 16% of all cycles (28% of the cycles in which one was offered). The table is a ring that reuses
+  entries in order, so a burst that misses holds back the reuse of the hits
+  retired behind it, and late reads miss more often once lines are evicted.
+  The fix belongs to the front end.
 
 Not yet tested
 --------------
