@@ -32,7 +32,9 @@ module ia_pool_alloc #(
   localparam int unsigned PerBank = PoolEntries / PoolBanks;
   localparam int unsigned Lanes = WdLanes;
   localparam int unsigned Slots = WdLanes + 2;  // lane candidates first, then the pipe's
-  localparam pool_idx_t HostEntry = pool_idx_t'(PoolEntries - 1);
+  // The top entries hold host data beats; the host side allocates and frees
+  // them itself, so they never enter the free list.
+  localparam logic [PoolEntries-1:0] HostMask = ~((PoolEntries)'(0)) << (PoolEntries - PoolHostEntries);
   localparam logic [PoolBits-1:0] ClientCap = PoolBits'(PoolClientCap);
   localparam int unsigned FreeCountBits = $clog2(FreePorts + 1);
 
@@ -184,7 +186,7 @@ module ia_pool_alloc #(
     client_freed = '0;
     client_frees = '0;
     for (int unsigned port = 0; port < FreePorts; port++) begin
-      if (pool_free_i[port]) begin
+      if (pool_free_i[port] && !HostMask[pool_free_idx_i[port]]) begin
         freed[pool_free_idx_i[port]] = 1'b1;
         if (client_q[pool_free_idx_i[port]]) begin
           client_freed[pool_free_idx_i[port]] = 1'b1;
@@ -196,7 +198,7 @@ module ia_pool_alloc #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q         <= ~(Entries'(1) << HostEntry);
+      free_q         <= ~HostMask;
       client_q       <= '0;
       client_count_q <= '0;
       cand_valid_q   <= '0;
@@ -231,7 +233,8 @@ module ia_pool_alloc #(
   assign pool_freed_o      = freed_q;
 
   // ASSERTIONS
-  logic [Entries-1:0] held;
+  logic [Entries-1:0]   held;
+  logic [FreePorts-1:0] host_frees;
   bank_vec_t          lane_held [Lanes];
 
   always_comb begin
@@ -244,13 +247,16 @@ module ia_pool_alloc #(
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (cand_valid_q[slot]) held[cand_q[slot]] = 1'b1;
     end
+    for (int unsigned port = 0; port < FreePorts; port++) begin
+      host_frees[port] = HostMask[pool_free_idx_i[port]];
+    end
   end
 
   `IA_ASSERT(ClientShareCapped, client_count_q <= ClientCap)
-  `IA_ASSERT(HostEntryNeverFree, !free_q[HostEntry] && (held[HostEntry] == 1'b0))
+  `IA_ASSERT(HostEntriesNeverFree, ((free_q | held) & HostMask) == '0)
   `IA_ASSERT(FreeNotHeld, (free_q & held) == '0)
   `IA_ASSERT(FreedWasBusy, (freed & (free_q | held)) == '0)
-  `IA_ASSERT(FreedOnce, $countones(freed) == $countones(pool_free_i))
+  `IA_ASSERT(FreedOnce, $countones(freed) == $countones(pool_free_i & ~host_frees))
   `IA_ASSERT(TakeOnlyValid, (pool_take_i & ~pool_cand_valid_o) == '0)
   `IA_ASSERT(LaneTakeOnlyValid, (lane_take & ~cand_valid_q[Lanes-1:0]) == '0)
   `IA_ASSERT(LaneBanksDisjoint, (lane_held[0] & lane_held[1]) == '0)

@@ -2,6 +2,7 @@
 module ia_slice
   import ia_llc_pkg::*;
   import ia_slice_pkg::*;
+  import ia_host_pkg::*;
 #(
   parameter int unsigned SliceId      = 0,
   parameter int unsigned SetsPerSlice = FullSetsPerSlice,
@@ -19,6 +20,30 @@ module ia_slice
   output logic         [WdLanes-1:0]           wd_ready_o,
   input  wd_beat_t     [WdLanes-1:0]           wd_i,
   output pool_idx_t    [WdLanes-1:0]           wd_entry_o,
+
+  // host coherence
+  input  logic                                 hreq_valid_i,
+  output logic                                 hreq_ready_o,
+  input  hreq_msg_t                            hreq_i,
+  input  logic                                 hwb_valid_i,
+  output logic                                 hwb_ready_o,
+  input  hwb_msg_t                             hwb_i,
+  input  logic                                 hrsp_valid_i,
+  output logic                                 hrsp_ready_o,
+  input  hrsp_msg_t                            hrsp_i,
+  input  logic                                 hdat_valid_i,
+  input  hdat_msg_t                            hdat_i,
+  output logic                                 hdat_free_o,
+  output logic                                 dbi_valid_o,
+  input  logic                                 dbi_ready_i,
+  output dbi_msg_t                             dbi_o,
+  output logic                                 drsp_valid_o,
+  input  logic                                 drsp_ready_i,
+  output drsp_msg_t                            drsp_o,
+  output logic                                 ddat_valid_o,
+  input  logic                                 ddat_ready_i,
+  output ddat_msg_t                            ddat_o,
+  input  logic [NumAgents-1:0][PartBits-1:0]   agent_part_i,
 
   // read responses and write acks
   output logic                                 rsp_valid_o,
@@ -50,6 +75,7 @@ module ia_slice
   input  quota_flags_t                         quota_i,
   output occ_count_t   [NumParts-1:0]          occ_o,
   output logic                                 occ_approx_o,
+  output slice_stat_t                          stat_o,
   output err_event_t   [SliceErrSources-1:0]   err_o
 );
 
@@ -139,6 +165,16 @@ module ia_slice
   set_t                 cam_set;
   trk_cam_rsp_t         cam_rsp;
   logic [TrackerBits:0] trk_free;
+  logic                 trk_host_free;
+  logic                 alloc_host;
+  logic [PoolFreePorts-1:0] pool_free;
+  pool_idx_t [PoolFreePorts-1:0] pool_free_idx;
+  logic [PoolBanks-1:0] hb_next_bank;
+  logic                 hb_valid;
+  pool_idx_t            hb_entry;
+  logic                 hb_half;
+  logic                 hb_poison;
+  logic [BeatBits-1:0]  hb_data;
   logic                 alloc_valid;
   trk_alloc_t           alloc;
   trk_idx_t             alloc_idx;
@@ -184,6 +220,8 @@ module ia_slice
     .cam_set_i        (cam_set),
     .cam_rsp_o        (cam_rsp),
     .trk_free_o       (trk_free),
+    .trk_host_free_o  (trk_host_free),
+    .alloc_host_i     (alloc_host),
     .alloc_valid_i    (alloc_valid),
     .alloc_i          (alloc),
     .alloc_idx_o      (alloc_idx),
@@ -202,6 +240,14 @@ module ia_slice
     .release_o        (release_event),
     .release_line_o   (release_line),
     .pool_freed_o     (pool_freed),
+    .pool_free_o      (pool_free),
+    .pool_free_idx_o  (pool_free_idx),
+    .hb_next_bank_i   (hb_next_bank),
+    .hb_valid_i       (hb_valid),
+    .hb_entry_i       (hb_entry),
+    .hb_half_i        (hb_half),
+    .hb_poison_i      (hb_poison),
+    .hb_data_i        (hb_data),
     .dat_b_valid_o    (dat_b_valid),
     .dat_b_ready_i    (dat_b_ready),
     .dat_b_req_o      (dat_b_req),
@@ -245,6 +291,28 @@ module ia_slice
     .req_valid_i      (req_valid_i),
     .req_ready_o      (req_ready_o),
     .req_i            (req_i),
+    .hreq_valid_i     (hreq_valid_i),
+    .hreq_ready_o     (hreq_ready_o),
+    .hreq_i           (hreq_i),
+    .hwb_valid_i      (hwb_valid_i),
+    .hwb_ready_o      (hwb_ready_o),
+    .hwb_i            (hwb_i),
+    .hrsp_valid_i     (hrsp_valid_i),
+    .hrsp_ready_o     (hrsp_ready_o),
+    .hrsp_i           (hrsp_i),
+    .hdat_valid_i     (hdat_valid_i),
+    .hdat_i           (hdat_i),
+    .hdat_free_o      (hdat_free_o),
+    .dbi_valid_o      (dbi_valid_o),
+    .dbi_ready_i      (dbi_ready_i),
+    .dbi_o            (dbi_o),
+    .drsp_valid_o     (drsp_valid_o),
+    .drsp_ready_i     (drsp_ready_i),
+    .drsp_o           (drsp_o),
+    .ddat_valid_o     (ddat_valid_o),
+    .ddat_ready_i     (ddat_ready_i),
+    .ddat_o           (ddat_o),
+    .agent_part_i     (agent_part_i),
     .rsp_valid_o      (rsp_valid_o),
     .rsp_ready_i      (rsp_ready_i),
     .rsp_o            (rsp_o),
@@ -272,6 +340,8 @@ module ia_slice
     .cam_set_o        (cam_set),
     .cam_rsp_i        (cam_rsp),
     .trk_free_i       (trk_free),
+    .trk_host_free_i  (trk_host_free),
+    .alloc_host_o     (alloc_host),
     .alloc_valid_o    (alloc_valid),
     .alloc_o          (alloc),
     .alloc_idx_i      (alloc_idx),
@@ -290,6 +360,14 @@ module ia_slice
     .release_i        (release_event),
     .release_line_i   (release_line),
     .pool_freed_i     (pool_freed),
+    .pool_free_i      (pool_free),
+    .pool_free_idx_i  (pool_free_idx),
+    .hb_next_bank_o   (hb_next_bank),
+    .hb_valid_o       (hb_valid),
+    .hb_entry_o       (hb_entry),
+    .hb_half_o        (hb_half),
+    .hb_poison_o      (hb_poison),
+    .hb_data_o        (hb_data),
     .miss_rsp_valid_i (miss_rsp_valid),
     .miss_rsp_ready_o (miss_rsp_ready),
     .miss_rsp_i       (miss_rsp),
@@ -297,11 +375,13 @@ module ia_slice
     .quota_i          (quota_i),
     .occ_o            (occ_o),
     .occ_approx_o     (occ_approx_o),
-    .err_o            (err_o[ErrTag])
+    .stat_o           (stat_o),
+    .err_o            (err_o[ErrTag]),
+    .err_host_o       (err_o[ErrHost])
   );
 
-  assign init_done_o    = tag_init_done;
-  assign err_o[ErrHost] = '0;
+  assign init_done_o = tag_init_done;
+
 
   // ASSERTIONS
   `IA_ASSERT(NoRequestBeforeInit, !init_done_o |-> !req_ready_o && (wd_ready_o == '0))

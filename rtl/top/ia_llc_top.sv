@@ -117,6 +117,9 @@ module ia_llc_top
   logic         [NumAgents-1:0][PartBits-1:0] agent_part;
   slice_cfg_t                                 slice_cfg;
   quota_flags_t                               quota;
+  quota_t       [NumParts-1:0]                quota_min;
+  quota_t       [NumParts-1:0]                quota_max;
+  slice_stat_t  [NumSlices-1:0]               slice_stat;
   occ_count_t   [NumSlices-1:0][NumParts-1:0] occ;
   logic         [NumSlices-1:0]               occ_approx;
   err_event_t   [NumSlices-1:0][SliceErrSources-1:0] slice_err;
@@ -164,6 +167,30 @@ module ia_llc_top
     .sl_ack_i      (sl_ack)
   );
 
+  // SLICE HOST CHANNELS
+  logic        [NumSlices-1:0] sl_hreq_valid;
+  hreq_msg_t   [NumSlices-1:0] sl_hreq;
+  logic        [NumSlices-1:0] sl_hreq_ready;
+  logic        [NumSlices-1:0] sl_hwb_valid;
+  hwb_msg_t    [NumSlices-1:0] sl_hwb;
+  logic        [NumSlices-1:0] sl_hwb_ready;
+  logic        [NumSlices-1:0] sl_hrsp_valid;
+  hrsp_msg_t   [NumSlices-1:0] sl_hrsp;
+  logic        [NumSlices-1:0] sl_hrsp_ready;
+  logic        [NumSlices-1:0] sl_hdat_valid;
+  hdat_msg_t                   sl_hdat;
+  logic        [NumSlices-1:0] sl_hdat_free;
+  logic        [NumSlices-1:0] sl_dbi_valid;
+  logic        [NumSlices-1:0] sl_dbi_ready;
+  dbi_msg_t    [NumSlices-1:0] sl_dbi;
+  logic        [NumSlices-1:0] sl_drsp_valid;
+  logic        [NumSlices-1:0] sl_drsp_ready;
+  drsp_msg_t   [NumSlices-1:0] sl_drsp;
+  logic        [NumSlices-1:0] sl_ddat_valid;
+  logic        [NumSlices-1:0] sl_ddat_ready;
+  ddat_msg_t   [NumSlices-1:0] sl_ddat;
+  logic                        host_link_up;
+
   // SLICES
   for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
     ia_slice #(
@@ -187,6 +214,28 @@ module ia_llc_top
       .ack_valid_o   (sl_ack_valid[s]),
       .ack_ready_i   (sl_ack_ready[s]),
       .ack_o         (sl_ack[s]),
+      .hreq_valid_i  (sl_hreq_valid[s]),
+      .hreq_ready_o  (sl_hreq_ready[s]),
+      .hreq_i        (sl_hreq[s]),
+      .hwb_valid_i   (sl_hwb_valid[s]),
+      .hwb_ready_o   (sl_hwb_ready[s]),
+      .hwb_i         (sl_hwb[s]),
+      .hrsp_valid_i  (sl_hrsp_valid[s]),
+      .hrsp_ready_o  (sl_hrsp_ready[s]),
+      .hrsp_i        (sl_hrsp[s]),
+      .hdat_valid_i  (sl_hdat_valid[s]),
+      .hdat_i        (sl_hdat),
+      .hdat_free_o   (sl_hdat_free[s]),
+      .dbi_valid_o   (sl_dbi_valid[s]),
+      .dbi_ready_i   (sl_dbi_ready[s]),
+      .dbi_o         (sl_dbi[s]),
+      .drsp_valid_o  (sl_drsp_valid[s]),
+      .drsp_ready_i  (sl_drsp_ready[s]),
+      .drsp_o        (sl_drsp[s]),
+      .ddat_valid_o  (sl_ddat_valid[s]),
+      .ddat_ready_i  (sl_ddat_ready[s]),
+      .ddat_o        (sl_ddat[s]),
+      .agent_part_i  (agent_part),
       .mem_aw_valid_o(mem_aw_valid_o[s]),
       .mem_aw_ready_i(mem_aw_ready_i[s]),
       .mem_aw_o      (mem_aw_o[s]),
@@ -206,12 +255,15 @@ module ia_llc_top
       .quota_i       (quota),
       .occ_o         (occ[s]),
       .occ_approx_o  (occ_approx[s]),
+      .stat_o        (slice_stat[s]),
       .err_o         (slice_err[s])
     );
   end
 
   // HOST PORT
-  ia_host_port u_host (
+  ia_host_port #(
+    .PaWidth(PaWidth)
+  ) u_host (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .init_done_i      (init_done),
@@ -238,15 +290,34 @@ module ia_llc_top
     .ddat_valid_o     (ddat_valid_o),
     .ddat_o           (ddat_o),
     .ddat_credit_i    (ddat_credit_i),
+    .sl_hreq_valid_o  (sl_hreq_valid),
+    .sl_hreq_ready_i  (sl_hreq_ready),
+    .sl_hreq_o        (sl_hreq),
+    .sl_hwb_valid_o   (sl_hwb_valid),
+    .sl_hwb_ready_i   (sl_hwb_ready),
+    .sl_hwb_o         (sl_hwb),
+    .sl_hrsp_valid_o  (sl_hrsp_valid),
+    .sl_hrsp_ready_i  (sl_hrsp_ready),
+    .sl_hrsp_o        (sl_hrsp),
+    .sl_hdat_valid_o  (sl_hdat_valid),
+    .sl_hdat_o        (sl_hdat),
+    .sl_hdat_free_i   (sl_hdat_free),
+    .sl_dbi_valid_i   (sl_dbi_valid),
+    .sl_dbi_ready_o   (sl_dbi_ready),
+    .sl_dbi_i         (sl_dbi),
+    .sl_drsp_valid_i  (sl_drsp_valid),
+    .sl_drsp_ready_o  (sl_drsp_ready),
+    .sl_drsp_i        (sl_drsp),
+    .sl_ddat_valid_i  (sl_ddat_valid),
+    .sl_ddat_ready_o  (sl_ddat_ready),
+    .sl_ddat_i        (sl_ddat),
+    .link_up_o        (host_link_up),
     .err_o            (host_err)
   );
 
-  // Host port errors travel in the host slot of slice 0, which the slices
-  // leave idle until the directory engine is built.
-  always_comb begin
-    err = slice_err;
-    err[0][SliceErrSources-1] = host_err;
-  end
+  // The slices report their own host errors in their host slot, and the
+  // host port reports on a source of its own.
+  assign err = slice_err;
 
   // CONFIGURATION
   ia_cfg u_cfg (
@@ -266,16 +337,21 @@ module ia_llc_top
     .part_table_o (part_table),
     .agent_part_o (agent_part),
     .slice_cfg_o  (slice_cfg),
-    .quota_o      (quota),
+    .quota_min_o  (quota_min),
+    .quota_max_o  (quota_max),
     .occ_i        (occ),
     .occ_approx_i (occ_approx),
     .err_i        (err),
+    .stat_i       (slice_stat),
+    .err_host_i   (host_err),
+    .err_fe_i     ('0),
     .irq_o        (irq_o)
   );
 
-  // The host-agent partition map is used by the directory engine.
-  logic unused_agent_part;
-  assign unused_agent_part = ^agent_part;
+  // Quota bounds are used by the quota unit.
+  logic unused_quota;
+  assign quota = '0;
+  assign unused_quota = ^{quota_min, quota_max, host_link_up};
 
   `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
                                                       (cl_ar_ready_o == '0) &&
