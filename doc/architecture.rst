@@ -254,6 +254,9 @@ An entry is freed as soon as its data has been read for the last time:
 Without this, the client share of 24 entries would wait for the write
 response of every victim, which is what limited the stash rate once each
 stash evicted a dirty line.
+Host data entries used as client data are freed by their reader in the same
+way. The pool passes every free of the cycle, up to four, to ``ia_dir_hdat``,
+which releases the slot of a host entry.
 
 Writers take the pool banks first: fill beats, the second half of a victim,
 row merges, the two write-data lanes and the first half of a victim. Three
