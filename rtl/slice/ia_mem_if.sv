@@ -16,7 +16,7 @@ module ia_mem_if (
   output logic                                   pool_freed_o,
   input  logic                                   pool_free_i,
   input  ia_llc_pkg::pool_idx_t                  pool_free_idx_i,
-  output logic [ia_llc_pkg::PoolFreePorts-1:0]   pool_free_o,  // every entry freed, for the host side
+  output logic [ia_llc_pkg::PoolFreePorts-1:0]   pool_free_o,  // entries freed last cycle, for the host side
   output ia_llc_pkg::pool_idx_t [ia_llc_pkg::PoolFreePorts-1:0] pool_free_idx_o,
 
   // host data beats, written at once; the bank of next cycle's beat is kept free
@@ -807,8 +807,23 @@ module ia_mem_if (
   assign free_req = {mwr_free, out_free, pool_free_i};
   assign free_idx = {mwj_entry_q, out_free_idx, pool_free_idx_i};
 
-  assign pool_free_o     = free_req;
-  assign pool_free_idx_o = free_idx;
+  // The host side hears of a free one cycle late, which keeps the reader
+  // arbitration off its release logic. A late release only delays a slot.
+  logic [FreePorts-1:0]      free_req_q;
+  pool_idx_t [FreePorts-1:0] free_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_req_q <= '0;
+      free_idx_q <= '0;
+    end else begin
+      free_req_q <= free_req;
+      free_idx_q <= free_idx;
+    end
+  end
+
+  assign pool_free_o     = free_req_q;
+  assign pool_free_idx_o = free_idx_q;
 
   // WRITE RESPONSES
   assign mem_b_ready_o = live_q;
