@@ -450,7 +450,7 @@ each test fails when its target is missed.
      - stash_rate
    * - Stash rate, ports 0 and 1, every stash evicting a dirty line
      - 0.939 lines per cycle
-     - 0.975 lines per cycle (seed 34)
+     - 0.974 lines per cycle (seed 34)
      - stash_rate_steady
    * - Stash rate, ports 0 and 1, with core reads
      - 0.939 lines per cycle
@@ -467,10 +467,10 @@ run since.
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
 stash_rate measures mostly the filling phase, so only stash_rate_steady
-shows the rate against it. In seed 34 its window ran from cycle 35,811 to
-55,811 of the test, after 35,328 stashes (2.16 times the line count). In the
+shows the rate against it. In seed 34 its window ran from cycle 31,894 to
+51,894 of the test, after 31,484 stashes (1.92 times the line count). In the
 window the memory took 0.974 line writes per cycle, AWVALID waited for
-AWREADY in 51.3% of port-cycles, and a stash took 20.6 cycles from AW to B.
+AWREADY in 51.3% of port-cycles, and a stash took 18.8 cycles from AW to B.
 
 The stash target is set
 with the header partition at a 2 MiB maximum and also asks that no stash
@@ -500,8 +500,8 @@ and the third is a part of the stash target that is not enforced yet.
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
-     - Not measured. 90.7% of 21,283 reads hit, but 6,423 reads were
-       accepted later than 2,000 packets (up to 7,202, seed 28)
+     - Not measured. 90.6% of 21,296 reads hit, but 6,436 reads were
+       accepted later than 2,000 packets (up to 7,329, seed 28)
      - stash_rate_loaded
 
 Cover points
@@ -611,10 +611,10 @@ These tests fail against the current design and are listed in
 - stash_rate_loaded (seed 28): the stash rate is met at 0.966 lines per
   cycle, but the core reads fall behind once the cache is full and every
   stash evicts a dirty line. In the last six intervals of 2,000 cycles the
-  core ports got 1,046 to 1,749 reads accepted against 1,876 to 1,934
+  core ports got 1,022 to 1,232 reads accepted against 1,850 to 1,912
   stashes, with ARVALID waiting for ARREADY in about 73% of its cycles.
-  6,423 of 21,283 reads had their AR handshake more than 2,000 packets after
-  their header's B (up to 7,202), so the hit share of 90.7% is not measured
+  6,436 of 21,296 reads had their AR handshake more than 2,000 packets after
+  their header's B (up to 7,329), so the hit share of 90.6% is not measured
   under the stated condition. Counters bound into a scratch build showed the
   read burst table of the core ports full in about 91% of the cycles in which
   ARVALID waited, while a client request waited at the slice pipeline in
