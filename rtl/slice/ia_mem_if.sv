@@ -526,15 +526,28 @@ module ia_mem_if (
     end
   end
 
+  // The order indexes views of the readers padded to the range of reader_t.
+  localparam int unsigned ReaderSpace = 1 << $bits(reader_t);
+
+  logic [ReaderSpace-1:0]      rd_req_view;
+  pool_idx_t [ReaderSpace-1:0] rd_entry_view;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ReaderSpace-1:0]      rd_gnt_view;  // the padding is never granted
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_req_view   = ReaderSpace'(rd_req);
+  assign rd_entry_view = $bits(rd_entry_view)'(rd_entry);
+  assign rd_gnt        = rd_gnt_view[Readers-1:0];
+
   always_comb begin
-    bank_taken = '0;
-    rd_gnt     = '0;
+    bank_taken  = '0;
+    rd_gnt_view = '0;
     for (int unsigned place = 0; place < Readers; place++) begin
-      if (rd_req[reader_order[place]] &&
-          reader_free[bank_of_entry(rd_entry[reader_order[place]])] &&
-          !bank_taken[bank_of_entry(rd_entry[reader_order[place]])]) begin
-        rd_gnt[reader_order[place]] = 1'b1;
-        bank_taken[bank_of_entry(rd_entry[reader_order[place]])] = 1'b1;
+      if (rd_req_view[reader_order[place]] &&
+          reader_free[bank_of_entry(rd_entry_view[reader_order[place]])] &&
+          !bank_taken[bank_of_entry(rd_entry_view[reader_order[place]])]) begin
+        rd_gnt_view[reader_order[place]] = 1'b1;
+        bank_taken[bank_of_entry(rd_entry_view[reader_order[place]])] = 1'b1;
       end
     end
   end

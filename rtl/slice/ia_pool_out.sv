@@ -86,6 +86,34 @@ module ia_pool_out #(
   logic [Slots-1:0][LineBytes-1:0]     s_strb_q;
   logic [Slots-1:0][BeatsPerLine-1:0]  s_poison_q;
 
+  // Slot reads see SlotSpace entries, and those past Slots read as zero, so
+  // an index of slot_t never passes the end of an array.
+  localparam int unsigned SlotSpace = 1 << SlotBits;
+
+  trk_idx_t [SlotSpace-1:0]            s_idx_rd;
+  set_t [SlotSpace-1:0]                s_set_rd;
+  way_t [SlotSpace-1:0]                s_way_rd;
+  logic [SlotSpace-1:0][LineBits-1:0]  s_data_rd;
+  logic [SlotSpace-1:0]                s_full_strb_rd;
+  logic [SlotSpace-1:0][LineBytes-1:0] s_strb_rd;
+  logic [SlotSpace-1:0][BeatsPerLine-1:0] s_poison_rd;
+  waiter_vec_t [SlotSpace-1:0]         s_waiters_rd;
+  logic [SlotSpace-1:0]                s_first_rd;
+  port_t [SlotSpace-1:0]               s_port_rd;
+  tid_t [SlotSpace-1:0]                s_tid_rd;
+
+  assign s_idx_rd       = $bits(s_idx_rd)'(s_idx_q);
+  assign s_set_rd       = $bits(s_set_rd)'(s_set_q);
+  assign s_way_rd       = $bits(s_way_rd)'(s_way_q);
+  assign s_data_rd      = $bits(s_data_rd)'(s_data_q);
+  assign s_full_strb_rd = $bits(s_full_strb_rd)'(s_full_strb_q);
+  assign s_strb_rd      = $bits(s_strb_rd)'(s_strb_q);
+  assign s_poison_rd    = $bits(s_poison_rd)'(s_poison_q);
+  assign s_waiters_rd   = $bits(s_waiters_rd)'(s_waiters_q);
+  assign s_first_rd     = $bits(s_first_rd)'(s_first_q);
+  assign s_port_rd      = $bits(s_port_rd)'(s_port_q);
+  assign s_tid_rd       = $bits(s_tid_rd)'(s_tid_q);
+
   // READ ENGINES
   // Two engines read two lines at once from different banks, so the pool
   // keeps up with one line per cycle of fills.
@@ -181,7 +209,7 @@ module ia_pool_out #(
   end
 
   for (genvar engine = 0; engine < Engines; engine++) begin : gen_land_idx
-    assign land_idx_o[engine] = s_idx_q[land_slot_q[engine]];
+    assign land_idx_o[engine] = s_idx_rd[land_slot_q[engine]];
   end
 
   // OUTPUT SELECTION
@@ -222,11 +250,11 @@ module ia_pool_out #(
   logic w_fire;
 
   assign dat_w_valid_o      = w_any;
-  assign dat_w_req_o.set    = s_set_q[w_sel];
-  assign dat_w_req_o.way    = s_way_q[w_sel];
-  assign dat_w_req_o.data   = s_data_q[w_sel];
-  assign dat_w_req_o.strb   = s_full_strb_q[w_sel] ? '1 : s_strb_q[w_sel];
-  assign dat_w_req_o.poison = s_poison_q[w_sel];
+  assign dat_w_req_o.set    = s_set_rd[w_sel];
+  assign dat_w_req_o.way    = s_way_rd[w_sel];
+  assign dat_w_req_o.data   = s_data_rd[w_sel];
+  assign dat_w_req_o.strb   = s_full_strb_rd[w_sel] ? '1 : s_strb_rd[w_sel];
+  assign dat_w_req_o.poison = s_poison_rd[w_sel];
   assign w_fire             = dat_w_valid_o && dat_w_ready_i;
 
   // RESPONSES
@@ -245,9 +273,9 @@ module ia_pool_out #(
   logic        rsp_first;
   logic        rsp_last;
 
-  assign rsp_waiters = s_waiters_q[rsp_sel];
+  assign rsp_waiters = s_waiters_rd[rsp_sel];
   assign waiter_low  = rsp_waiters & ~(rsp_waiters - 1'b1);
-  assign rsp_first   = s_first_q[rsp_sel];
+  assign rsp_first   = s_first_rd[rsp_sel];
 
   always_comb begin
     waiter_idx = '0;
@@ -258,10 +286,10 @@ module ia_pool_out #(
 
   assign rsp_last = rsp_first ? (rsp_waiters == '0) : ((rsp_waiters & ~waiter_low) == '0);
 
-  assign rsp_next.port   = rsp_first ? s_port_q[rsp_sel] : waiter_port_i[waiter_idx];
-  assign rsp_next.tid    = rsp_first ? s_tid_q[rsp_sel] : waiter_tid_i[waiter_idx];
-  assign rsp_next.poison = s_poison_q[rsp_sel];
-  assign rsp_next.data   = s_data_q[rsp_sel];
+  assign rsp_next.port   = rsp_first ? s_port_rd[rsp_sel] : waiter_port_i[waiter_idx];
+  assign rsp_next.tid    = rsp_first ? s_tid_rd[rsp_sel] : waiter_tid_i[waiter_idx];
+  assign rsp_next.poison = s_poison_rd[rsp_sel];
+  assign rsp_next.data   = s_data_rd[rsp_sel];
   assign rsp_take        = rsp_any && (!out_valid_q || rsp_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -271,7 +299,7 @@ module ia_pool_out #(
       out_last_q  <= 1'b0;
     end else if (rsp_take) begin
       out_valid_q <= 1'b1;
-      out_idx_q   <= s_idx_q[rsp_sel];
+      out_idx_q   <= s_idx_rd[rsp_sel];
       out_last_q  <= rsp_last;
     end else if (rsp_ready_i) begin
       out_valid_q <= 1'b0;
@@ -319,10 +347,10 @@ module ia_pool_out #(
     for (int unsigned engine = 0; engine < Engines; engine++) begin
       land_client[engine]      = land_step_q[engine][1];
       land_half[engine]        = land_step_q[engine][0];
-      land_poison_kept[engine] = s_poison_q[land_slot_q[engine]][land_half[engine]] &&
+      land_poison_kept[engine] = s_poison_rd[land_slot_q[engine]][land_half[engine]] &&
                                  !(&land_strb_i[engine]);
-      land_merged[engine] = land_half[engine] ? s_data_q[land_slot_q[engine]][BeatBits+:BeatBits] :
-                                                s_data_q[land_slot_q[engine]][0+:BeatBits];
+      land_merged[engine] = land_half[engine] ? s_data_rd[land_slot_q[engine]][BeatBits+:BeatBits] :
+                                                s_data_rd[land_slot_q[engine]][0+:BeatBits];
       for (int unsigned byte_index = 0; byte_index < BeatBytes; byte_index++) begin
         if (land_strb_i[engine][byte_index]) begin
           land_merged[engine][byte_index*8+:8] = land_data_i[engine][byte_index*8+:8];
