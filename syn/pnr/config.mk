@@ -7,13 +7,14 @@ export PLATFORM        = asap7
 export SDC_FILE = $(PNR_DIR)../ia_llc.sdc
 
 # MACROS
-# Data and tag arrays, the memory interface buffers and the reorder buffers
-# of the eight client ports.
+# Data and tag arrays, the data array write entries, the memory interface
+# buffers and the reorder buffers of the eight client ports.
 PNR_MACROS = fakeram7_256x256 \
              fakeram7_256x32 \
              fakeram7_256x34 \
              fakeram7_64x256 \
              fakeram7_64x25 \
+             fakeram7_64x21 \
              fakeram_64x20
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
@@ -27,7 +28,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The 200 macros take about 195,000 um2 and the standard cells about 38,000.
+# The 210 macros take about 202,000 um2 and the standard cells about 38,000.
+# The ten write-entry macros of the data array add about 6,600 um2 to the
+# earlier trial, whose standard cell area has not been measured since.
 export DIE_AREA      = 0 0 640 640
 export CORE_AREA     = 5 5 635 635
 export PLACE_DENSITY = 0.60
