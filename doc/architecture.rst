@@ -22,32 +22,32 @@ only explains how.
 Units
 -----
 
-=================  =========  ==============================================
-Unit               Instances  Job
-=================  =========  ==============================================
-ia_fe_port         8          burst splitting, slice hash, partition lookup,
-                              AXI ID tracking, reorder buffer, B collection
-ia_fe_xbar         1          request, write-data, response and ack
-                              crossbars
-ia_slice_pipe      4          input arbitration, CAM stage, lookup, decision,
-                              tag row write, retry queue, victim choice
-ia_slice_pipe_host 4          host side of S2: directory decisions, host
-                              holds, host data, DBI, DRSP and DDAT
-ia_dir_engine      8          directory decision of one pass (two per slice)
-ia_dir_hold        4          8 host holds with back-invalidate sender
-ia_dir_hdat        4          host data beats in 8 set-aside pool entries
-ia_retry_queue     4          16 entries, age-ordered replay
-ia_part_repl       4          occupancy counters, RRIP victim choice
-ia_tag_array       4          8 banks, 768-bit rows, SECDED per entry
-ia_data_array      4          8 banks, 578-bit lines, SECDED per 64 bits
-ia_tracker         4          32 MSHRs, address and set CAM, waiters
-ia_mem_if          4          line buffer pool, AXI4 manager, data movers
-ia_host_port       1          host link credits, inbound stores, outbound
-                              arbiters
-ia_cfg             1          APB4 registers, tables, quota registers
-ia_cfg_errlog      1          error log and first-error capture
-ia_cfg_counters    1          per-partition event counters
-=================  =========  ==============================================
+===================  =========  ==============================================
+Unit                 Instances  Job
+===================  =========  ==============================================
+ia_fe_port           8          burst splitting, slice hash, partition lookup,
+                                AXI ID tracking, reorder buffer, B collection
+ia_fe_xbar           1          request, write-data, response and ack
+                                crossbars
+ia_slice_pipe        4          input arbitration, CAM stage, lookup, decision,
+                                tag row write, retry queue, victim choice
+ia_slice_pipe_host   4          host side of S2: directory decisions, host
+                                holds, host data, DBI, DRSP and DDAT
+ia_dir_engine        8          directory decision of one pass (two per slice)
+ia_dir_hold          4          8 host holds with back-invalidate sender
+ia_dir_hdat          4          host data beats in 16 set-aside pool entries
+ia_retry_queue       4          16 entries, age-ordered replay
+ia_part_repl         4          occupancy counters, RRIP victim choice
+ia_tag_array         4          8 banks, 768-bit rows, SECDED per entry
+ia_data_array        4          8 banks, 578-bit lines, SECDED per 64 bits
+ia_tracker           4          32 MSHRs, address and set CAM, waiters
+ia_mem_if            4          line buffer pool, AXI4 manager, data movers
+ia_host_port         1          host link credits, inbound stores, outbound
+                                arbiters
+ia_cfg               1          APB4 registers, tables, quota registers
+ia_cfg_errlog        1          error log and first-error capture
+ia_cfg_counters      1          per-partition event counters
+===================  =========  ==============================================
 
 Address mapping
 ---------------
@@ -365,7 +365,7 @@ Host holds
 ``ia_dir_hold`` keeps eight holds per slice. A hold locks one line against
 every pass except host writebacks and answers, which it absorbs.
 
-=======  ==================================  ===================
+=======  ==================================  ==========================
 Kind     Opened by                           Ends with
 =======  ==================================  ==========================
 Grant    GO_S or GO_E                        GOAck of the granted agent
@@ -409,8 +409,11 @@ line. Its partition is the agent's entry in the host-agent partition map.
 Host data
 ~~~~~~~~~
 
-The top eight pool entries are set aside for host data, so the pool's free
-list starts with 56 entries. ``ia_dir_hdat`` pairs each beat with a slot by
+The top 16 pool entries are set aside for host data, one per HDAT credit,
+so the pool's free list starts with 48 entries. A message holds its slot
+from its first beat until its data has been used, so a slice that kept
+fewer slots could be overrun by a link within its credits. ``ia_dir_hdat``
+pairs each beat with a slot by
 agent and line (a new pair takes a free slot) and writes it into the pool
 one cycle later. The bank of that write is kept free by blocking, one cycle
 ahead, the victim read and row merge that would otherwise write it, and by
@@ -436,8 +439,18 @@ kept through ``UNIT_KEEP``.
 
 The slice came to 21,402 flops against 19,948 for the same target on the
 design without the host side, so the host side adds 1,454 flops per slice at
-the reduced size. The estimate of the layout meets the 2,778 ps clock with
-35 ps to spare.
+the reduced size. Both counts were taken with eight host data slots and
+before the pool and data-array changes that moved flop arrays into macros.
+With those changes merged, the same target counts 18,486 flops for the
+slice with eight slots (18,885 at the full size with ``UNIT_SIZE=full``)
+and meets the 2,778 ps clock with 40 ps to spare by the estimate of the
+layout. The slice with its 16 host data slots has not been synthesized.
+
+The longest path of the host side runs from the host data input through the
+beat pairing to the pool bank that it keeps free, and from there into the
+data array's port B handshake. It meets the clock only after the
+synthesis repair steps, so it is the first path to register if the slice
+misses timing.
 
 ==========================================================  =====
 Part                                                        Flops
@@ -450,7 +463,7 @@ Pipeline registers of host passes and counter events        40
 Other units                                                 -4
 Total                                                       1,454
 ==========================================================  =====
-=======
+
 Configuration unit
 ------------------
 

@@ -234,7 +234,6 @@ module ia_pool_alloc #(
 
   // ASSERTIONS
   logic [Entries-1:0]   held;
-  logic [FreePorts-1:0] host_frees;
   bank_vec_t          lane_held [Lanes];
 
   always_comb begin
@@ -247,16 +246,19 @@ module ia_pool_alloc #(
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (cand_valid_q[slot]) held[cand_q[slot]] = 1'b1;
     end
-    for (int unsigned port = 0; port < FreePorts; port++) begin
-      host_frees[port] = HostMask[pool_free_idx_i[port]];
-    end
+  end
+
+  logic [FreePorts-1:0] host_freed;
+
+  always_comb begin
+    for (int unsigned port = 0; port < FreePorts; port++) host_freed[port] = HostMask[pool_free_idx_i[port]];
   end
 
   `IA_ASSERT(ClientShareCapped, client_count_q <= ClientCap)
   `IA_ASSERT(HostEntriesNeverFree, ((free_q | held) & HostMask) == '0)
   `IA_ASSERT(FreeNotHeld, (free_q & held) == '0)
   `IA_ASSERT(FreedWasBusy, (freed & (free_q | held)) == '0)
-  `IA_ASSERT(FreedOnce, $countones(freed) == $countones(pool_free_i & ~host_frees))
+  `IA_ASSERT(FreedOnce, $countones(freed) == $countones(pool_free_i & ~host_freed))
   `IA_ASSERT(TakeOnlyValid, (pool_take_i & ~pool_cand_valid_o) == '0)
   `IA_ASSERT(LaneTakeOnlyValid, (lane_take & ~cand_valid_q[Lanes-1:0]) == '0)
   `IA_ASSERT(LaneBanksDisjoint, (lane_held[0] & lane_held[1]) == '0)
