@@ -600,7 +600,7 @@ each test fails when its target is missed.
      - hit_latency
    * - All-hit read throughput, 8 ports
      - 3.0 lines per cycle
-     - 3.07 lines per cycle (seed 15)
+     - 3.04 lines per cycle (seed 15)
      - throughput
    * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
@@ -608,27 +608,27 @@ each test fails when its target is missed.
      - stash_rate
    * - Stash rate, ports 0 and 1, every stash evicting a dirty line
      - 0.939 lines per cycle
-     - 0.974 lines per cycle (seed 34)
+     - 0.977 lines per cycle (seed 34)
      - stash_rate_steady
    * - Stash rate, ports 0 and 1, with core reads
      - 0.939 lines per cycle
-     - 0.966 lines per cycle (seed 28), but the run is not valid because
+     - 0.968 lines per cycle (seed 28), but the run is not valid because
        core reads fall behind (see Known failures)
      - stash_rate_loaded
 
 The throughput figure is the sustained rate, from 64 cycles after the first
 beat until the first port has no read left. The whole run, ramp and tail
-included, gives 3.01. The margin is small. Other seeds gave 3.00 to 3.04
+included, gives 2.99. The margin is small. Other seeds gave 3.00 to 3.04
 before the hit data went straight into the response queue, and have not been
 run since.
 
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
 stash_rate measures mostly the filling phase, so only stash_rate_steady
-shows the rate against it. In seed 34 its window ran from cycle 31,894 to
-51,894 of the test, after 31,484 stashes (1.92 times the line count). In the
-window the memory took 0.974 line writes per cycle, AWVALID waited for
-AWREADY in 51.3% of port-cycles, and a stash took 18.8 cycles from AW to B.
+shows the rate against it. In seed 34 its window ran from cycle 36,992 to
+56,992 of the test, after 36,526 stashes (2.23 times the line count). In the
+window AWVALID waited for AWREADY in 51.2% of port-cycles, and a stash took
+17.4 cycles from AW to B.
 
 The stash target is set
 with the header partition at a 2 MiB maximum and also asks that no stash
@@ -654,12 +654,12 @@ and the third is a part of the stash target that is not enforced yet.
      - pool_bandwidth
    * - Write misses into sets of dirty lines, one port, with four ports
        reading
-     - 0.493 write lines and 0.986 read lines per cycle (seed 23)
+     - 0.493 write lines and 0.985 read lines per cycle (seed 23)
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
-     - Not measured. 90.6% of 21,296 reads hit, but 6,436 reads were
-       accepted later than 2,000 packets (up to 7,329, seed 28)
+     - Not measured. 92.0% of 21,327 reads hit, but 5,952 reads were
+       accepted later than 2,000 packets (up to 6,267, seed 28)
      - stash_rate_loaded
 
 Cover points
@@ -774,13 +774,13 @@ These tests fail against the current design and are listed in
   26 poisoned cases fail, which are all the cases with 8 and 16-byte beats
   that start inside a half. Starts on a half or line boundary pass, and so
   do all 52 clean cases, so the data of both visits is written.
-- stash_rate_loaded (seed 28): the stash rate is met at 0.966 lines per
+- stash_rate_loaded (seed 28): the stash rate is met at 0.968 lines per
   cycle, but the core reads fall behind once the cache is full and every
   stash evicts a dirty line. In the last six intervals of 2,000 cycles the
-  core ports got 1,022 to 1,232 reads accepted against 1,850 to 1,912
-  stashes, with ARVALID waiting for ARREADY in about 73% of its cycles.
-  6,436 of 21,296 reads had their AR handshake more than 2,000 packets after
-  their header's B (up to 7,329), so the hit share of 90.6% is not measured
+  core ports got 1,068 to 1,384 reads accepted against 1,815 to 1,942
+  stashes, with ARVALID waiting for ARREADY in about 72% of its cycles.
+  5,952 of 21,327 reads had their AR handshake more than 2,000 packets after
+  their header's B (up to 6,267), so the hit share of 92.0% is not measured
   under the stated condition. Counters bound into a scratch build showed the
   read burst table of the core ports full in about 91% of the cycles in which
   ARVALID waited, while a client request waited at the slice pipeline in
