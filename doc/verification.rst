@@ -835,11 +835,11 @@ each test fails when its target is missed.
      - throughput
    * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
-     - 0.990 lines per cycle (seed 27)
+     - 0.994 lines per cycle (seed 27)
      - stash_rate
    * - Stash rate, ports 0 and 1, every stash evicting a dirty line
      - 0.939 lines per cycle
-     - 0.885 lines per cycle (seed 34)
+     - 0.977 lines per cycle (seed 34)
      - stash_rate_steady
    * - Stash rate, ports 0 and 1, with core reads
      - 0.939 lines per cycle
@@ -853,8 +853,10 @@ included, gives 3.08.
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
 stash_rate measures mostly the filling phase, so only stash_rate_steady
-shows the rate against it. In seed 34 its window ran from cycle 31,644 to
-51,644 of the test, after 30,669 stashes (1.87 times the line count).
+shows the rate against it. In seed 34 its window ran from cycle 36,992 to
+56,992 of the test, after 36,526 stashes (2.23 times the line count). In the
+window AWVALID waited for AWREADY in 51.2% of port-cycles, and a stash took
+17.4 cycles from AW to B.
 
 The stash target is set with the header partition at a 2 MiB maximum and
 also asks that no stash write through for lack of resources and that 95% of
@@ -894,7 +896,7 @@ fourth is the write capacity of a client port.
      - pool_bandwidth
    * - Write misses into sets of dirty lines, one port, with four ports
        reading
-     - 0.32 write lines and 0.64 read lines per cycle (seed 23)
+     - 0.493 write lines and 0.985 read lines per cycle (seed 23)
      - dr2_write_aggressor
    * - Core reads of stashed lines that hit, each read within 2,000 packets
        of the line's arrival (target 95%)
@@ -1054,24 +1056,6 @@ Known failures
 These tests fail against the current design and are listed in
 ``dv/top/known_issues.list``.
 
-- stash_rate_steady (seed 34): with the cache full of stashed dirty lines,
-  ports 0 and 1 reach 0.885 lines per cycle against 0.939. Memory writes
-  keep pace with the stashes (0.884 per cycle), AWVALID waits for AWREADY
-  in 56% of port-cycles, and a stash takes 15.7 cycles from AW to B.
-  Variants run outside the list changed only the memory write response
-  time, 22 cycles in the test. B after 2 cycles gave 0.918 and B after 90
-  gave 0.656 (seed 34). This suggests that an eviction holds a resource
-  until its memory B, and that another limit remains with a fast memory.
-  Seed 35 gave 0.887. Probes bound into the slices of a copy found two
-  causes. The client data entry of a stash is freed only when its tracker
-  entry releases, after the victim's memory B, so the client pool share of
-  24 fills. Freeing it once the array write completes gave 0.929. The
-  single reader that moves victims from the pool to the memory W channel
-  ranks first for the pool banks in one cycle of three. Ranking it first
-  always gave 0.950 alone and 0.981 with the early free, and first in four
-  of six cycles gave 0.922. Neither change is in the design yet, because
-  the early free needs the miss path testbench's pool bookkeeping updated
-  and the ranking needs a bounded wait for the other readers.
 
 - write_stream (seed 40): ports 0 and 1 take a single-line full write every
   two cycles, but ports 2 to 7 take one every three (0.330 to 0.333 lines

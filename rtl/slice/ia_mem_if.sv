@@ -16,8 +16,8 @@ module ia_mem_if (
   output logic                                   pool_freed_o,
   input  logic                                   pool_free_i,
   input  ia_llc_pkg::pool_idx_t                  pool_free_idx_i,
-  output logic [ia_llc_pkg::PoolFreePorts-1:0]   pool_freeing_o,      // every entry freed this cycle
-  output ia_llc_pkg::pool_idx_t [ia_llc_pkg::PoolFreePorts-1:0] pool_freeing_idx_o,
+  output logic [ia_llc_pkg::PoolFreePorts-1:0]   pool_free_o,  // entries freed last cycle, for the host side
+  output ia_llc_pkg::pool_idx_t [ia_llc_pkg::PoolFreePorts-1:0] pool_free_idx_o,
 
   // host data beats, written at once; the bank of next cycle's beat is kept free
   input  logic [ia_llc_pkg::PoolBanks-1:0]       hb_next_bank_i,
@@ -152,7 +152,7 @@ module ia_mem_if (
   // POOL ALLOCATION
   // Free ports: the tracker's fill release, the two out engines and the
   // memory writer, each freeing the entry it has read for the last time.
-  localparam int unsigned FreePorts = 4;
+  localparam int unsigned FreePorts = PoolFreePorts;
 
   logic [Lanes-1:0]      lane_fire;
   logic [Lanes-1:0]      lane_last;
@@ -481,6 +481,7 @@ module ia_mem_if (
   localparam int unsigned WaitBits = $clog2(EngineWaitLimit + 1);
 
   typedef logic [$clog2(Readers)-1:0] reader_t;
+  typedef logic [$clog2(OutEngines)-1:0] engine_t;
 
   logic [Readers-1:0]      rd_req;
   pool_idx_t [Readers-1:0] rd_entry;
@@ -505,35 +506,48 @@ module ia_mem_if (
   // order of the readers in this cycle
   always_comb begin
     int unsigned place;
-    reader_t     engine;
+    engine_t     engine;
     place = 0;
     for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
-      engine = reader_t'(engine_step) ^ reader_t'(engine_turn_q);
+      engine = engine_t'(engine_step) ^ engine_t'(engine_turn_q);
       if (engine_urgent[engine]) begin
-        reader_order[place] = engine;
+        reader_order[place] = reader_t'(engine);
         place++;
       end
     end
     reader_order[place] = reader_t'(MemReader);
     place++;
     for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
-      engine = reader_t'(engine_step) ^ reader_t'(engine_turn_q);
+      engine = engine_t'(engine_step) ^ engine_t'(engine_turn_q);
       if (!engine_urgent[engine]) begin
-        reader_order[place] = engine;
+        reader_order[place] = reader_t'(engine);
         place++;
       end
     end
   end
 
+  // The order indexes views of the readers padded to the range of reader_t.
+  localparam int unsigned ReaderSpace = 1 << $bits(reader_t);
+
+  logic [ReaderSpace-1:0]      rd_req_view;
+  pool_idx_t [ReaderSpace-1:0] rd_entry_view;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ReaderSpace-1:0]      rd_gnt_view;  // the padding is never granted
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_req_view   = ReaderSpace'(rd_req);
+  assign rd_entry_view = $bits(rd_entry_view)'(rd_entry);
+  assign rd_gnt        = rd_gnt_view[Readers-1:0];
+
   always_comb begin
-    bank_taken = '0;
-    rd_gnt     = '0;
+    bank_taken  = '0;
+    rd_gnt_view = '0;
     for (int unsigned place = 0; place < Readers; place++) begin
-      if (rd_req[reader_order[place]] &&
-          reader_free[bank_of_entry(rd_entry[reader_order[place]])] &&
-          !bank_taken[bank_of_entry(rd_entry[reader_order[place]])]) begin
-        rd_gnt[reader_order[place]] = 1'b1;
-        bank_taken[bank_of_entry(rd_entry[reader_order[place]])] = 1'b1;
+      if (rd_req_view[reader_order[place]] &&
+          reader_free[bank_of_entry(rd_entry_view[reader_order[place]])] &&
+          !bank_taken[bank_of_entry(rd_entry_view[reader_order[place]])]) begin
+        rd_gnt_view[reader_order[place]] = 1'b1;
+        bank_taken[bank_of_entry(rd_entry_view[reader_order[place]])] = 1'b1;
       end
     end
   end
@@ -806,9 +820,23 @@ module ia_mem_if (
   assign free_req = {mwr_free, out_free, pool_free_i};
   assign free_idx = {mwj_entry_q, out_free_idx, pool_free_idx_i};
 
-  // The host side frees its own entries when it sees them go.
-  assign pool_freeing_o     = free_req;
-  assign pool_freeing_idx_o = free_idx;
+  // The host side hears of a free one cycle late, which keeps the reader
+  // arbitration off its release logic. A late release only delays a slot.
+  logic [FreePorts-1:0]      free_req_q;
+  pool_idx_t [FreePorts-1:0] free_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_req_q <= '0;
+      free_idx_q <= '0;
+    end else begin
+      free_req_q <= free_req;
+      free_idx_q <= free_idx;
+    end
+  end
+
+  assign pool_free_o     = free_req_q;
+  assign pool_free_idx_o = free_idx_q;
 
   // WRITE RESPONSES
   assign mem_b_ready_o = live_q;

@@ -248,8 +248,8 @@ module ia_miss_path #(
     .pool_freed_o       (pool_freed_o),
     .pool_free_i        (pool_free),
     .pool_free_idx_i    (pool_free_idx),
-    .pool_freeing_o     (pool_free_o),
-    .pool_freeing_idx_o (pool_free_idx_o),
+    .pool_free_o        (pool_free_o),
+    .pool_free_idx_o    (pool_free_idx_o),
     .hb_next_bank_i     (hb_next_bank_i),
     .hb_valid_i         (hb_valid_i),
     .hb_entry_i         (hb_entry_i),
@@ -323,7 +323,6 @@ module ia_miss_path #(
     .mem_r_i            (mem_r_i),
     .err_o              (err_o)
   );
-
 
   // Address bits above the physical width are driven as zero.
   always_comb begin

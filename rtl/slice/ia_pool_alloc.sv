@@ -233,7 +233,7 @@ module ia_pool_alloc #(
   assign pool_freed_o      = freed_q;
 
   // ASSERTIONS
-  logic [Entries-1:0] held;
+  logic [Entries-1:0]   held;
   bank_vec_t          lane_held [Lanes];
 
   always_comb begin
