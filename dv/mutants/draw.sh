@@ -5,16 +5,18 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 seed=intarsia
 class=any
-while getopts "s:c:" option; do
+pattern=""
+while getopts "s:c:p:" option; do
   case $option in
     s) seed=$OPTARG ;;
     c) class=$OPTARG ;;
-    *) echo "usage: $0 [-s SEED] [-c control|data] COUNT UNIT..." >&2; exit 2 ;;
+    p) pattern=$OPTARG ;;
+    *) echo "usage: $0 [-s SEED] [-c control|data] [-p FILE_NAME_PART] COUNT UNIT..." >&2; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 if [[ $# -lt 2 ]]; then
-  echo "usage: $0 [-s SEED] [-c control|data] COUNT UNIT..." >&2
+  echo "usage: $0 [-s SEED] [-c control|data] [-p FILE_NAME_PART] COUNT UNIT..." >&2
   exit 2
 fi
 count=$1
@@ -95,7 +97,8 @@ for unit in "$@"; do
     echo "draw: no unit rtl/$unit" >&2
     exit 2
   fi
-  for file in $(find "rtl/$unit" -name '*.sv' | sort); do
+  # -p keeps the files of one part of a unit, for a draw over new logic only
+  for file in $(find "rtl/$unit" -name "*${pattern}*.sv" | sort); do
     awk -v unit="$unit" -v file="$file" "$operators"'
       /^[ \t]*`ifndef SYNTHESIS/ { skip_sim = 1 }
       skip_sim && /^[ \t]*`(endif|else)/ { skip_sim = 0; next }
