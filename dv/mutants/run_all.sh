@@ -16,14 +16,7 @@ time_limit=${MUTANT_TIME_LIMIT:-600}
 wanted=" $* "
 
 mkdir -p "$scratch"
-killed=0
-survived=0
-waived=0
-proved_equal=0
-known_survived=0
-not_built=0
-gone=0
-undecided=0
+jobs=${MUTANT_JOBS:-$(nproc)}
 
 suite_command() {
   awk -v name="$1" '$1 == name { $1 = ""; $2 = ""; sub(/^  */, ""); print; exit }' "$suite"
@@ -35,10 +28,12 @@ trim() {
   printf '%s' "${text%"${text##*[! ]}"}"
 }
 
-while IFS=$'\t' read -r id unit class file line old new test; do
-  [[ $id == id ]] && continue
-  [[ $wanted != "  " && $wanted != *" $id "* ]] && continue
-  copy=$scratch/$id
+# ONE ROW
+# Each row runs in its own copy and writes its verdict line and result word
+# to files of its own, so rows can run side by side.
+run_row() {
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy=$scratch/$id current matches indent command log status result top_test top_seed
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && tar -cf - rtl dv sw) | tar -C "$copy" -xf -
@@ -50,9 +45,9 @@ while IFS=$'\t' read -r id unit class file line old new test; do
     matches=$(awk -v want="$old" '{ t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t)
                                     if (t == want) print NR }' "$copy/$file")
     if [[ $(wc -w <<<"$matches") -ne 1 ]]; then
-      echo "$id line-gone  $file:$line"
-      gone=$((gone + 1))
-      continue
+      echo "$id line-gone  $file:$line" >"$copy.verdict"
+      echo gone >"$copy.result"
+      return
     fi
     line=$matches
   fi
@@ -74,9 +69,9 @@ while IFS=$'\t' read -r id unit class file line old new test; do
     command=$(suite_command "$test")
   fi
   if [[ -z $command ]]; then
-    echo "$id undecided  no suite entry named $test"
-    undecided=$((undecided + 1))
-    continue
+    echo "$id undecided  no suite entry named $test" >"$copy.verdict"
+    echo undecided >"$copy.result"
+    return
   fi
   log=$copy/mutant.log
   (cd "$copy" && timeout "$time_limit" bash -c "$command") >"$log" 2>&1
@@ -85,32 +80,66 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   if [[ $status -eq 0 ]] && grep -q "TEST PASSED" "$log"; then
     if [[ -f $proved ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$proved"; then
       result=proved-equal
-      proved_equal=$((proved_equal + 1))
     elif [[ -f $waivers ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
       result=waived
-      waived=$((waived + 1))
     elif [[ -f $known ]] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$known"; then
       result=survived-known
-      known_survived=$((known_survived + 1))
     else
       result=SURVIVED
-      survived=$((survived + 1))
     fi
   elif [[ $status -eq 124 ]]; then
     result=undecided-timeout
-    undecided=$((undecided + 1))
   elif grep -qE '^[^ ]+:[0-9]+(:[0-9]+)?: error:' "$log"; then
     result=not-built
-    not_built=$((not_built + 1))
   elif grep -qE 'TEST FAILED|^ERROR: |^FATAL: |[Aa]ssertion|watchdog|mismatch' "$log"; then
     result=killed
-    killed=$((killed + 1))
   else
     result=undecided
-    undecided=$((undecided + 1))
   fi
-  printf '%s %-18s %-8s %s:%s by %s\n' "$id" "$result" "$class" "$file" "$line" "$test"
+  printf '%s %-18s %-8s %s:%s by %s\n' "$id" "$result" "$class" "$file" "$line" "$test" >"$copy.verdict"
+  echo "$result" >"$copy.result"
+}
+
+# ALL ROWS
+ids=()
+while IFS=$'\t' read -r id unit class file line old new test; do
+  [[ $id == id ]] && continue
+  [[ $wanted != "  " && $wanted != *" $id "* ]] && continue
+  ids+=("$id")
+  rm -f "$scratch/$id.verdict" "$scratch/$id.result"
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  run_row "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" &
 done <"$table"
+wait
+
+killed=0
+survived=0
+waived=0
+proved_equal=0
+known_survived=0
+not_built=0
+gone=0
+undecided=0
+for id in "${ids[@]}"; do
+  if [[ ! -f $scratch/$id.result ]]; then
+    echo "$id undecided  the row left no verdict"
+    undecided=$((undecided + 1))
+    continue
+  fi
+  cat "$scratch/$id.verdict"
+  case $(cat "$scratch/$id.result") in
+    killed) killed=$((killed + 1)) ;;
+    proved-equal) proved_equal=$((proved_equal + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    survived-known) known_survived=$((known_survived + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
+    not-built) not_built=$((not_built + 1)) ;;
+    gone) gone=$((gone + 1)) ;;
+    *) undecided=$((undecided + 1)) ;;
+  esac
+done
 
 echo "mutants: $killed killed, $survived survived, $known_survived known survivors (listed as known issues), $proved_equal proved equivalent, $waived waived, $not_built not built, $gone line gone, $undecided undecided"
 [[ $survived -eq 0 && $undecided -eq 0 && $gone -eq 0 ]]
