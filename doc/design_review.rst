@@ -32,7 +32,9 @@ case file for the top-level testbench, which runs them as the
 ``host_case_*`` tests.
 
 Where a test is marked not yet written, the unit it needs is not built, and
-the case stays open until that test exists and passes.
+the case stays open until that test exists and passes. In the last ``make
+test`` run on the merged tree, every unit and top-level test named below
+passes except ``stash_rate_loaded`` (DR5).
 
 .. list-table::
    :header-rows: 1
@@ -105,12 +107,14 @@ the case stays open until that test exists and passes.
        in the set). Top-level tests ``stash_wt_reasons`` (each reason forced,
        and a stash at the maximum beside its partition's line replaces it)
        and ``stash_no_fallback`` (stashes behind full trackers and pools wait
-       and none reaches memory). Both fail on their counter checks until the
-       write-through counters are built. Top-level test
+       and none reaches memory), which both pass. Top-level test
        ``stash_rate_loaded`` sets the header partition's maximum to four
-       lines a set, as 2 MiB is in the full build, and is a known issue,
-       because core reads fall behind the 2,000-packet window, so the hit
-       share is not judged under the stated condition.
+       lines a set, as 2 MiB is in the full build. With the maximum
+       enforced it reaches 0.926 lines per cycle and 79.7% hits and is a
+       known issue, so the case stays open. By reasoning, not yet by a
+       probe, the partition at its maximum replaces only its own lines, and
+       RRIP then evicts its newest unread headers first, because a hit sets
+       re-reference value 0 while a stash enters at 1.
    * - DR6
      - high
      - A double-bit tag error cancels and replays the pass, the row cannot be
@@ -145,7 +149,8 @@ the case stays open until that test exists and passes.
        while memory is still stale.
      - When the walk ends the slice takes a snapshot of its busy tracker and
        write-back entries and reports done only after they have drained.
-     - Not yet written (maintenance walker not built).
+     - Not yet written. It waits for the maintenance walker, which is not
+       built.
    * - DR9
      - high
      - Every unlocked way of a set belongs to a partition at or below its
@@ -158,8 +163,9 @@ the case stays open until that test exists and passes.
      - Unit test ``part_repl`` (a host request whose usable ways are all
        protected takes the best of them and raises the override, a client
        request in the same set does not). Top-level test
-       ``quota_override``, whose client half passes and whose host half
-       fails until host requests reach the slice pipeline.
+       ``quota_override`` (a client read and write are refused the set, a
+       host request takes a protected way and the override counter rises),
+       which passes.
    * - DR10
      - high
      - A single-ported pool is touched four times per stash beat (ingress,
@@ -170,12 +176,10 @@ the case stays open until that test exists and passes.
        banks, and allocation steers to a free bank.
      - Unit tests ``miss_path`` (pool bank steering) and ``miss_throughput``
        (0.500 read misses per cycle per slice). Top-level test
-       ``pool_bandwidth``, which fails at 0.255 per slice against 0.5 and is
-       listed as a known issue. The limit is not the pool. Each client port
-       holds eight read bursts, which live about 66 cycles, so single-line
-       reads reach 0.125 lines per cycle per port. A copy with 32 bursts per
-       port reached 0.485 per slice, which passes the test's 5% margin, but
-       its burst table in flops exceeds the front end's budget.
+       ``pool_bandwidth`` passes at 0.483 to 0.485 read misses per cycle per
+       slice against 0.5 offered. It first failed at 0.255, because each
+       client port held only eight read bursts. The ports now have 64
+       reorder slots with the burst queue in a RAM macro.
    * - DR11
      - high
      - Quotas checked per slice against a quarter of the quota make stashes
@@ -202,9 +206,10 @@ the case stays open until that test exists and passes.
      - Write beats stream into the slice pools, read lines go straight into
        reorder buffers in RAM macros with one bypass beat register, and wide
        counters are central registers fed by narrow increments.
-     - ``make synth``, full build: 19,916 flops outside macros per slice and
-       19,697 for the front end, host port and configuration unit, against
-       20,000 each.
+     - ``make synth``, full build of the merged tree: 18,882 flops outside
+       macros per slice against 20,000, and 20,193 for the front end, host
+       port and configuration unit against the plan's budget of 20,000,
+       which is missed. The case stays open for that group.
    * - DR13
      - medium
      - The 256 KiB build that is placed and routed has 256 sets, a 24-bit tag
@@ -277,14 +282,14 @@ the case stays open until that test exists and passes.
      - Every slice has two write-data lanes, so it accepts beats from both
        stash ports in the same cycle, and the pool entries of the two lanes
        are steered to different banks.
-     - Top-level tests ``stash_rate`` and ``stash_rate_loaded`` in ``make
+     - Top-level tests ``stash_rate`` and ``stash_rate_steady`` in ``make
        test``, which first failed at 0.645 lines per cycle because each port
-       held only four bursts awaiting B. With 16 on the stash ports and a
-       queue of four line requests they measure 0.988 lines per cycle, and
-       0.959 with cores reading the headers on ports 4 to 7. In steady
-       state, with every stash evicting a dirty line, ``stash_rate_steady``
-       fails at 0.885 and is listed as a known issue. Unit test
-       ``miss_path`` (lane bank steering).
+       held only four bursts awaiting B. With 16 bursts awaiting B per port
+       they pass at 0.994 lines per cycle while the cache fills and 0.977 in
+       steady state, with every stash evicting a dirty line.
+       ``stash_rate_loaded``, with cores reading the headers on ports 4 to 7
+       and the header partition at its maximum, fails at 0.926 (see DR5).
+       Unit test ``miss_path`` (lane bank steering).
    * - R2-4, F4
      - high
      - Host credits granted just after reset are lost, because the block's

@@ -417,11 +417,10 @@ allowed, and the checker must accept either.
        follow the slice order
    * - A client write or stash to a line that host agents hold
      - All sharers are back-invalidated before the write is performed, and
-       dirty data returned by the host is merged under it (directory engine,
-       not yet built)
+       dirty data returned by the host is merged under it
    * - A client read of a line that a host agent owns
      - The owner is downgraded with BISnpData first, and the read returns the
-       host's data (directory engine, not yet built)
+       host's data
    * - Reads of poisoned data
      - SLVERR on each beat from a poisoned half, see Errors
    * - A memory error on a line
@@ -433,13 +432,12 @@ allowed, and the checker must accept either.
      - Order free, with one writer at a time. Either the write is performed
        first and GO_E carries its data, or the grant comes first and the
        write back-invalidates the agent and is merged over the host's dirty
-       data (directory engine, not yet built)
+       data
    * - A back-invalidate or an eviction crossing a host writeback of the
        same line
      - The writeback is absorbed by the transaction that sent the
        back-invalidate, or by the eviction, and answered with WbCmp. The
-       agent then answers the held back-invalidate with RspI (directory
-       engine, not yet built)
+       agent then answers the held back-invalidate with RspI
    * - A miss in the set of a line that an older access still uses (a
        grant on its way to a host agent, a partial-write merge, a fill)
      - The miss never evicts that line. It takes another way or, with none
@@ -1229,9 +1227,6 @@ Unit Name       Events
 2    FE         ECC events of the reorder buffers of the client ports
 ==== ========== ==================================================
 
-Until the host port's own source is connected, its events arrive as those of
-slice 0, source 3.
-
 Each event carries one of these kinds. The kind is the bit position in
 ERR_STATUS and ERR_IRQ_EN and the index of ERR_COUNT.
 
@@ -1444,8 +1439,7 @@ After the block leaves reset:
   SetsPerSlice/8 + 16 cycles after ``rst_ni`` rises. A client that raises a
   valid in the first cycle after reset holds it, as AXI4 requires, and the
   transfer is accepted in the first cycle in which the ready is high.
-- The host port raises ``host_link_ready_o`` only after initialization. In
-  this version it stays low.
+- The host port raises ``host_link_ready_o`` only after initialization.
 - The cache starts empty. All ways are invalid, the occupancy counters are
   zero, the error-set tables are empty and disabled ways are enabled again.
 
@@ -1488,14 +1482,11 @@ maximum keeps its number of lines in each set, so a stash to a set that holds
 none of its lines writes through. At a 2 MiB maximum (about four lines per
 set) such write-throughs stay near 2%.
 
-Of the stash target, ``make test`` measures the rate and prints the share of
-core reads that hit. The fallback condition needs the stash write-through
-counters, which are not built, so the hit share is not yet judged. The
-victim partition target is not measured by ``make test`` in this version.
+The victim partition target needs the full build and a long run, so it is
+measured by ``make victim-partition`` outside CI.
 
 Not built in this version
 -------------------------
 
-- The host directory engine. The host port stays silent as described above.
 - Maintenance operations (clean and invalidate by address range or by
   partition). Their register window stays reserved.

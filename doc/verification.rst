@@ -656,9 +656,10 @@ test checks of the log is given in its row of the test tables.
 
 error_buffers reads the kinds of buffer errors from the register header. With
 kinds 10 and 11 there, pool and reorder buffer errors must be logged as
-ErrBufCorr and ErrBufUncorr, the reorder buffers through the front end. Without
-them, pool errors must be data errors and reorder buffer errors must not be
-logged, as the interface specification says in Data errors and poison.
+ErrBufCorr and ErrBufUncorr, the reorder buffers through the front end, as
+the interface specification says in Data errors and poison. Without them,
+pool errors must be data errors and reorder buffer errors must not be
+logged, which is how the block behaved before the buffer kinds existed.
 
 Host coherence tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -675,10 +676,9 @@ ErrHostProto and ErrOrphanWb must read zero unless the test provokes them.
 The four case files of the protocol models are run by a small interpreter
 of their statements. The arbiter cycle that a statement names is not
 visible at the pins, so each sweep is widened by four cycles at both ends.
-The only-way setup has no quota unit to lean on, so it leaves the named
-line the only usable way of its set by disabling the other fifteen ways
-with double-bit tag errors, one way at a time, and then clears the
-error-set table and the error log.
+The only-way setup leaves the named line the only usable way of its set by
+disabling the other fifteen ways with double-bit tag errors, one way at a
+time, and then clears the error-set table and the error log.
 
 .. list-table::
    :header-rows: 1
@@ -776,7 +776,7 @@ error-set table and the error log.
      - 61
      - Eight data-carrying messages to one slice (DirtyEvicts and RspIFwdM)
        with every second beat held back 60 to 140 cycles, the most that the
-       slice keeps open
+       link model keeps half-sent in the other host tests
    * - host_hdat_sixteen
      - 62
      - The same with sixteen open messages, within the HDAT credits
@@ -815,7 +815,9 @@ Measured targets
 ----------------
 
 The targets below are measured by ``make test`` in the reduced build, and
-each test fails when its target is missed.
+each test fails when its target is missed. The figures come from the last
+run of ``make test`` on the merged tree, with the host port, the directory
+engine, the quota unit and the stash engine in place.
 
 .. list-table::
    :header-rows: 1
@@ -831,7 +833,7 @@ each test fails when its target is missed.
      - hit_latency
    * - All-hit read throughput, 8 ports
      - 3.0 lines per cycle
-     - 3.13 lines per cycle (seed 15)
+     - 3.08 lines per cycle (seed 15)
      - throughput
    * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
@@ -841,14 +843,21 @@ each test fails when its target is missed.
      - 0.939 lines per cycle
      - 0.977 lines per cycle (seed 34)
      - stash_rate_steady
-   * - Stash rate, ports 0 and 1, with core reads
+   * - Stash rate, ports 0 and 1, with core reads and the header partition
+       at its maximum
      - 0.939 lines per cycle
-     - 0.963 lines per cycle (seed 28)
+     - 0.926 lines per cycle (seed 28), missed
+     - stash_rate_loaded
+   * - Core reads of stashed lines that hit, each read within 2,000 packets
+       of the line's arrival
+     - 95%
+     - 79.7% of 20,488 reads, every AR within 1,911 packets of its header's
+       B (seed 28), missed
      - stash_rate_loaded
 
-The throughput figure is the sustained rate, from 64 cycles after the first
-beat until the first port has no read left. The whole run, ramp and tail
-included, gives 3.08.
+The throughput figure is the sustained rate over 1,932 cycles, from 64
+cycles after the first beat until the first port has no read left. The whole
+run of 6,400 lines, ramp and tail included, gives 2.97.
 
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
@@ -867,19 +876,17 @@ header lines a set holds. It fails below 95% hits and on any write-through of
 the header partition with no eligible way. The counters have no reason for a
 lack of resources, because the specification allows none, so a stash that
 fell back would show as a core read miss or as a write-through with no
-eligible way. Until the quota unit is built the maximum is written but not
-enforced.
+eligible way. The quota unit now enforces the maximum, and with it in force
+the test misses both the rate and the hit share (see Known failures).
 
 The victim partition target takes the full build and streams 524,288 write
 misses, far past the time a CI test may take, so ``make victim-partition``
 runs it outside CI from its own list, ``dv/top/tests_victim.list``. It has
-not produced a figure in this version, because the quota unit is not
-built.
+not produced a figure yet.
 
-More figures are printed by their tests. Of the four below, pool_bandwidth
-and write_stream fail on their figures. The first two are not targets of the
-interface specification, the third is a part of the stash target, and the
-fourth is the write capacity of a client port.
+More figures are printed by their tests. Of the three below, write_stream
+fails on its figure. The first two are not targets of the interface
+specification, and the third is the write capacity of a client port.
 
 .. list-table::
    :header-rows: 1
@@ -890,24 +897,45 @@ fourth is the write capacity of a client port.
      - Test
    * - Read misses per slice, offered at 0.5 lines per cycle with 45-cycle
        memory (the tracker is sized for this rate)
-     - 0.483 to 0.484 lines per cycle against 0.500 offered, about 22.5
+     - 0.483 to 0.485 lines per cycle against 0.500 offered, 22.3 to 22.4
        reads outstanding at memory, 517 of 12,000 reads still queued when
        the offer ends (seed 24)
      - pool_bandwidth
    * - Write misses into sets of dirty lines, one port, with four ports
        reading
-     - 0.493 write lines and 0.985 read lines per cycle (seed 23)
+     - 0.492 write lines and 0.983 read lines per cycle (seed 23)
      - dr2_write_aggressor
-   * - Core reads of stashed lines that hit, each read within 2,000 packets
-       of the line's arrival (target 95%)
-     - 96.2% of 21,228 reads hit, every AR within 1,913 packets of its
-       header's B (seed 28)
-     - stash_rate_loaded
    * - Single-line full writes accepted per port, slices with room (one every
        two cycles required)
-     - Alone, 0.500 lines per cycle on ports 0 and 1 and 0.330 to 0.333 on
-       ports 2 to 7. All eight ports together, 0.25 to 0.33 (seed 40)
+     - Alone, 0.500 lines per cycle on every port. All eight ports together,
+       0.227 to 0.265 (seed 40)
      - write_stream
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` was run on the full build of the merged tree. Flops are
+counted outside the RAM macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Measure
+     - Limit
+     - Measured
+   * - Flops per slice
+     - 20,000
+     - 18,882
+   * - Flops of the front end, host port and configuration unit together
+     - 20,000 (plan budget)
+     - 20,193, missed by 193
+   * - Worst setup slack at 360 MHz
+     - 0 ps
+     - +39.5 ps, synthesis estimate
+
+Layout (``make pnr``) was not rerun on the merged tree, so there is no
+post-route timing or area for it.
 
 Front-end unit testbench
 ------------------------
@@ -957,8 +985,7 @@ They are reported and do not gate yet. The names are in
   bursts over several lines and across a 4 KB boundary, aliased address bits.
 - Exclusive accesses, direct partitions, stashes on ports 0 and 1 and the
   stash bit on other ports, write beats with no strobe, W before AW.
-- R and B stalled by the client, reads completed out of issue order across
-  IDs, SLVERR beats.
+- R and B stalled by the client, SLVERR beats.
 - Memory reads completed out of order, memory W before AW, each kind of
   injected memory error, WUSER poison written.
 - Reset, interrupt raised, host link ready.
@@ -982,9 +1009,10 @@ Memory W before AW is hit in rand_mix and wb_then_read, where the memory
 model holds AWREADY low at random while WREADY is high, and the block then
 hands over write data before the address of the same write.
 
-Reads completed out of issue order across IDs cannot be hit any more. Each
-port serves its read bursts in AR order, which the specification allows, so
-``client.read_reordered_across_ids`` stays at zero and is reported as missed.
+The last ``make test`` run hit 100 of its 101 points. The one missed,
+``client.read_reordered_across_ids``, can no longer be hit, because each
+port now serves its read bursts in AR order, which the specification allows.
+It has been taken off the list.
 
 Writes completed out of issue order across IDs are no longer a cover point.
 The block answers the writes of a port in AW order, which the specification
@@ -1001,8 +1029,13 @@ Line and branch coverage
 user coverage, runs the whole test list, merges the results and reports
 them per unit folder of ``rtl/``, counting each point once per source
 position. It is not part of CI and takes about 40 minutes on a loaded
-eight-core machine, most of it compiling the full build. The last run gave
-the figures below. No exclusion is made.
+eight-core machine, most of it compiling the full build. No exclusion is
+made.
+
+Coverage was not re-measured after the host port, the directory engine, the
+quota unit, the stash engine and the front end and data path changes were
+merged. The figures below come from the last run before that merge. They
+leave out the new units and predate the host and quota tests that now pass.
 
 .. list-table::
    :header-rows: 1
@@ -1041,68 +1074,67 @@ wrapper and the matrix function of the SECDED encoder, which run only at
 elaboration. Verilator 5.052 never counts the taken branch of an early
 ``return`` inside a function (seen on a small module), which accounts for
 four branch misses in the crossbar, the data array and the RAM wrapper's
-backdoor. The real gaps are unexpected host messages (``ErrHostProto``),
-a saturating error counter, ``ERR_IRQ_EN`` writes and partial ``CTRL``
-writes, a correctable error on a write-back read-out, a client pass that
-finds its line pending, RRPV saturation, a victim from a partition over its
-maximum (needs the quota unit), the FIFO clear and the reset synchronizer's
-test mode (both tied off), and the cover properties of the data array's read
-and write waits, the reorder buffer's corrected beat and parity starvation,
-and the configuration unit's clear-meets-event cases.
+backdoor. The real gaps of that run are unexpected host messages
+(``ErrHostProto``), a saturating error counter, ``ERR_IRQ_EN`` writes and
+partial ``CTRL`` writes, a correctable error on a write-back read-out, a
+client pass that finds its line pending, RRPV saturation, a victim from a
+partition over its maximum (the quota unit was not merged then), the FIFO
+clear and the reset synchronizer's test mode (both tied off), and the cover
+properties of the data array's read and write waits, the reorder buffer's
+corrected beat and parity starvation, and the configuration unit's
+clear-meets-event cases.
 
 Known failures
 --------------
 
-These tests fail against the current design and are listed in
-``dv/top/known_issues.list``.
+These tests fail against the merged design and are listed in
+``dv/top/known_issues.list``, so they do not fail the run. stash_rate_loaded
+was added to the list after the last ``make test``, which therefore
+reported 88 passed and 1 failed (stash_rate_loaded), with the other five
+failing as known issues.
 
-
-- write_stream (seed 40): ports 0 and 1 take a single-line full write every
-  two cycles, but ports 2 to 7 take one every three (0.330 to 0.333 lines
-  per cycle alone). The front end keeps four bursts in the B queue of these
-  ports, against 16 on the stash ports. With all eight ports streaming,
-  every port gets 0.25 to 0.33.
+- stash_rate_loaded (seed 28): with the header partition held at its
+  maximum of four lines a set, ports 0 and 1 reach 0.926 lines per cycle
+  against 0.939, and 79.7% of the core reads hit against 95%. We believe
+  the cause is replacement at the maximum, found by reasoning and not yet
+  confirmed by a probe. A partition at its maximum replaces only its own
+  lines in a set, and a core read sets the line it hits to re-reference
+  value 0 while a new stash enters at 1, so RRIP evicts the newest headers,
+  which no core has read yet, ahead of the ones already read. The run
+  stopped at the first error, so the write-through counters it prints
+  afterwards (zero of both reasons) were not read and are not a result.
+- write_stream (seed 40): every port alone takes a single-line full write
+  every two cycles (0.500 lines per cycle), but with all eight ports
+  streaming together each gets 0.227 to 0.265 against 0.5. The
+  specification does not say what write rate the slices take together, and
+  the cause has not been probed.
+- error_buffers (seed 41): the register header and the specification give
+  buffer errors kinds 10 and 11, but pool errors are still logged as
+  ErrDataCorr and ErrDataUncorr, and captured with those kinds. The reorder
+  buffer cases count one event of each buffer kind, yet the same check
+  reads their ERR_STATUS bits as clear. The second symptom has not been
+  probed. The data, the poison and every reorder buffer beat (corrected or
+  answered SLVERR) are as required.
 - part_counters (seed 42): OCC of every partition and every miss counter
-  equal the model, but each partition counts fewer hits. A probe showed why: a FIXED read of four
-  beats to a missing line counted one miss and no hit, and two reads of one
-  missing line in the same cycle counted one miss. An access that meets its
-  line pending a fill is counted as neither, while the specification makes
-  every line access (each beat of a FIXED burst) a hit or a miss. Without
-  FIXED bursts the same run matched exactly.
-- quota_lower, quota_guard, quota_override and stash_wt_reasons (seeds 43,
-  44, 45 and 46): the quota registers are written, but the quota unit is not
-  built, so nothing enforces them. The lowered partition grows to 1,088
-  lines against 1,000, the protected partition falls to zero, a client miss
-  takes protected ways, and a stash at its maximum allocates.
-  stash_no_fallback (seed 47) passes, as nothing writes through without
-  the quota unit either.
-- error_buffers (seed 41): the register header now has the buffer error
-  kinds 10 and 11, but a pool error is still logged as ErrDataCorr or
-  ErrDataUncorr and a reorder buffer error is not logged, which is what the
-  specification's Data errors and poison section still says. Its Error log
-  table gives kinds 10 and 11 to both buffers. The data, the poison, the
-  count of the logged kind and the capture of the pool cases are as
-  required, and every reorder buffer beat is corrected or answered SLVERR.
-- host_hdat_interleave (seed 61): the link model keeps at most eight
-  messages per slice with one beat sent and the other held back, yet the
-  slice drops one beat and logs ErrHostProto, and the RspIFwdM it belongs
-  to never completes, so the client write behind it hangs. The slice keeps
-  a message's beats until the message is processed, which the link cannot
-  see, and a forwarding answer gets no reply that would tell it.
-- host_hdat_sixteen (seed 62): sixteen data-carrying host messages to
-  slice 0 (eight DirtyEvicts and eight RspIFwdM), each with its second beat
-  sent 60 cycles after its first, which the credits allow. The slice drops
-  the ninth to sixteenth first beats and logs them as ErrHostProto (8), as
-  the specification now states for a ninth open message. It returns no
-  HDAT credit for the dropped beats either, so no second beat can be sent
-  and all sixteen messages hang, with the client writes behind them. The
-  limit is stated as a behaviour of the block, not as a rule for the link,
-  so a link within its credits can stop the slice. The link model keeps to
-  eight half-sent messages per slice in every other test.
-- tag_multi_uncorr (seed 60): two entries of one tag row damaged at once
-  are both disabled, but one ErrTagUncorr is logged and the partition
-  counter falls by one, so the counters no longer match a recount. The
-  only-way setup of the host tests therefore damages one entry at a time.
+  equal the model, but each partition counts fewer hits (324 against 355
+  for partition 0). A probe before the merge showed why: a FIXED read of
+  four beats to a missing line counted one miss and no hit, and two reads of
+  one missing line in the same cycle counted one miss. An access that meets
+  its line pending a fill is counted as neither, while the specification
+  makes every line access (each beat of a FIXED burst) a hit or a miss.
+  Without FIXED bursts the same run matched exactly.
+- tag_multi_uncorr (seed 60): two entries of one tag row damaged at once are
+  both disabled, but one ErrTagUncorr is logged and the partition counter
+  falls by one, so the counters no longer match a recount. The only-way
+  setup of the host tests therefore damages one entry at a time.
+- host_hdat_sixteen (seed 62): sixteen data-carrying host messages to slice 0
+  (eight DirtyEvicts and eight RspIFwdM), each with its second beat held back
+  60 cycles, which the HDAT credits allow. No beat is dropped and nothing is
+  logged, but none of the sixteen completes, and the first DirtyEvict has
+  no WbCmp 8,000 cycles later. At the time-out the link model holds no HDAT
+  credit and has the sixteen second beats queued, so the block has returned
+  no credit for the first beats it stored. The cause has not been probed.
+  host_hdat_interleave, with eight such messages, passes.
 
 Not yet tested
 --------------
@@ -1117,8 +1149,10 @@ Not yet tested
   own, and the host-agent partition map is left at its reset value.
 - The host checks were shown to fail only with the deliberate test bugs of
   the harness below, not with faults planted in the design.
-- Maintenance operations wait for their unit. The quota tests are written
-  and fail until the quota unit is built.
+- Maintenance operations, and the DR8 drain rule that goes with them, wait
+  for the maintenance walker, which is not built.
+- The victim partition target has not produced a figure yet (see Measured
+  targets).
 - Errors that meet traffic to the same set are not injected. Buffer errors
   are injected into rows at rest only: a victim in the pool as soon as it
   appears there and read data waiting in a reorder buffer. The write-data
