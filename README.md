@@ -11,19 +11,22 @@ and an APB4 configuration port complete the block.
         |
  +------v-----------------------------------------------------------+
  | ia_fe: 8 port engines (burst split, slice hash, partition,       |
- |        ID tracking, 32-line reorder buffers) + crossbars         |
+ |        64-burst read queue in RAM, 64-line reorder buffers)      |
+ |        + crossbars                                               |
  +---+--------------+--------------+--------------+-----------------+
      |              |              |              |
  +---v----+    +----v---+    +-----v--+    +------v-+    ia_host_port
  |slice 0 |    |slice 1 |    |slice 2 |    |slice 3 | <- host channels
- | pipe,  |    |        |    |        |    |        |    (held closed)
- | tags,  |    |        |    |        |    |        |
- | data,  |    |        |    |        |    |        |    ia_cfg <- APB4
- | MSHRs, |    |        |    |        |    |        |    tables, logs,
- | pool   |    |        |    |        |    |        |    interrupt
- +---+----+    +----+---+    +----+---+    +----+---+
-     |              |             |             |
-  memory AXI4 x4 (one per slice)
+ | pipe,  |    |        |    |        |    |        |    (credited, 8
+ | dir    |    |        |    |        |    |        |    host agents)
+ | engine,|    |        |    |        |    |        |
+ | tags,  |    |        |    |        |    |        |    ia_cfg <- APB4
+ | data,  |    |        |    |        |    |        |    tables, quotas,
+ | MSHRs, |    |        |    |        |    |        |    counters, logs
+ | pool   |    |        |    |        |    |        |
+ +---+----+    +----+---+    +----+---+    +----+---+    ia_quota: totals
+     |              |             |             |        and flags to
+  memory AXI4 x4 (one per slice)                          every slice
 ```
 
 The specification is `doc/interface.rst`, the microarchitecture
@@ -42,6 +45,7 @@ make synth     # synthesis of the full build, flop counts and slack (outside CI)
 make pnr       # place and route of one slice at 256 KiB with the front end (outside CI)
 make coverage  # line and branch coverage under Verilator (outside CI)
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch (outside CI)
+make victim-partition  # victim partition target on the full build (outside CI, hours)
 ```
 
 The team's simulator, synthesis and structural-check commands are defined in
@@ -58,131 +62,157 @@ most tests use.
   transfers, lengths up to 256 beats, exclusive accesses answered OKAY,
   same-ID ordering, no interleaving of read bursts, B only after every line
   of the burst is ordered in its slice, SLVERR on beats of poisoned halves.
+  Each port serves its reads in AR order, keeps up to 65 read bursts (the
+  burst queue sits in a RAM macro) and 16 write bursts awaiting B, and every
+  line a burst writes is written by one line access, WRAP returns included.
 - Partition from AxUSER (direct, or through the 256-entry queue table) and
   stash writes on ports 0 and 1 carried to the slices.
 - Four slices with the hashed line mapping, a one-operation-per-cycle request
   pipeline, an age-ordered 16-entry retry queue, 8-bank tag and data arrays in
   fakeram macros with SECDED and poison, patrol and demand tag scrub, the
   disabled bit and error-set table for uncorrectable tag errors.
-- Miss path: 32 MSHRs per slice with read coalescing, a 64-entry line buffer
-  pool with SECDED in four banks, two write-data lanes per slice, dirty
-  eviction with write-back, write-through and read bypass when no way is
-  eligible, same-address ordering at memory, memory read and write errors.
-- Occupancy counters per partition and RRIP victim choice with the plan's
-  eligibility order.
+- Miss path: 32 MSHRs per slice with read coalescing, a line buffer pool with
+  SECDED in four banks, two write-data lanes per slice, dirty eviction with
+  write-back, write-through and read bypass when no way is eligible,
+  same-address ordering at memory, memory read and write errors.
+- Host coherence: the host port with link-ready bring-up, credits both ways
+  and per-slice routing, and in every slice the directory engine. RdShared
+  and RdOwn get GO_S and GO_E with data and per-half poison, lines stay
+  locked until GOAck, host requests never join client fills, and
+  back-invalidates go out on host requests, client reads of owned lines,
+  client writes and stashes of shared lines and evictions. Evicted host-held
+  lines are held with their data until every answer is in. Writebacks are
+  absorbed by the transaction that holds their line, orphan writebacks go to
+  memory with WbCmp and are logged, and unexpected messages are logged and
+  dropped. Sixteen pool entries per slice hold host data, one per HDAT
+  credit.
+- Quotas: the quota unit adds the slice occupancy counters and broadcasts
+  at-maximum and protected flags (guard band of 7 lines), victim choice
+  follows the quota rules, and a host request may take a protected way,
+  which is counted. The stash engine of each slice allocates without a fill,
+  overwrites on a hit and writes through only for the two reasons the
+  specification gives, which are counted.
 - APB4 configuration: queue-to-partition table, host-agent partition map,
-  patrol scrub control, error logs with counts, first-error capture and
-  interrupt enables, occupancy registers.
+  quota registers, patrol scrub control, per-partition 48-bit counters (hits,
+  misses, stash write-throughs by reason, quota overrides) held in a RAM
+  macro, occupancy registers, and error logs for the slices, the host port
+  and the front end with counts, first-error capture and interrupt enables.
 - Murphi models of the host protocol and of the slice pipeline (`make model`).
 
-- Host coherence: the host port with its credited link, and in every slice
-  the directory engine (RdShared and RdOwn with GO and data, back-invalidates
-  on host requests, client reads of owned lines, client writes and stashes
-  of shared lines and evictions, held victims, writeback absorption, orphan
-  writebacks, unexpected messages), checked in unit tests and by the
-  top-level `host_*` tests.
-
-Not built yet: the quota unit
-(partitions are unconstrained: every quota flag is zero), the stash fallback
-counters, the maintenance walkers and the hit and miss counters.
+Not built yet: the maintenance operations (clean and invalidate by address
+range or by partition, with the drain rule of DR8). Their register window is
+reserved.
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| First read-data beat of a hit, cycles after the AR handshake, no contention | 9 | within 14 | `make test` (hit_latency) |
-| All-hit random reads on all eight ports, lines per cycle | 3.06 sustained, 2.99 over the whole run | at least 3.0 | `make test` (throughput) |
-| Stash lines per cycle on ports 0 and 1, while the cache fills | 0.990 | at least 0.939 | `make test` (stash_rate) |
-| Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.885 | at least 0.939 | `make test` (stash_rate_steady) |
-| Read misses per cycle per slice, 45-cycle memory, through the whole block | 0.255 | 0.5 | `make test` (pool_bandwidth) |
-| Read misses per cycle per slice, miss path alone with a modelled pipeline | 0.500 | 0.5 | `make test` (miss_throughput) |
-| Flops outside macros per slice, full build | 19,916 | at most 20,000 | `make synth` |
-| Flops of front end, host port and configuration unit, full build | 19,697 | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +6.7 ps | 0 or more | `make synth` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7: nets routed, router DRC violations | all 546,457 routed, 0 violations | all routed, none | `make pnr` steps |
-| Worst setup and hold slack of the trial block, slow corner (WC) | -544 ps, -473 ps | 0 or more | `make pnr` steps |
-| Worst setup and hold slack of the trial block, fast corner (BC) | +831 ps, -310 ps | 0 or more | `make pnr` steps |
-| Routed netlist of the trial block equal to its RTL | not proved | proved | `make pnr` steps |
+| First read-data beat of a hit, cycles after the AR handshake, no contention | 10 | within 14 | `make test` (hit_latency) |
+| All-hit random reads on all eight ports, lines per cycle | 3.08 sustained, 2.97 over the whole run | at least 3.0 | `make test` (throughput) |
+| Stash lines per cycle on ports 0 and 1, while the cache fills | 0.994 | at least 0.939 | `make test` (stash_rate) |
+| Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.977 | at least 0.939 | `make test` (stash_rate_steady) |
+| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition at four lines a set; share of core reads that hit | 0.926; 79.7% | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
+| Victim partition, share of its standalone hit rate kept under an aggressor | not measured yet (the run was not completed) | at least 98% | `make victim-partition` |
+| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 to 0.485 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
+| Single-line full writes per port, each port alone; all eight ports together | 0.500; 0.23 to 0.27 | 0.5 | `make test` (write_stream) |
+| Flops outside macros per slice, full build | 18,882 | at most 20,000 | `make synth` |
+| Flops of front end, host port and configuration unit, full build | 20,193 | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +39.5 ps | 0 or more | `make synth` |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not rerun since the changes below; see Known issues | all routed, no DRC violation, no negative slack | `make pnr` steps |
 | Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved | | `make model` |
-| Mutants: 30 drawn (14 in control logic), caught or proved equivalent | 24 killed, 6 proved equivalent, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of `rtl/` by the top-level tests | 90.0% of line points, 94.4% of branch points | 90% each, once coverage gates CI | `make coverage` |
+| Mutants: 41 drawn (25 in control logic), caught or proved equivalent | 34 killed, 6 proved equivalent, 1 survivor listed, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
-`make synth`, `make pnr`, `make model`, `make mutant-proofs` and `make coverage`
-run outside CI. `make pnr` places and routes one slice at 256 KiB with its
-macros and the front end (`rtl/top/ia_llc_pnr_top.sv`), from the same
-constraints as synthesis; the figures above come from one run of its steps
+`make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage`
+and `make victim-partition` run outside CI. `make pnr` places and routes one
+slice at 256 KiB with its macros and the front end
+(`rtl/top/ia_llc_pnr_top.sv`), from the same constraints as synthesis,
 through `tools/pnr.sh`. The liveness proofs of the models are run with
-`CHECK_LIVE=true` (see `dv/model/README.rst`).
+`CHECK_LIVE=true` (see `dv/model/README.rst`). The model runs were not
+repeated after the directory engine was built.
 
-`make ci` took 8 minutes 47 seconds on an idle eight-core machine, and
-closed with "51 passed, 0 failed" and four known issues failing.
+CI_TIME_SENTENCE
 
 ## Known issues
 
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- The per-slice flop figure in the results table was measured before the
-  directory engine. `make synth-unit UNIT=ia_slice` at the reduced size
-  counts 21,402 flops with the engine against 19,948 without it, both before
-  the pool and data-array reductions were merged, and 18,486 with the engine
-  and those reductions (eight host data slots), 18,547 with the 16 slots the
-  design now keeps. The full-size slice with 16 slots has not been
-  synthesized.
+- `stash_rate_loaded`: with the header partition held at its maximum of four
+  lines a set, ports 0 and 1 reach 0.926 stash lines per cycle against 0.939
+  and 79.7% of the core reads hit against 95%. At its maximum the partition
+  replaces only its own lines in a set, and the re-reference values then pick
+  its newest unread headers first, because a core read sets the line it hits
+  to 0 while a new stash enters at 1. This cause was found by reasoning and
+  has not been confirmed by a probe.
+- `write_stream`: every port alone streams single-line full writes at one
+  line every two cycles, but with all eight ports writing together each gets
+  0.23 to 0.27 lines per cycle. The specification does not yet state what
+  write rate the four slices take together, and the cause has not been
+  probed.
+- `part_counters`: an access that meets its line pending a fill (a later beat
+  of a FIXED burst, or a read that joins another read's fill) is counted as
+  neither a hit nor a miss, so the hit counters fall short of the model.
+- `error_buffers`: ECC errors in the line buffer pools are still logged with
+  the data array's kinds (ErrDataCorr and ErrDataUncorr), not with the buffer
+  kinds 10 and 11, and errors in the data array's write entries are corrected
+  or poisoned but not logged. The front end merges a second reorder-buffer
+  event of one kind on one port while the first is pending, so its counts are
+  a lower bound. In the reorder-buffer cases the test also reads ERR_STATUS
+  bits 10 and 11 as clear while their counts read 1, which has not been
+  explained yet (the read may come before the front end's event is logged).
+- `tag_multi_uncorr`: when one lookup finds two damaged entries in one tag
+  row, both ways are disabled but only one ErrTagUncorr is logged and the
+  occupancy counter falls by one, so it no longer equals a recount.
+- `host_hdat_sixteen`: sixteen data-carrying host messages to one slice with
+  their second beats held back hang. The slice keeps sixteen host data
+  entries, one per HDAT credit, but a message is freed only when it is
+  processed, so a link that spends all sixteen credits on first beats cannot
+  send any second beat.
+- The front end, host port and configuration unit together hold 20,193 flops
+  against the plan's budget of 20,000 (`make synth`). The largest parts are
+  the host port's three inbound stores (952), the queue table and quota
+  registers of the configuration unit (2,432) and the counter accumulators
+  (960).
 - A host request that must snoop is replayed after the answers and can lose
-  the line to another request in between, so a host request has no bound on
-  its wait under contention.
-- `rtl/slice/ia_slice_pipe.sv` is 1,260 lines, past the team's split point.
-- The quota unit is not built, so partitions are unconstrained and the victim
-  partition target is not measured. The stash fallback counters, the
-  maintenance operations (clean and invalidate by range or partition), the
-  per-partition hit and miss counters and the quota override counter are not
-  built either.
-- The stash target's 95% core-read hit share is printed by `stash_rate_loaded`
-  but not judged, because its condition (a 2 MiB header partition maximum
-  and no fallback while under quota) needs the quota unit.
-- `pool_bandwidth`: a slice sustains 0.255 read misses per cycle against the
-  0.5 required. The slices are not the limit:
-  each client port holds eight read bursts, which live about 66 cycles, so
-  single-line reads reach 0.125 lines per cycle per port. A copy with 32
-  bursts per port reached 0.485 per slice, but a burst table of that size in
-  flops does not fit the front end's 20,000-flop budget. It needs a burst
-  table held in RAM.
-- `stash_rate_steady`: once every stash evicts a dirty line, ports 0 and 1
-  reach 0.885 stash lines per cycle against 0.939. Probes found the client
-  data entry of a stash held until the victim's memory B, and the single
-  reader of victims for the memory W channel winning the pool banks in only
-  one cycle of three. Fixes tried on copies reached 0.981 together but are
-  not in the design yet (see the test plan's known failures).
-- `stash_rate_loaded`: with cores on ports 4 to 7 reading each header, once
-  evictions start the slices accept only about 0.57 core reads per cycle
-  against 0.96 stashes, so reads fall more than 2,000 packets behind and the
-  test fails as not measured under the target's condition.
-- `wrap_poison_multi`: a WRAP write whose container spans 128 to 512 bytes and
-  starts inside a half comes back to its first line at the end of the burst,
-  and the front end writes that line with two line accesses. A poisoned half
-  that the burst rewrites in full therefore stays poisoned, against the
-  specification (13 of 78 cases). The data written is correct.
-- A port other than the two stash ports keeps four bursts awaiting B, so it
-  takes a single-line full write about every three cycles at most. No target
-  covers this rate.
-- Line and branch coverage is measured outside CI (`make coverage`) and is
-  not yet a CI gate. Lines are at 90.0% and branches at 94.4%, without
-  exclusions. The gaps are listed in the test plan.
-- The layout trial block misses timing at both corners. The ports are timed
-  against an ideal clock while the routed clock arrives 245 to 980 ps late,
-  so the router added about 95,000 hold buffers on input paths, which also
-  cost setup. Without them, register paths still fail at the slow corner
-  inside the data array (-346 ps, a read row to the error hold register),
-  from a front-end write address register through the crossbar and slice
-  into a pool macro (-283 ps) and from the slice pool output stage to the
-  front-end read cursor (-72 ps). The equivalence check of the netlist gave
-  no answer from any start state and a difference with an incomplete
-  counterexample after reset, which is not yet explained. The synthesized
-  netlist has not been simulated from X.
-- ECC errors in the line buffer pools and reorder buffers are injected only by
-  the unit testbenches, not at the top level. Errors in the reorder buffers
-  are corrected or poisoned but not logged.
-- The top-level checker compares bytes one by one and does not check the
-  order of same-ID reads of one line against each other.
+  the line to another request in between, so its wait has no bound under
+  contention. A host request whose partition is at its maximum with none of
+  its lines in the set, and whose set has no protected way to override, waits
+  until the partition falls below its maximum.
+- The host-request override is not bounded by the guard band, so it can take
+  a partition over its maximum by more than 7 lines as well as below its
+  minimum.
+- `rtl/slice/ia_slice_pipe.sv` is about 1,260 lines, past the team's split
+  point of 600 lines of logic, and the stash engine's back-invalidate output
+  has no reader, because the directory engine decides stash hits on shared
+  lines itself.
+- The timing margins are thin: +39.5 ps for the whole block by the synthesis
+  estimate, and a few picoseconds in the front end's R data and write-data
+  offer paths and in the memory interface's host-beat path when those units
+  are synthesized alone.
+- The layout was not rerun after the front end, data array and pool changes
+  that were made to fix the paths it found failing (data array read row to
+  error hold register, front-end write address register to a pool macro,
+  pool output to the front-end read cursor), nor after the port constraints
+  were changed to a virtual clock with the routed clock's insertion delay.
+  The last layout missed timing at both corners and its netlist was not
+  proved equal to the RTL. The synthesized netlist has not been simulated
+  from X.
+- Line and branch coverage (`make coverage`, outside CI) was last measured
+  before this version's units were added (90.0% of lines, 94.4% of
+  branches). The cover point of reads reordered across IDs was taken off the
+  list because each port now serves its reads in AR order.
+- Mutant M031 survives. It clears the patrol scrubber's share counter in
+  every cycle the scrubber is not chosen, so the scrubber never gets its
+  guaranteed slot, but `scrub_saturated` now accepts 0.979 client reads per
+  cycle in slice 0, which leaves free pipeline slots, and the scrub bound
+  still holds. The test needs a load that fills every slot.
+- The mutant equivalence proofs (`make mutant-proofs`) were last run before
+  this version; the lines of M019, M020, M027 and M030 have moved since.
+- Host checks: the directory and inclusion invariants are checked at quiet
+  points through the tag backdoor, not continuously, and victims waiting for
+  back-invalidates are not checked. Host agents never send poisoned data, the
+  host-agent partition map stays at its reset value in the host tests, and
+  host tests run on the reduced build only.
+- The victim partition test (`make victim-partition`) has not completed a
+  run, so the victim partition target is not measured.
