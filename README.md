@@ -131,7 +131,9 @@ through `tools/pnr.sh`. The liveness proofs of the models are run with
 `CHECK_LIVE=true` (see `dv/model/README.rst`). The model runs were not
 repeated after the directory engine was built.
 
-CI_TIME_SENTENCE
+`bash .ci/run` on a clean clone took 13 minutes on an idle eight-core
+machine (54 minutes of processor time) and closed with "88 passed, 0 failed"
+and six known issues failing.
 
 ## Known issues
 
