@@ -1064,8 +1064,81 @@ slice events win over the block-level sources, and among them the lowest
 slice and then the lowest source is captured. The host port comes before
 the front end.
 
-``irq_o`` is high while any status bit whose interrupt enable is set is
-high. Clearing the status bit or the enable lowers it.
+``irq_o`` is high while any ERR_STATUS bit whose interrupt enable is set
+is high, or while MAINT_STATUS.DONE or MAINT_STATUS.REFUSED is set with its
+enable in MAINT_IRQ_EN. Clearing the status bit or the enable lowers it.
+
+Maintenance operations
+----------------------
+
+Software starts a maintenance operation through the MAINT registers (see
+Maintenance under Registers). There are three operations, each over a scope
+that is either a range of line addresses or one partition:
+
+============= ==============================================================
+Operation     Effect on each line of the scope
+============= ==============================================================
+CLEAN         Dirty data is written to memory and the line stays resident
+              and clean. An agent that owns the line (E or M) is downgraded
+              with BISnpData first, and data it returns is written to memory.
+INVAL         The line leaves the cache and every agent that holds it is
+              sent BISnpInv. Dirty data, the block's own or returned by an
+              agent, may or may not be written to memory.
+CLEAN_INV     The line leaves the cache after its dirty data, including data
+              returned by agents, has been written to memory. Every agent
+              that holds it is sent BISnpInv.
+============= ==============================================================
+
+A line is in the scope of a range operation when FIRST <= LA <= LAST, with
+the line addresses of the MAINT_FIRST and MAINT_LAST registers. A line is in
+the scope of a partition operation when its tag entry names that partition,
+that is, when the partition allocated it. In the reduced build address bits
+at PaWidth and above are taken as zero, as on the client ports.
+
+An operation starts in the cycle after the access phase of the write that
+starts it and ends when MAINT_STATUS.DONE is set. When DONE is set, every
+line of the scope whose last write was ordered before the start has been
+handled as above: a write whose B handshake, or a host writeback whose
+WbCmp, came before the setup phase of the starting write is covered, and
+so is every earlier write to the line in the slice order. Memory holds that
+data for CLEAN and CLEAN_INV, no agent holds such a line as owner after
+CLEAN, and no agent holds it at all after INVAL or CLEAN_INV. The block may
+handle a line that is written or allocated while the operation runs, or
+leave it, and either outcome is correct. Client and host traffic goes on
+during an operation, and every access to a line in the scope keeps the
+ordering rules of Ordering and outcomes. A line that is invalidated is
+simply read again from memory by a later access.
+
+Each slice walks its own sets in order through its request pipeline. A
+walker pass waiting for a slot gets one at least once every 64 cycles,
+whatever the client and host load, so an operation always completes. On an
+idle block an operation that finds nothing to write back and no host-held
+line completes within 2 x SetsPerSlice + 64 cycles of its start. A slice
+reports its part done only after its walk has ended and every tracker entry
+and write-back that was in flight when the walk ended has drained, so a line
+evicted just ahead of the walker is in memory before DONE.
+
+Walker passes are not counted as hits or misses. A line that an operation
+removes leaves the occupancy of its partition. Errors found during a walk
+are logged as for any other access. A dirty line with uncorrectable data is
+written to memory with its poison, and a memory write error is logged as
+ErrMemWrite. Neither stops the operation.
+
+Only one operation runs at a time. A start request is refused, with
+MAINT_STATUS.REFUSED set and the reason in MAINT_STATUS.REASON, in the
+following cases, checked in this order:
+
+====== =========== ===========================================================
+Reason Name        Case
+====== =========== ===========================================================
+1      BUSY        An operation is running. It goes on unchanged.
+2      BAD_OP      OP is 0.
+3      BAD_RANGE   A range operation whose LAST line address is below FIRST.
+4      BAD_PART    A partition operation whose PART is 32 or above.
+====== =========== ===========================================================
+
+A refused request changes nothing else. A reset stops an operation in
+progress, and after it MAINT_STATUS reads zero.
 
 Configuration port
 ------------------
@@ -1138,7 +1211,15 @@ Offset            Name                  Access Contents
 0x0400 to 0x047C  QUOTA_MIN[0..31]      RW     Minimum quota of each partition
 0x0480 to 0x04FC  QUOTA_MAX[0..31]      RW     Maximum quota of each partition
 0x0500 to 0x05FC  reserved              \-     Quota registers
-0x0600 to 0x07FC  reserved              \-     Maintenance registers
+0x0600            MAINT_CTRL            RW/W1P Operation, scope and start
+0x0604            MAINT_FIRST_LO        RW     First line, address bits 31:6
+0x0608            MAINT_FIRST_HI        RW     First line, address bits 39:32
+0x060C            MAINT_LAST_LO         RW     Last line, address bits 31:6
+0x0610            MAINT_LAST_HI         RW     Last line, address bits 39:32
+0x0614            MAINT_STATUS          RO/W1C Busy, done, refused and reason
+0x0618            MAINT_IRQ_EN          RW     Interrupt enables of DONE and
+                                               REFUSED
+0x061C to 0x07FC  reserved              \-     Maintenance registers
 0x0800 to 0x0CFC  CNT_LO/CNT_HI[k][p]   RO     Event counters, 48 bits each
 0x0D00            CNT_CLEAR             W1P    Clears every event counter
 0x0D04 to 0x0FFC  reserved              \-     Counters
@@ -1155,12 +1236,12 @@ Identification and status
 
 ID (0x0000) reads 0x49414C43.
 
-VERSION (0x0004) reads 0x00000101.
+VERSION (0x0004) reads 0x00000102.
 
 ======= ========== ====== ===== ==============================================
 Bits    Field      Access Reset Meaning
 ======= ========== ====== ===== ==============================================
-7:0     MINOR      RO     0x01  Minor version
+7:0     MINOR      RO     0x02  Minor version
 15:8    MAJOR      RO     0x01  Major version
 ======= ========== ====== ===== ==============================================
 
@@ -1361,6 +1442,67 @@ build, so a partition that software leaves alone is unconstrained. Any 18-bit
 value can be written. The quota unit reads both registers continuously, and
 a new value applies from the cycle after the access phase of its write.
 
+Maintenance
+~~~~~~~~~~~
+
+MAINT_CTRL (0x0600)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+1:0     OP         RW     0     1 CLEAN, 2 INVAL, 3 CLEAN_INV. 0 starts
+                                nothing and is refused
+4       BY_PART    RW     0     1 selects the partition scope, 0 the range
+15:8    PART       RW     0     Partition of a partition operation
+31      START      W1P    0     Starts an operation
+======= ========== ====== ===== ==============================================
+
+A write that sets START starts the operation with the OP, BY_PART, PART,
+MAINT_FIRST and MAINT_LAST values as they stand after that write, so one
+write can set the fields and start. The running operation keeps the values
+it started with, and software may change the registers while it runs.
+
+MAINT_FIRST_LO (0x0604) and MAINT_LAST_LO (0x060C)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+31:6    ADDR       RW     0     Address bits 31:6 of the first or last line
+======= ========== ====== ===== ==============================================
+
+MAINT_FIRST_HI (0x0608) and MAINT_LAST_HI (0x0610)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+7:0     ADDR       RW     0     Address bits 39:32 of the first or last line
+======= ========== ====== ===== ==============================================
+
+MAINT_STATUS (0x0614)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+0       BUSY       RO     0     An operation is running
+1       DONE       W1C    0     An operation has completed
+2       REFUSED    W1C    0     A start request was refused
+6:4     REASON     RO     0     Reason of the last refused request (see
+                                Maintenance operations)
+======= ========== ====== ===== ==============================================
+
+BUSY is set from the cycle after the access phase of an accepted start and
+cleared in the cycle DONE is set. REASON keeps its value until the next
+refusal.
+
+MAINT_IRQ_EN (0x0618)
+
+======= ========== ====== ===== ==============================================
+Bits    Field      Access Reset Meaning
+======= ========== ====== ===== ==============================================
+1       DONE       RW     0     MAINT_STATUS.DONE raises ``irq_o``
+2       REFUSED    RW     0     MAINT_STATUS.REFUSED raises ``irq_o``
+======= ========== ====== ===== ==============================================
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -1484,9 +1626,3 @@ set) such write-throughs stay near 2%.
 
 The victim partition target needs the full build and a long run, so it is
 measured by ``make victim-partition`` outside CI.
-
-Not built in this version
--------------------------
-
-- Maintenance operations (clean and invalidate by address range or by
-  partition). Their register window stays reserved.

@@ -28,6 +28,7 @@ module ia_cfg
     input  logic        [NumSlices-1:0]                      occ_approx_i,
     input  err_event_t  [NumSlices-1:0][SliceErrSources-1:0] err_i,
     input  slice_stat_t [NumSlices-1:0]                      stat_i,
+    input  logic        [NumSlices-1:0]                      maint_done_i,
 
     // block-level error sources
     input err_event_t err_host_i,
@@ -149,6 +150,9 @@ module ia_cfg
 
   // Protection attributes are accepted and ignored.
   assign unused_pprot = ^apb_pprot_i;
+
+  logic unused_maint_done;
+  assign unused_maint_done = ^maint_done_i;
 
   // PREADY stays low in reset and for one cycle after it, so a transfer
   // that started during reset is decoded again before it completes. A
@@ -403,6 +407,8 @@ module ia_cfg
   assign slice_cfg_o.scrub_enable   = scrub_enable_q;
   assign slice_cfg_o.scrub_interval = scrub_interval_q;
   assign slice_cfg_o.errset_clear   = errset_clear_q;
+  assign slice_cfg_o.maint_start    = 1'b0;
+  assign slice_cfg_o.maint          = '0;
   assign part_table_o               = part_table_q;
   assign agent_part_o               = agent_part_q;
   assign quota_min_o                = quota_min_q;

@@ -262,11 +262,30 @@ package ia_llc_pkg;
     tid_t  tid;
   } slice_ack_t;
 
+  // MAINTENANCE
+  typedef enum logic [1:0] {
+    MaintNone     = 2'd0,
+    MaintClean    = 2'd1,
+    MaintInval    = 2'd2,
+    MaintCleanInv = 2'd3
+  } maint_op_e;
+
+  // Scope of one operation, held stable from its start pulse until done.
+  typedef struct packed {
+    maint_op_e op;
+    logic      by_part;  // partition scope, else line address range
+    part_t     part;
+    la_t       first;    // first line of the range
+    la_t       last;     // last line of the range, inclusive
+  } maint_cmd_t;
+
   // CONFIGURATION TO SLICES
   typedef struct packed {
     logic        scrub_enable;
     logic [15:0] scrub_interval;  // cycles between patrol passes
     logic        errset_clear;    // one-cycle pulse
+    logic        maint_start;     // one-cycle pulse, every slice starts its walk
+    maint_cmd_t  maint;
   } slice_cfg_t;
 
   // A quota counts lines of the whole cache; the full build holds 131,072.

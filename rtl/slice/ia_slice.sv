@@ -76,6 +76,7 @@ module ia_slice
   output occ_count_t   [NumParts-1:0]          occ_o,
   output logic                                 occ_approx_o,
   output slice_stat_t                          stat_o,
+  output logic                                 maint_done_o,
   output err_event_t   [SliceErrSources-1:0]   err_o
 );
 
@@ -381,6 +382,7 @@ module ia_slice
   );
 
   assign init_done_o = tag_init_done;
+  assign maint_done_o = 1'b0;
 
 
   // ASSERTIONS

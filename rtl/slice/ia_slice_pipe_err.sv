@@ -147,4 +147,7 @@ module ia_slice_pipe_err
 
   `IA_ASSERT_INIT(TableSizePowerOfTwo, (1 << IdxBits) == ErrsetSize)
 
+  logic unused_maint;
+  assign unused_maint = cfg_i.maint_start ^ (^cfg_i.maint);
+
 endmodule

@@ -191,6 +191,7 @@ module ia_llc_pnr_top
     .occ_o         (occ_o),
     .occ_approx_o  (occ_approx_o),
     .stat_o        (),
+    .maint_done_o  (),
     .err_o         (err_o)
   );
 

@@ -120,6 +120,7 @@ module ia_llc_top
   quota_t       [NumParts-1:0]                quota_min;
   quota_t       [NumParts-1:0]                quota_max;
   slice_stat_t  [NumSlices-1:0]               slice_stat;
+  logic         [NumSlices-1:0]               slice_maint_done;
   occ_count_t   [NumSlices-1:0][NumParts-1:0] occ;
   logic         [NumSlices-1:0]               occ_approx;
   err_event_t   [NumSlices-1:0][SliceErrSources-1:0] slice_err;
@@ -259,6 +260,7 @@ module ia_llc_top
       .occ_o         (occ[s]),
       .occ_approx_o  (occ_approx[s]),
       .stat_o        (slice_stat[s]),
+      .maint_done_o  (slice_maint_done[s]),
       .err_o         (slice_err[s])
     );
   end
@@ -346,6 +348,7 @@ module ia_llc_top
     .occ_approx_i (occ_approx),
     .err_i        (err),
     .stat_i       (slice_stat),
+    .maint_done_i (slice_maint_done),
     .err_host_i   (host_err),
     .err_fe_i     (fe_err),
     .irq_o        (irq_o)

@@ -38,6 +38,7 @@ module ia_cfg_tb;
   err_event_t                                      err_host;
   err_event_t                                      err_fe;
   slice_stat_t [NumSlices-1:0]                     stat;
+  logic        [NumSlices-1:0]                     maint_done;
   logic                                            irq;
 
   ia_cfg u_dut (
@@ -63,6 +64,7 @@ module ia_cfg_tb;
     .occ_approx_i (occ_approx),
     .err_i        (err),
     .stat_i       (stat),
+    .maint_done_i (maint_done),
     .err_host_i   (err_host),
     .err_fe_i     (err_fe),
     .irq_o        (irq)
@@ -962,6 +964,7 @@ module ia_cfg_tb;
     err_host      = '0;
     err_fe        = '0;
     stat          = '0;
+    maint_done    = '0;
     event_sources = 3'b111;
     stat_mode     = 0;
     largest_accumulator = 0;

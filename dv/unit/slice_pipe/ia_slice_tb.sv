@@ -136,6 +136,7 @@ module ia_slice_tb;
     .occ_o         (occ),
     .occ_approx_o  (occ_approx),
     .stat_o        (),
+    .maint_done_o  (),
     .err_o         (err)
   );
 
