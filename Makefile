@@ -16,11 +16,11 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab mutants mutant-proofs model coverage victim-partition clean
+.PHONY: all ci lint test elab formal mutants mutant-proofs model coverage victim-partition clean
 
-all: lint elab mutants test
+all: lint elab formal mutants test
 
-ci: lint elab mutants test
+ci: lint elab formal mutants test
 
 # LINT
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
@@ -61,6 +61,11 @@ elab-%: | $(BUILD)
 test: | $(BUILD)
 	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
 	  bash dv/run_tests.sh $(BUILD)/test
+
+# FORMAL
+# Property proofs of small units; each property also runs as concurrent SVA in the props suite line.
+formal: | $(BUILD)
+	@bash dv/formal/run.sh $(BUILD)/formal
 
 # MUTANTS
 # Each mutant of the table runs against its catching test on a copy of the tree.

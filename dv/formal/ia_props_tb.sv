@@ -1,0 +1,201 @@
+// Random stimulus for the formal property harnesses, so their concurrent forms run in simulation.
+module ia_props_tb;
+
+  import ia_llc_pkg::*;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned FreePorts = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // FIFO
+  logic       fifo_clear;
+  logic       fifo_in_valid;
+  logic [3:0] fifo_in_data;
+  logic       fifo_out_ready;
+  logic       fifo_track;
+
+  ia_fifo_props #(
+    .Depth(3)
+  ) u_fifo (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .clear_i    (fifo_clear),
+    .in_valid_i (fifo_in_valid),
+    .in_data_i  (fifo_in_data),
+    .out_ready_i(fifo_out_ready),
+    .track_i    (fifo_track)
+  );
+
+  // ARBITER
+  logic [3:0] arb_req;
+  logic       arb_take;
+
+  ia_rr_arb_props #(
+    .N(4)
+  ) u_arb (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_i (arb_req),
+    .take_i(arb_take)
+  );
+
+  // CREDITS
+  logic       link_up;
+  logic       arrive;
+  logic [2:0] credit_return;
+
+  ia_host_credit_props #(
+    .Credits   (8),
+    .MaxReturns(4)
+  ) u_credit (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .link_up_i(link_up),
+    .arrive_i (arrive),
+    .return_i (credit_return)
+  );
+
+  // POOL
+  logic      [WdLanes-1:0]   lane_fire;
+  logic      [WdLanes-1:0]   lane_last;
+  logic      [1:0]           pool_take;
+  logic      [FreePorts-1:0] pool_free;
+  pool_idx_t [FreePorts-1:0] pool_free_idx;
+
+  ia_pool_alloc_props #(
+    .FreePorts(FreePorts)
+  ) u_pool (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .lane_fire_i    (lane_fire),
+    .lane_last_i    (lane_last),
+    .pool_take_i    (pool_take),
+    .pool_free_i    (pool_free),
+    .pool_free_idx_i(pool_free_idx)
+  );
+
+  // STIMULUS
+  // Inputs change on the falling edge and obey each harness's assumptions.
+  int unsigned fifo_pops;
+  int unsigned arb_takes;
+  int unsigned credit_accepts;
+  int unsigned pool_takes;
+  int unsigned link_delay;
+
+  task automatic drive_idle();
+    fifo_clear     = 1'b0;
+    fifo_in_valid  = 1'b0;
+    fifo_in_data   = '0;
+    fifo_out_ready = 1'b0;
+    fifo_track     = 1'b0;
+    arb_req        = '0;
+    arb_take       = 1'b0;
+    link_up        = 1'b0;
+    arrive         = 1'b0;
+    credit_return  = '0;
+    lane_fire      = '0;
+    lane_last      = '0;
+    pool_take      = '0;
+    pool_free      = '0;
+    pool_free_idx  = '0;
+  endtask
+
+  task automatic drive_random(int unsigned cycle);
+    logic [PoolEntries-1:0] chosen;
+    int unsigned            owned_count;
+    int unsigned            pick;
+
+    fifo_clear     = ($urandom_range(255) == 0);
+    fifo_in_valid  = $urandom_range(1);
+    fifo_in_data   = 4'($urandom);
+    fifo_out_ready = ($urandom_range(3) != 0);
+    fifo_track     = ($urandom_range(7) == 0);
+
+    // A request stays up until it is taken, as a real requester's would.
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (!arb_req[i]) arb_req[i] = ($urandom_range(3) == 0);
+    end
+    arb_take = ($urandom_range(3) != 0);
+
+    link_up = (cycle > link_delay);
+    arrive  = $urandom_range(1);
+    credit_return = 3'($urandom_range(int'(u_credit.used_q) < 4 ? int'(u_credit.used_q) : 4));
+    if ($urandom_range(1)) credit_return = '0;
+
+    for (int unsigned lane = 0; lane < WdLanes; lane++) begin
+      if (u_pool.lane_mid_q[lane]) begin
+        lane_fire[lane] = $urandom_range(1);
+        lane_last[lane] = 1'b1;
+      end else begin
+        lane_fire[lane] = u_pool.lane_entry_ok[lane] && ($urandom_range(1) != 0);
+        lane_last[lane] = 1'b0;
+      end
+    end
+    pool_take = u_pool.cand_valid & 2'($urandom);
+
+    chosen      = '0;
+    owned_count = $countones(u_pool.owned_q);
+    for (int unsigned port = 0; port < FreePorts; port++) begin
+      pool_free[port]     = 1'b0;
+      pool_free_idx[port] = '0;
+      if (owned_count != 0 && $urandom_range(2) != 0) begin
+        pick = $urandom_range(PoolEntries - 1);
+        for (int unsigned step = 0; step < PoolEntries; step++) begin
+          if (!pool_free[port] && u_pool.owned_q[(pick + step) % PoolEntries] &&
+              !chosen[(pick + step) % PoolEntries]) begin
+            pool_free[port]                 = 1'b1;
+            pool_free_idx[port]             = pool_idx_t'((pick + step) % PoolEntries);
+            chosen[(pick + step) % PoolEntries] = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_fifo.pop) fifo_pops++;
+      if (arb_take && u_arb.valid) begin
+        arb_takes++;
+        arb_req &= ~u_arb.grant;
+      end
+      if (u_credit.accept) credit_accepts++;
+      pool_takes += $countones(u_pool.taken);
+    end
+  end
+
+  initial begin
+    drive_idle();
+    fifo_pops      = 0;
+    arb_takes      = 0;
+    credit_accepts = 0;
+    pool_takes     = 0;
+    link_delay     = $urandom_range(40);
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      drive_random(cycle);
+      // a reset in mid-traffic, once
+      if (cycle == Cycles / 2) begin
+        rst_n = 1'b0;
+        drive_idle();
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    end
+    @(negedge clk);
+    if (fifo_pops < 1000 || arb_takes < 1000 || credit_accepts < 1000 || pool_takes < 1000) begin
+      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d)", fifo_pops,
+             arb_takes, credit_accepts, pool_takes);
+    end
+    $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d",
+             Cycles, fifo_pops, arb_takes, credit_accepts, pool_takes);
+    $finish;
+  end
+
+endmodule
