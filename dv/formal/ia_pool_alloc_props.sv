@@ -43,6 +43,7 @@ module ia_pool_alloc_props
   // An entry is owned from the cycle it is taken (first beat of a lane line,
   // or a pipe take) until its free. A lane keeps its entry for the second beat.
   logic [WdLanes-1:0]     lane_mid_q;
+  pool_idx_t [WdLanes-1:0] lane_cur_q;
   logic [PoolEntries-1:0] owned_q;
   logic [PoolEntries-1:0] taken;
   logic [PoolEntries-1:0] released;
@@ -81,24 +82,56 @@ module ia_pool_alloc_props
         released[pool_free_idx_i[port]] = 1'b1;
       end
     end
+    // a line is used only after both of its beats are in
+    for (int unsigned lane = 0; lane < WdLanes; lane++) begin
+      if (lane_mid_q[lane] && released[lane_cur_q[lane]]) inputs_legal = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owned_q    <= '0;
       lane_mid_q <= '0;
+      lane_cur_q <= '0;
     end else begin
       owned_q <= (owned_q & ~released) | taken;
       for (int unsigned lane = 0; lane < WdLanes; lane++) begin
         if (lane_fire_i[lane]) lane_mid_q[lane] <= !lane_last_i[lane];
+        if (lane_fire_i[lane] && !lane_mid_q[lane]) lane_cur_q[lane] <= lane_entry[lane];
       end
     end
   end
 
   // PROPERTIES
-  logic takes_free;
+  // The last three tie the model to the free list, the candidates and the
+  // open lane lines, which makes the first one inductive.
+  logic                   takes_free;
+  logic [PoolEntries-1:0] offered;
+  logic [PoolEntries-1:0] open_lines;
+  logic                   offers_unowned;
+  logic                   lines_owned;
+  logic                   free_unowned;
 
-  assign takes_free = ((taken & owned_q) == '0) && ((taken & HostMask) == '0) && distinct_takes;
+  always_comb begin
+    offered    = '0;
+    open_lines = '0;
+    for (int unsigned slot = 0; slot < WdLanes + 2; slot++) begin
+      if (u_dut.cand_valid_q[slot]) offered[u_dut.cand_q[slot]] = 1'b1;
+    end
+    for (int unsigned lane = 0; lane < WdLanes; lane++) begin
+      if (u_dut.mid_q[lane]) open_lines[u_dut.cur_q[lane]] = 1'b1;
+    end
+  end
+
+  assign takes_free     = ((taken & owned_q) == '0) && ((taken & HostMask) == '0) && distinct_takes;
+  assign offers_unowned = ((offered & owned_q) == '0) && ((offered & u_dut.free_q) == '0) &&
+                          ((offered & HostMask) == '0) &&
+                          ($countones(offered) == $countones(u_dut.cand_valid_q));
+  assign lines_owned    = ((open_lines & ~owned_q) == '0) && (lane_mid_q == u_dut.mid_q) &&
+                          ((lane_mid_q & ~u_dut.mid_q) == '0) && (!lane_mid_q[0] || (lane_cur_q[0] == u_dut.cur_q[0])) &&
+                          (!lane_mid_q[1] || (lane_cur_q[1] == u_dut.cur_q[1]));
+  assign free_unowned   = ((u_dut.free_q & owned_q) == '0) && ((u_dut.free_q & HostMask) == '0) &&
+                          ((owned_q & HostMask) == '0);
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -107,11 +140,19 @@ module ia_pool_alloc_props
   always_comb if (!init_q && rst_ni) assume (inputs_legal);
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && !init_q) assert (takes_free);
+    if (rst_ni && !init_q) begin
+      assert (takes_free);
+      assert (offers_unowned);
+      assert (lines_owned);
+      assert (free_unowned);
+    end
   end
 `else
   InputsLegal : assert property (@(posedge clk_i) disable iff (!rst_ni) inputs_legal);
   TakesFree : assert property (@(posedge clk_i) disable iff (!rst_ni) takes_free);
+  OffersUnowned : assert property (@(posedge clk_i) disable iff (!rst_ni) offers_unowned);
+  LinesOwned : assert property (@(posedge clk_i) disable iff (!rst_ni) lines_owned);
+  FreeUnowned : assert property (@(posedge clk_i) disable iff (!rst_ni) free_unowned);
   ClientCapReached : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                      !lane_entry_ok[0] && cand_valid[0]);
 `endif

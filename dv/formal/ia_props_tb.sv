@@ -137,8 +137,12 @@ module ia_props_tb;
     end
     pool_take = u_pool.cand_valid & 2'($urandom);
 
-    chosen      = '0;
-    owned_count = $countones(u_pool.owned_q);
+    // Entries of lines still between their beats are not freed.
+    chosen = '0;
+    for (int unsigned lane = 0; lane < WdLanes; lane++) begin
+      if (u_pool.lane_mid_q[lane]) chosen[u_pool.lane_cur_q[lane]] = 1'b1;
+    end
+    owned_count = $countones(u_pool.owned_q & ~chosen);
     for (int unsigned port = 0; port < FreePorts; port++) begin
       pool_free[port]     = 1'b0;
       pool_free_idx[port] = '0;
