@@ -12,6 +12,7 @@ rtl/common/ia_secded_dec.sv
 rtl/cfg/ia_cfg_argmax.sv
 rtl/cfg/ia_cfg_counters.sv
 rtl/cfg/ia_cfg_errlog.sv
+rtl/cfg/ia_cfg_maint.sv
 rtl/cfg/ia_cfg.sv
 rtl/fe/ia_fe_rob.sv
 rtl/fe/ia_fe_rd.sv

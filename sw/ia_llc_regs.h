@@ -11,7 +11,7 @@
 #define IA_LLC_VERSION_MINOR_MASK           0x000000FFu
 #define IA_LLC_VERSION_MAJOR_SHIFT          8u
 #define IA_LLC_VERSION_MAJOR_MASK           0x0000FF00u
-#define IA_LLC_VERSION_VALUE                0x00000101u
+#define IA_LLC_VERSION_VALUE                0x00000102u
 
 /* STATUS */
 #define IA_LLC_STATUS_OFFSET                0x0008u
@@ -108,6 +108,60 @@
 #define IA_LLC_QUOTA_MIN_RESET              0x00000000u
 #define IA_LLC_QUOTA_MAX_RESET              0x00020000u
 #define IA_LLC_QUOTA_GUARD_LINES            7u
+
+/* MAINTENANCE. A write that sets START starts with the fields as they stand
+   after that write. Only one operation runs at a time. */
+#define IA_LLC_MAINT_CTRL_OFFSET            0x0600u
+#define IA_LLC_MAINT_CTRL_OP_SHIFT          0u
+#define IA_LLC_MAINT_CTRL_OP_MASK           0x00000003u
+#define IA_LLC_MAINT_CTRL_BY_PART_SHIFT     4u
+#define IA_LLC_MAINT_CTRL_BY_PART_MASK      0x00000010u
+#define IA_LLC_MAINT_CTRL_PART_SHIFT        8u
+#define IA_LLC_MAINT_CTRL_PART_MASK         0x0000FF00u
+#define IA_LLC_MAINT_CTRL_START_SHIFT       31u
+#define IA_LLC_MAINT_CTRL_START_MASK        0x80000000u
+
+/* MAINT_CTRL.OP values */
+#define IA_LLC_MAINT_OP_CLEAN               1u
+#define IA_LLC_MAINT_OP_INVAL               2u
+#define IA_LLC_MAINT_OP_CLEAN_INV           3u
+
+/* First and last line of a range, address bits 31:6 in LO and 39:32 in HI */
+#define IA_LLC_MAINT_FIRST_LO_OFFSET        0x0604u
+#define IA_LLC_MAINT_FIRST_LO_ADDR_SHIFT    6u
+#define IA_LLC_MAINT_FIRST_LO_ADDR_MASK     0xFFFFFFC0u
+#define IA_LLC_MAINT_FIRST_HI_OFFSET        0x0608u
+#define IA_LLC_MAINT_FIRST_HI_ADDR_SHIFT    0u
+#define IA_LLC_MAINT_FIRST_HI_ADDR_MASK     0x000000FFu
+#define IA_LLC_MAINT_LAST_LO_OFFSET         0x060Cu
+#define IA_LLC_MAINT_LAST_LO_ADDR_SHIFT     6u
+#define IA_LLC_MAINT_LAST_LO_ADDR_MASK      0xFFFFFFC0u
+#define IA_LLC_MAINT_LAST_HI_OFFSET         0x0610u
+#define IA_LLC_MAINT_LAST_HI_ADDR_SHIFT     0u
+#define IA_LLC_MAINT_LAST_HI_ADDR_MASK      0x000000FFu
+
+/* DONE and REFUSED are write-1-to-clear; REASON holds the last refusal. */
+#define IA_LLC_MAINT_STATUS_OFFSET          0x0614u
+#define IA_LLC_MAINT_STATUS_BUSY_SHIFT      0u
+#define IA_LLC_MAINT_STATUS_BUSY_MASK       0x00000001u
+#define IA_LLC_MAINT_STATUS_DONE_SHIFT      1u
+#define IA_LLC_MAINT_STATUS_DONE_MASK       0x00000002u
+#define IA_LLC_MAINT_STATUS_REFUSED_SHIFT   2u
+#define IA_LLC_MAINT_STATUS_REFUSED_MASK    0x00000004u
+#define IA_LLC_MAINT_STATUS_REASON_SHIFT    4u
+#define IA_LLC_MAINT_STATUS_REASON_MASK     0x00000070u
+
+/* MAINT_STATUS.REASON values, in the order the checks are made */
+#define IA_LLC_MAINT_REASON_BUSY            1u
+#define IA_LLC_MAINT_REASON_BAD_OP          2u
+#define IA_LLC_MAINT_REASON_BAD_RANGE       3u
+#define IA_LLC_MAINT_REASON_BAD_PART        4u
+
+#define IA_LLC_MAINT_IRQ_EN_OFFSET          0x0618u
+#define IA_LLC_MAINT_IRQ_EN_DONE_SHIFT      1u
+#define IA_LLC_MAINT_IRQ_EN_DONE_MASK       0x00000002u
+#define IA_LLC_MAINT_IRQ_EN_REFUSED_SHIFT   2u
+#define IA_LLC_MAINT_IRQ_EN_REFUSED_MASK    0x00000004u
 
 /* EVENT COUNTERS, 48 bits per partition and kind. Read LO first: the read
    takes the whole count, and HI returns bits 47:32 of that same count. */

@@ -1,7 +1,9 @@
 // APB4 register block: tables, quotas, scrub control, error log, counters and the interrupt.
 module ia_cfg
   import ia_llc_pkg::*;
-(
+#(
+    parameter int unsigned PaWidth = FullPaWidth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -56,12 +58,13 @@ module ia_cfg
   localparam logic [15:0] OccBase = 16'h0300;
   localparam logic [15:0] QuotaMinBase = 16'h0400;
   localparam logic [15:0] QuotaMaxBase = 16'h0480;
+  localparam logic [15:0] MaintBase = 16'h0600;  // 512-byte window
   localparam logic [15:0] CountBase = 16'h0800;  // 256 bytes per counter kind
   localparam logic [15:0] CountClearOffset = 16'h0D00;
   localparam logic [15:0] QueuePartBase = 16'h1000;
 
   localparam logic [31:0] IdValue = 32'h4941_4C43;  // "IALC"
-  localparam logic [31:0] VersionValue = 32'h0000_0101;  // 1.1
+  localparam logic [31:0] VersionValue = 32'h0000_0102;  // 1.2
 
   // field positions
   localparam int unsigned StatusApproxBit = 8;
@@ -109,6 +112,7 @@ module ia_cfg
   logic hit_quota_min;
   logic hit_quota_max;
   logic hit_counter;
+  logic hit_maint;
   logic counter_high;
   logic counter_read;
   logic counter_wait_q;
@@ -126,6 +130,9 @@ module ia_cfg
   logic mapped;
   logic read_only;
   logic [31:0] read_data;
+  logic [31:0] maint_read_data;
+  logic maint_mapped;
+  logic maint_irq;
   logic [31:0] prdata_q;
   logic pslverr_q;
 
@@ -150,9 +157,6 @@ module ia_cfg
 
   // Protection attributes are accepted and ignored.
   assign unused_pprot = ^apb_pprot_i;
-
-  logic unused_maint_done;
-  assign unused_maint_done = ^maint_done_i;
 
   // PREADY stays low in reset and for one cycle after it, so a transfer
   // that started during reset is decoded again before it completes. A
@@ -180,6 +184,7 @@ module ia_cfg
   assign occ_index = word_addr[2+:PartBits];
   assign hit_quota_min = (word_addr[15:7] == QuotaMinBase[15:7]);
   assign hit_quota_max = (word_addr[15:7] == QuotaMaxBase[15:7]);
+  assign hit_maint = (word_addr[15:9] == MaintBase[15:9]);
   assign quota_index = word_addr[2+:PartBits];
   assign count_index = word_addr[5:2];
   assign hit_count   = (word_addr[15:6] == ErrCountBase[15:6]) && (count_index != 4'(ErrNone)) &&
@@ -218,6 +223,9 @@ module ia_cfg
       read_data[QuotaBits-1:0] = quota_min_q[quota_index];
     end else if (hit_quota_max) begin
       read_data[QuotaBits-1:0] = quota_max_q[quota_index];
+    end else if (hit_maint) begin
+      read_data = maint_read_data;
+      mapped    = maint_mapped;
     end else if (hit_counter) begin
       if (counter_high) read_data[CounterBits-33:0] = counter_high_q;
       read_only = 1'b1;
@@ -407,8 +415,6 @@ module ia_cfg
   assign slice_cfg_o.scrub_enable   = scrub_enable_q;
   assign slice_cfg_o.scrub_interval = scrub_interval_q;
   assign slice_cfg_o.errset_clear   = errset_clear_q;
-  assign slice_cfg_o.maint_start    = 1'b0;
-  assign slice_cfg_o.maint          = '0;
   assign part_table_o               = part_table_q;
   assign agent_part_o               = agent_part_q;
   assign quota_min_o                = quota_min_q;
@@ -430,7 +436,26 @@ module ia_cfg
       .capture_o      (capture)
   );
 
-  assign irq_o = |(err_status & irq_enable_q);
+  // MAINTENANCE
+  ia_cfg_maint #(
+      .PaWidth(PaWidth)
+  ) u_maint (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .select_i   (hit_maint),
+      .index_i    (word_addr[8:2]),
+      .write_i    (write_access),
+      .wdata_i    (apb_pwdata_i),
+      .strobe_i   (apb_pstrb_i),
+      .mapped_o   (maint_mapped),
+      .read_data_o(maint_read_data),
+      .start_o    (slice_cfg_o.maint_start),
+      .cmd_o      (slice_cfg_o.maint),
+      .done_i     (maint_done_i),
+      .irq_o      (maint_irq)
+  );
+
+  assign irq_o = |(err_status & irq_enable_q) || maint_irq;
 
   // ASSERTIONS
   `IA_ASSERT(AccessAfterSetup, access |-> $past(setup) || $past(counter_wait_q))

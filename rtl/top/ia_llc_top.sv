@@ -325,7 +325,9 @@ module ia_llc_top
   assign err = slice_err;
 
   // CONFIGURATION
-  ia_cfg u_cfg (
+  ia_cfg #(
+    .PaWidth(PaWidth)
+  ) u_cfg (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
     .apb_psel_i   (apb_psel_i),

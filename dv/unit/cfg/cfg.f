@@ -5,5 +5,6 @@ rtl/macros/fakeram7_64x256.sv
 rtl/cfg/ia_cfg_argmax.sv
 rtl/cfg/ia_cfg_counters.sv
 rtl/cfg/ia_cfg_errlog.sv
+rtl/cfg/ia_cfg_maint.sv
 rtl/cfg/ia_cfg.sv
 dv/unit/cfg/ia_cfg_tb.sv

@@ -1,7 +1,9 @@
 // APB testbench of the configuration unit against a cycle model built from the register header.
-module ia_cfg_tb;
-
+module ia_cfg_tb
   import ia_llc_pkg::*;
+#(
+    parameter int unsigned PaWidth = FullPaWidth
+);
 
   import "DPI-C" function longint ia_llc_reg(input string name);
   import "DPI-C" function longint ia_llc_reg_indexed(input string name, input int index);
@@ -41,7 +43,9 @@ module ia_cfg_tb;
   logic        [NumSlices-1:0]                     maint_done;
   logic                                            irq;
 
-  ia_cfg u_dut (
+  ia_cfg #(
+    .PaWidth(PaWidth)
+  ) u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .apb_psel_i   (psel),
@@ -95,6 +99,16 @@ module ia_cfg_tb;
   longint unsigned agent_offset[NumAgents];
   longint unsigned occ_offset[NumParts];
   longint unsigned queue_offset[NumQueues];
+  longint unsigned maint_ctrl_offset, maint_op_mask, maint_op_shift, maint_by_part_mask;
+  longint unsigned maint_part_mask, maint_part_shift, maint_start_mask;
+  longint unsigned maint_first_lo_offset, maint_first_hi_offset;
+  longint unsigned maint_last_lo_offset, maint_last_hi_offset;
+  longint unsigned maint_lo_mask, maint_lo_shift, maint_hi_mask;
+  longint unsigned maint_status_offset, maint_busy_mask, maint_done_mask, maint_refused_mask;
+  longint unsigned maint_reason_mask, maint_reason_shift;
+  longint unsigned maint_irq_en_offset, maint_irq_done_mask, maint_irq_refused_mask;
+  longint unsigned maint_op_clean, maint_op_inval, maint_op_clean_inv;
+  longint unsigned reason_busy, reason_bad_op, reason_bad_range, reason_bad_part;
 
   int errors;
   int checks;
@@ -179,6 +193,57 @@ module ia_cfg_tb;
       queue_offset[queue] = header_at("IA_LLC_QUEUE_PART_OFFSET", queue);
     end
 
+    maint_ctrl_offset      = header("IA_LLC_MAINT_CTRL_OFFSET");
+    maint_op_mask          = header("IA_LLC_MAINT_CTRL_OP_MASK");
+    maint_op_shift         = header("IA_LLC_MAINT_CTRL_OP_SHIFT");
+    maint_by_part_mask     = header("IA_LLC_MAINT_CTRL_BY_PART_MASK");
+    maint_part_mask        = header("IA_LLC_MAINT_CTRL_PART_MASK");
+    maint_part_shift       = header("IA_LLC_MAINT_CTRL_PART_SHIFT");
+    maint_start_mask       = header("IA_LLC_MAINT_CTRL_START_MASK");
+    maint_first_lo_offset  = header("IA_LLC_MAINT_FIRST_LO_OFFSET");
+    maint_first_hi_offset  = header("IA_LLC_MAINT_FIRST_HI_OFFSET");
+    maint_last_lo_offset   = header("IA_LLC_MAINT_LAST_LO_OFFSET");
+    maint_last_hi_offset   = header("IA_LLC_MAINT_LAST_HI_OFFSET");
+    maint_lo_mask          = header("IA_LLC_MAINT_FIRST_LO_ADDR_MASK");
+    maint_lo_shift         = header("IA_LLC_MAINT_FIRST_LO_ADDR_SHIFT");
+    maint_hi_mask          = header("IA_LLC_MAINT_FIRST_HI_ADDR_MASK");
+    maint_status_offset    = header("IA_LLC_MAINT_STATUS_OFFSET");
+    maint_busy_mask        = header("IA_LLC_MAINT_STATUS_BUSY_MASK");
+    maint_done_mask        = header("IA_LLC_MAINT_STATUS_DONE_MASK");
+    maint_refused_mask     = header("IA_LLC_MAINT_STATUS_REFUSED_MASK");
+    maint_reason_mask      = header("IA_LLC_MAINT_STATUS_REASON_MASK");
+    maint_reason_shift     = header("IA_LLC_MAINT_STATUS_REASON_SHIFT");
+    maint_irq_en_offset    = header("IA_LLC_MAINT_IRQ_EN_OFFSET");
+    maint_irq_done_mask    = header("IA_LLC_MAINT_IRQ_EN_DONE_MASK");
+    maint_irq_refused_mask = header("IA_LLC_MAINT_IRQ_EN_REFUSED_MASK");
+    maint_op_clean         = header("IA_LLC_MAINT_OP_CLEAN");
+    maint_op_inval         = header("IA_LLC_MAINT_OP_INVAL");
+    maint_op_clean_inv     = header("IA_LLC_MAINT_OP_CLEAN_INV");
+    reason_busy            = header("IA_LLC_MAINT_REASON_BUSY");
+    reason_bad_op          = header("IA_LLC_MAINT_REASON_BAD_OP");
+    reason_bad_range       = header("IA_LLC_MAINT_REASON_BAD_RANGE");
+    reason_bad_part        = header("IA_LLC_MAINT_REASON_BAD_PART");
+    checks++;
+    if (header("IA_LLC_MAINT_LAST_LO_ADDR_MASK") != maint_lo_mask ||
+        header("IA_LLC_MAINT_LAST_HI_ADDR_MASK") != maint_hi_mask ||
+        header("IA_LLC_MAINT_LAST_LO_ADDR_SHIFT") != maint_lo_shift ||
+        header("IA_LLC_MAINT_FIRST_HI_ADDR_SHIFT") != 0 ||
+        header("IA_LLC_MAINT_LAST_HI_ADDR_SHIFT") != 0) begin
+      $error("the FIRST and LAST address fields differ in the header");
+      errors++;
+    end
+    checks++;
+    if (header("IA_LLC_MAINT_STATUS_BUSY_SHIFT") != 0 ||
+        (1 << header("IA_LLC_MAINT_STATUS_DONE_SHIFT")) != maint_done_mask ||
+        (1 << header("IA_LLC_MAINT_STATUS_REFUSED_SHIFT")) != maint_refused_mask ||
+        (1 << header("IA_LLC_MAINT_IRQ_EN_DONE_SHIFT")) != maint_irq_done_mask ||
+        (1 << header("IA_LLC_MAINT_IRQ_EN_REFUSED_SHIFT")) != maint_irq_refused_mask ||
+        (1 << header("IA_LLC_MAINT_CTRL_BY_PART_SHIFT")) != maint_by_part_mask ||
+        (1 << header("IA_LLC_MAINT_CTRL_START_SHIFT")) != maint_start_mask) begin
+      $error("a maintenance shift of the header does not match its mask");
+      errors++;
+    end
+
     // the header's kind numbers must be the package's
     kind_by_name["IA_LLC_ERR_TAG_CORR"]     = ErrTagCorr;
     kind_by_name["IA_LLC_ERR_TAG_UNCORR"]   = ErrTagUncorr;
@@ -196,6 +261,9 @@ module ia_cfg_tb;
     kind_by_name["IA_LLC_ERR_UNIT_FE"]      = ErrUnitFe;
     kind_by_name["IA_LLC_CNT_KINDS"]        = NumCounters;
     kind_by_name["IA_LLC_CNT_BITS"]         = 48;
+    kind_by_name["IA_LLC_MAINT_OP_CLEAN"]     = MaintClean;
+    kind_by_name["IA_LLC_MAINT_OP_INVAL"]     = MaintInval;
+    kind_by_name["IA_LLC_MAINT_OP_CLEAN_INV"] = MaintCleanInv;
     foreach (kind_by_name[name]) begin
       checks++;
       if (header(name) != kind_by_name[name]) begin
@@ -243,6 +311,24 @@ module ia_cfg_tb;
   longint unsigned      m_lo_lower;  // bounds of the count that low read took
   longint unsigned      m_lo_upper;
   bit                   m_in_wait;   // inside the access phase of a counter read
+  // maintenance registers and the running operation
+  longint unsigned      m_maint_ctrl;      // OP, BY_PART and PART as they read
+  la_t                  m_maint_first;
+  la_t                  m_maint_last;
+  bit                   m_maint_busy;
+  bit                   m_maint_done;
+  bit                   m_maint_refused;
+  longint unsigned      m_maint_reason;
+  longint unsigned      m_maint_irq_en;
+  bit                   m_maint_start;     // start pulse expected after this edge
+  maint_cmd_t           m_maint_cmd;
+  logic [NumSlices-1:0] m_maint_reported;
+  // what the maintenance phases reached
+  int unsigned          cov_refusals[5];
+  int unsigned          cov_starts;
+  int unsigned          cov_starts_with_fields;
+  int unsigned          cov_finishes;
+  int unsigned          cov_finishes_spread;  // slices reported in different cycles
 
   task automatic model_reset();
     for (int unsigned queue = 0; queue < NumQueues; queue++) m_table[queue] = PartBits'(queue);
@@ -261,6 +347,16 @@ module ia_cfg_tb;
     m_stage_valid  = 1'b0;
     m_lo_seen      = 1'b0;
     m_in_wait      = 1'b0;
+    m_maint_ctrl     = 0;
+    m_maint_first    = '0;
+    m_maint_last     = '0;
+    m_maint_busy     = 1'b0;
+    m_maint_done     = 1'b0;
+    m_maint_refused  = 1'b0;
+    m_maint_reason   = 0;
+    m_maint_irq_en   = 0;
+    m_maint_start    = 1'b0;
+    m_maint_reported = '0;
     for (int unsigned kind = 0; kind < NumCounters; kind++) begin
       for (int unsigned part = 0; part < NumParts; part++) m_total[kind][part] = 0;
     end
@@ -328,6 +424,23 @@ module ia_cfg_tb;
       result.value     = m_cap_valid ? 32'(({m_cap.line, 6'b0} >> 32) & addr_hi_mask) : '0;
     end else if (word == cnt_clear_offset) begin
       result.value = '0;
+    end else if (word == maint_ctrl_offset) begin
+      result.value = 32'(m_maint_ctrl);
+    end else if (word == maint_first_lo_offset) begin
+      result.value = 32'({m_maint_first, 6'b0});
+    end else if (word == maint_first_hi_offset) begin
+      result.value = 32'(({m_maint_first, 6'b0} >> 32) & maint_hi_mask);
+    end else if (word == maint_last_lo_offset) begin
+      result.value = 32'({m_maint_last, 6'b0});
+    end else if (word == maint_last_hi_offset) begin
+      result.value = 32'(({m_maint_last, 6'b0} >> 32) & maint_hi_mask);
+    end else if (word == maint_status_offset) begin
+      result.value = 32'((m_maint_busy ? maint_busy_mask : 0) |
+                         (m_maint_done ? maint_done_mask : 0) |
+                         (m_maint_refused ? maint_refused_mask : 0) |
+                         (m_maint_reason << maint_reason_shift));
+    end else if (word == maint_irq_en_offset) begin
+      result.value = 32'(m_maint_irq_en);
     end else begin
       result.mapped = 1'b0;
       for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
@@ -384,6 +497,112 @@ module ia_cfg_tb;
     return result;
   endfunction
 
+  // Byte strobes applied to a LO address register, bits 31:6 of the address.
+  function automatic la_t merge_maint_lo(la_t old_value, logic [31:0] data, logic [31:0] mask);
+    logic [63:0] address;
+    address       = {old_value, 6'b0};
+    address[31:0] = ((address[31:0] & ~mask) | (data & mask)) & 32'(maint_lo_mask);
+    return la_t'(address >> 6);
+  endfunction
+
+  function automatic la_t merge_maint_hi(la_t old_value, logic [31:0] data, logic [3:0] strobe);
+    logic [63:0] address;
+    address = {old_value, 6'b0};
+    if (strobe[0]) address[39:32] = 8'(data & 32'(maint_hi_mask));
+    return la_t'(address >> 6);
+  endfunction
+
+  // One edge of the maintenance model. The start checks and the slice
+  // reports see the state before the edge.
+  task automatic maint_edge(bit write_now, logic [15:0] word, logic [31:0] data,
+                            logic [3:0] strobe, bit error_now);
+    logic [31:0]     mask;
+    bit              written;
+    bit              request;
+    bit              finish;
+    bit              fields_written;
+    longint unsigned ctrl_new;
+    longint unsigned op_new;
+    longint unsigned part_new;
+    bit              by_part_new;
+    la_t             scope_mask;
+    la_t             first_scope;
+    la_t             last_scope;
+    longint unsigned reason;
+
+    mask           = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    written        = write_now && !error_now;
+    scope_mask     = la_t'((64'd1 << (PaWidth - 6)) - 1);
+    m_maint_start  = 1'b0;
+    finish         = m_maint_busy && ((m_maint_reported | maint_done) == '1);
+    ctrl_new       = m_maint_ctrl;
+    request        = 1'b0;
+    fields_written = 1'b0;
+    if (written && word == maint_ctrl_offset) begin
+      ctrl_new = ((m_maint_ctrl & ~longint'(mask)) | (data & mask)) &
+                 (maint_op_mask | maint_by_part_mask | maint_part_mask);
+      request        = strobe[3] && (data & maint_start_mask) != 0;
+      fields_written = (ctrl_new != m_maint_ctrl);
+    end
+    op_new      = (ctrl_new & maint_op_mask) >> maint_op_shift;
+    part_new    = (ctrl_new & maint_part_mask) >> maint_part_shift;
+    by_part_new = (ctrl_new & maint_by_part_mask) != 0;
+    first_scope = m_maint_first & scope_mask;
+    last_scope  = m_maint_last & scope_mask;
+
+    // checks in the order of the specification
+    if (m_maint_busy) reason = reason_busy;
+    else if (op_new == 0) reason = reason_bad_op;
+    else if (!by_part_new && last_scope < first_scope) reason = reason_bad_range;
+    else if (by_part_new && part_new >= NumParts) reason = reason_bad_part;
+    else reason = 0;
+
+    // register writes
+    m_maint_ctrl = ctrl_new;
+    if (written) begin
+      if (word == maint_first_lo_offset) m_maint_first = merge_maint_lo(m_maint_first, data, mask);
+      if (word == maint_first_hi_offset) m_maint_first = merge_maint_hi(m_maint_first, data, strobe);
+      if (word == maint_last_lo_offset) m_maint_last = merge_maint_lo(m_maint_last, data, mask);
+      if (word == maint_last_hi_offset) m_maint_last = merge_maint_hi(m_maint_last, data, strobe);
+      if (word == maint_irq_en_offset && strobe[0]) begin
+        m_maint_irq_en = data & (maint_irq_done_mask | maint_irq_refused_mask);
+      end
+      if (word == maint_status_offset && strobe[0]) begin
+        if ((data & maint_done_mask) != 0) m_maint_done = 1'b0;
+        if ((data & maint_refused_mask) != 0) m_maint_refused = 1'b0;
+      end
+    end
+
+    // start or refusal
+    if (request && reason != 0) begin
+      m_maint_refused = 1'b1;
+      m_maint_reason  = reason;
+      cov_refusals[reason]++;
+    end else if (request) begin
+      m_maint_busy        = 1'b1;
+      m_maint_start       = 1'b1;
+      m_maint_reported    = '0;
+      m_maint_cmd.op      = maint_op_e'(op_new);
+      m_maint_cmd.by_part = by_part_new;
+      m_maint_cmd.part    = part_t'(part_new);
+      m_maint_cmd.first   = first_scope;
+      m_maint_cmd.last    = last_scope;
+      cov_starts++;
+      if (fields_written) cov_starts_with_fields++;
+    end
+
+    // the last slice report ends the operation
+    if (finish) begin
+      cov_finishes++;
+      if (m_maint_reported != '0 && maint_done != '1) cov_finishes_spread++;
+      m_maint_busy     = 1'b0;
+      m_maint_done     = 1'b1;
+      m_maint_reported = '0;
+    end else if (m_maint_busy && !m_maint_start) begin
+      m_maint_reported |= maint_done;
+    end
+  endtask
+
   // One clock edge of the model: apply the write of an access phase and
   // the events staged in the previous cycle, then stage this cycle's events.
   task automatic model_edge(bit write_now, logic [15:0] address, logic [31:0] data,
@@ -393,6 +612,7 @@ module ia_cfg_tb;
     word = {address[15:2], 2'b00};
     mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
     m_pready = 1'b1;
+    maint_edge(write_now, word, data, strobe, error_now);
 
     m_errset_pulse = write_now && !error_now && word == errset_offset && strobe[0] &&
                      (data & errset_mask) != 0;
@@ -498,6 +718,31 @@ module ia_cfg_tb;
     end
   endtask
 
+  // SLICE WALKS
+  // Each slice reports its part done once, a random number of cycles after
+  // the start pulse, and never in the cycle of the pulse.
+  int unsigned walk_min;
+  int unsigned walk_max;
+  int unsigned walk_left[NumSlices];
+
+  task automatic drive_walks();
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      maint_done[slice] = (walk_left[slice] == 1);
+      if (walk_left[slice] != 0) walk_left[slice]--;
+    end
+  endtask
+
+  task automatic start_walks();
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      walk_left[slice] = $urandom_range(walk_max, walk_min);
+    end
+  endtask
+
+  task automatic stop_walks();
+    for (int unsigned slice = 0; slice < NumSlices; slice++) walk_left[slice] = 0;
+    maint_done = '0;
+  endtask
+
   // STIMULUS
   int unsigned event_percent;  // chance of an event per source and cycle
   int unsigned event_kind;     // 0 for random kinds
@@ -590,6 +835,7 @@ module ia_cfg_tb;
   // Outputs that follow the registers every cycle.
   task automatic check_outputs();
     logic [NumErrKinds-1:0] enabled;
+    bit                     maint_irq;
     checks++;
     for (int unsigned queue = 0; queue < NumQueues; queue++) begin
       if (part_table[queue] !== m_table[queue]) begin
@@ -617,9 +863,19 @@ module ia_cfg_tb;
       end
     end
     if (!m_in_wait && pready !== m_pready) fail($sformatf("pready %b, model %b", pready, m_pready));
+    if (slice_cfg.maint_start !== m_maint_start) begin
+      fail($sformatf("maint_start %b, model %b", slice_cfg.maint_start, m_maint_start));
+    end
+    if (m_maint_busy && slice_cfg.maint !== m_maint_cmd) begin
+      fail($sformatf("maintenance command %h, model %h", slice_cfg.maint, m_maint_cmd));
+    end
     enabled = m_status & m_irq_en;
-    if (irq !== (|enabled)) fail($sformatf("irq %b, model status %h enable %h", irq, m_status,
-                                            m_irq_en));
+    maint_irq = (m_maint_done && (m_maint_irq_en & maint_irq_done_mask) != 0) ||
+                (m_maint_refused && (m_maint_irq_en & maint_irq_refused_mask) != 0);
+    if (irq !== ((|enabled) || maint_irq)) begin
+      fail($sformatf("irq %b, model status %h enable %h, maintenance %b", irq, m_status, m_irq_en,
+                     maint_irq));
+    end
   endtask
 
   // One cycle: drive the events, let the clock rise, run the model, check.
@@ -642,11 +898,13 @@ module ia_cfg_tb;
     if (!event_sources[0]) err = '0;
     if (!event_sources[1]) err_host = '0;
     if (!event_sources[2]) err_fe = '0;
+    drive_walks();
     @(posedge clk);
     model_edge(write_now, address, data, strobe, error_now);
     cycle_count++;
     #1;
     check_outputs();
+    if (slice_cfg.maint_start === 1'b1) start_walks();
   endtask
 
   // OPERATIONS
@@ -661,7 +919,9 @@ module ia_cfg_tb;
     DoReset,      // address 1 resets in the middle of a setup phase
     DoSaturated,  // the count of kind address must have saturated in the model
     DoStats,      // counter event mode in address, rate in data
-    DoPreset      // counters of partition address set to data, bits 47:32 all ones if strobe[0]
+    DoPreset,     // counters of partition address set to data, bits 47:32 all ones if strobe[0]
+    DoWalks,      // slice walks take address to data cycles
+    DoMaintIdle   // idle until the model's operation has ended
   } op_kind_e;
 
   typedef struct {
@@ -815,6 +1075,7 @@ module ia_cfg_tb;
     #1;
     rst_n = 1'b0;
     #1;
+    stop_walks();
     model_reset();
     check_outputs();
     repeat (2) @(posedge clk);
@@ -858,6 +1119,11 @@ module ia_cfg_tb;
           for (int unsigned index = 0; index < 3; index++) stat_focus[index] = part_t'($urandom());
         end
         DoPreset: preset_counters(op.address, (op.strobe[0] ? 64'hFFFF_0000_0000 : 64'h0) | op.data);
+        DoWalks: begin
+          walk_min = op.address;
+          walk_max = op.data;
+        end
+        DoMaintIdle: while (m_maint_busy) tick();
         DoSaturated: begin
           checks++;
           if (m_count[op.address] != 16'hFFFF) fail("saturation not reached");
@@ -887,7 +1153,50 @@ module ia_cfg_tb;
     end
     for (int unsigned queue = 0; queue < NumQueues; queue++) push_read(queue_offset[queue]);
     push_read(cnt_clear_offset);
+    push_all_maint();
     push_all_counters();
+  endfunction
+
+  function automatic void push_all_maint();
+    push_read(maint_ctrl_offset);
+    push_read(maint_first_lo_offset);
+    push_read(maint_first_hi_offset);
+    push_read(maint_last_lo_offset);
+    push_read(maint_last_hi_offset);
+    push_read(maint_status_offset);
+    push_read(maint_irq_en_offset);
+  endfunction
+
+  function automatic logic [31:0] maint_ctrl(longint unsigned op, bit by_part,
+                                             longint unsigned part, bit start);
+    return 32'(((op << maint_op_shift) & maint_op_mask) | (by_part ? maint_by_part_mask : 0) |
+               ((part << maint_part_shift) & maint_part_mask) | (start ? maint_start_mask : 0));
+  endfunction
+
+  // Sets a range from line addresses.
+  function automatic void push_range(longint unsigned first, longint unsigned last);
+    push_write(maint_first_lo_offset, 32'(first << 6));
+    push_write(maint_first_hi_offset, 32'((first << 6) >> 32));
+    push_write(maint_last_lo_offset, 32'(last << 6));
+    push_write(maint_last_hi_offset, 32'((last << 6) >> 32));
+  endfunction
+
+  // Reads and writes of the maintenance window, starts among them.
+  function automatic void push_maint_traffic(int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      longint unsigned address;
+      logic [31:0]     data;
+      address = maint_ctrl_offset + 4 * $urandom_range(7);
+      data    = $urandom();
+      // ranges near each other, so both orders of FIRST and LAST occur
+      if (address == maint_first_hi_offset || address == maint_last_hi_offset) begin
+        data = $urandom_range(1);
+      end
+      if (address == maint_ctrl_offset && $urandom_range(1) == 0) data[15:13] = 3'b000;
+      if ($urandom_range(2) == 0) push_read(address);
+      else push_write(address, data, ($urandom_range(2) == 0) ? 4'($urandom()) : 4'hF);
+      if ($urandom_range(9) == 0) push(DoIdle);
+    end
   endfunction
 
   function automatic void push_all_counters();
@@ -915,7 +1224,7 @@ module ia_cfg_tb;
   function automatic void push_register_traffic(int unsigned count);
     longint unsigned address;
     for (int unsigned index = 0; index < count; index++) begin
-      case ($urandom_range(16))
+      case ($urandom_range(17))
         0: address = queue_offset[$urandom_range(NumQueues-1)];
         1: address = agent_offset[$urandom_range(NumAgents-1)];
         2: address = ctrl_offset;
@@ -931,6 +1240,7 @@ module ia_cfg_tb;
         12: address = quota_max_offset[$urandom_range(NumParts-1)];
         13, 14: address = cnt_lo_offset[$urandom_range(NumCounters-1)][$urandom_range(NumParts-1)];
         15: address = cnt_hi_offset[$urandom_range(NumCounters-1)][$urandom_range(NumParts-1)];
+        16: address = maint_ctrl_offset + 4 * $urandom_range(7);
         default: address = status_offset;
       endcase
       if ($urandom_range(2) == 0) begin
@@ -970,6 +1280,14 @@ module ia_cfg_tb;
     largest_accumulator = 0;
     stat_percent  = 0;
     rst_n         = 1'b1;  // the first operation pulls it low
+    walk_min      = 2;
+    walk_max      = 60;
+    stop_walks();
+    cov_starts             = 0;
+    cov_starts_with_fields = 0;
+    cov_finishes           = 0;
+    cov_finishes_spread    = 0;
+    for (int unsigned reason = 0; reason < 5; reason++) cov_refusals[reason] = 0;
     load_header();
     randomize_inputs();
 
@@ -1124,6 +1442,103 @@ module ia_cfg_tb;
       push_all_counters();
     end
 
+    // maintenance fields written with random strobes and read back
+    for (int unsigned pass = 0; pass < 40; pass++) begin
+      push_write(maint_ctrl_offset, $urandom() & ~32'(maint_start_mask), 4'($urandom()));
+      push_write(maint_first_lo_offset, $urandom(), 4'($urandom()));
+      push_write(maint_first_hi_offset, $urandom(), 4'($urandom()));
+      push_write(maint_last_lo_offset, $urandom(), 4'($urandom()));
+      push_write(maint_last_hi_offset, $urandom(), 4'($urandom()));
+      push_write(maint_irq_en_offset, $urandom(), 4'($urandom()));
+      push_write(maint_status_offset, $urandom(), 4'($urandom()));
+      push_all_maint();
+    end
+    push(DoMaintIdle);
+    push_write(maint_irq_en_offset, 32'h0);
+    push_write(maint_status_offset, 32'(maint_done_mask | maint_refused_mask));
+
+    // each refusal, and the order of the checks
+    push_range(64'h100, 64'h0FF);
+    push_write(maint_ctrl_offset, maint_ctrl(0, 0, 0, 1));
+    push_read(maint_status_offset);
+    push_write(maint_ctrl_offset, maint_ctrl(0, 1, 200, 1));
+    push_read(maint_status_offset);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_clean, 0, 200, 1));
+    push_read(maint_status_offset);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_inval, 1, 32, 1));
+    push_read(maint_status_offset);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_inval, 1, 255, 1));
+    push_write(maint_status_offset, 32'(maint_refused_mask));
+    push_read(maint_status_offset);
+
+    // a start in the same write as its fields, by partition with LAST below FIRST
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_clean_inv, 1, 31, 1));
+    push_read(maint_status_offset);
+
+    // second starts while busy, valid and not, then the registers change under it
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_clean, 0, 0, 1));
+    push_write(maint_ctrl_offset, maint_ctrl(0, 1, 99, 1));
+    push_range(64'h0, 64'h1);
+    push_all_maint();
+    push(DoMaintIdle);
+    push_all_maint();
+
+    // ranges of one line, at the top of the address space and across the HI word
+    push_range(64'h3_FFFF_FFFF, 64'h3_FFFF_FFFF);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_clean, 0, 0, 1));
+    push(DoMaintIdle);
+    push_range(64'h0_03FF_FFFF, 64'h0_0400_0000);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_inval, 0, 0, 1));
+    push(DoMaintIdle);
+    push_range(64'h0_0400_0000, 64'h0_03FF_FFFF);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_inval, 0, 0, 1));
+    push_read(maint_status_offset);
+
+    // done only after the last of four walks far apart, polled and seen on the interrupt
+    push(DoWalks, 16'd20, 32'd400);
+    push_write(maint_irq_en_offset, 32'(maint_irq_done_mask));
+    for (int unsigned pass = 0; pass < 4; pass++) begin
+      push_write(maint_ctrl_offset, maint_ctrl(maint_op_inval, 1, $urandom_range(31), 1));
+      repeat (150) push_read(maint_status_offset);
+      push(DoMaintIdle);
+      push_read(maint_status_offset);
+      push_write(maint_status_offset, 32'(maint_done_mask));
+      push_read(maint_status_offset);
+    end
+
+    // every slice done in the same cycle, after the shortest walk
+    push(DoWalks, 16'd2, 32'd2);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_clean, 1, 0, 1));
+    repeat (3) push(DoIdle);
+    push_read(maint_status_offset);
+
+    // the refusal interrupt, its enable and its clear
+    push_write(maint_irq_en_offset, 32'(maint_irq_refused_mask));
+    push_write(maint_ctrl_offset, maint_ctrl(0, 0, 0, 1));
+    push_write(maint_irq_en_offset, 32'h0);
+    push_write(maint_irq_en_offset, 32'(maint_irq_refused_mask | maint_irq_done_mask));
+    push_write(maint_status_offset, 32'(maint_refused_mask), 4'b1110);
+    push_write(maint_status_offset, 32'(maint_refused_mask | maint_done_mask));
+
+    // random maintenance traffic with long and short walks, and error events
+    push(DoWalks, 16'd2, 32'd30);
+    push_events(10);
+    push_maint_traffic(3000);
+    push(DoWalks, 16'd2, 32'd5);
+    push_maint_traffic(2000);
+    push_events(0);
+    push(DoMaintIdle);
+    push(DoWalks, 16'd2, 32'd60);
+
+    // reset during an operation
+    push_range(64'h10, 64'h20);
+    push(DoWalks, 16'd100, 32'd200);
+    push_write(maint_ctrl_offset, maint_ctrl(maint_op_clean, 0, 0, 1));
+    repeat (20) push(DoIdle);
+    push(DoReset);
+    push_all_maint();
+    push(DoWalks, 16'd2, 32'd60);
+
     // reset in the middle of traffic and of a transfer, then an access at once
     push_events(40);
     repeat (20) push(DoIdle);
@@ -1140,8 +1555,21 @@ module ia_cfg_tb;
 
     run_ops();
 
+    // the maintenance phases reached what they were written for
+    checks++;
+    if (cov_refusals[reason_busy] == 0 || cov_refusals[reason_bad_op] == 0 ||
+        cov_refusals[reason_bad_range] == 0 || cov_refusals[reason_bad_part] == 0 ||
+        cov_starts < 10 || cov_starts_with_fields == 0 || cov_finishes < 10 ||
+        cov_finishes_spread == 0) begin
+      fail($sformatf("maintenance: refusals %p, %0d starts (%0d with fields), %0d ends (%0d apart)",
+                     cov_refusals, cov_starts, cov_starts_with_fields, cov_finishes,
+                     cov_finishes_spread));
+    end
+
     $display("ia_cfg: %0d cycles, %0d checks, %0d errors, largest accumulator %0d", cycle_count,
              checks, errors, largest_accumulator);
+    $display("ia_cfg: maintenance refusals %p, %0d starts (%0d with fields), %0d ends", cov_refusals,
+             cov_starts, cov_starts_with_fields, cov_finishes);
     if (errors == 0 && checks > 10000) begin
       $display("TEST PASSED");
     end else begin
