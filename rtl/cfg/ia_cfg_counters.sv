@@ -1,4 +1,4 @@
-// Per-partition event counters: narrow accumulators in flops, 48-bit totals in a RAM macro.
+// Per-partition event counters: narrow accumulators in flops, 48-bit totals in two RAM banks.
 module ia_cfg_counters
   import ia_llc_pkg::*;
 #(
@@ -29,11 +29,13 @@ module ia_cfg_counters
   localparam int unsigned CountWtNoWay = 3;
   localparam int unsigned CountOverride = 4;
 
-  // The largest accumulator is flushed first. A register read takes one port
-  // cycle and reads come at least three cycles apart, so a flush is made at
-  // least every third cycle, and an accumulator then stays below 50 at four
-  // events per cycle.
-  localparam int unsigned AccBits = 6;
+  // A row lives in either bank, so a flush can read one bank while the row
+  // of the previous flush is written to the other. A flush is made in every
+  // cycle that no register read takes, and low-word reads come at least
+  // three cycles apart, so the largest accumulator is flushed at least twice
+  // in every three cycles and stays below 28 at four events per cycle.
+  localparam int unsigned AccBits = 5;
+  localparam int unsigned RowBanks = 2;
   localparam int unsigned EventBits = $clog2(NumSlices + 1);
   localparam int unsigned RowBits = NumCounters * CounterBits;
 
@@ -46,27 +48,35 @@ module ia_cfg_counters
   logic [NumParts-1:0][NumCounters-1:0][EventBits-1:0] events;
   logic [NumParts-1:0] stale_q;  // row reads as zero after a clear
   logic [NumParts-1:0] stale_d;
+  logic [NumParts-1:0] home_q;  // bank that holds the row
 
   // FLUSH CHOICE
   acc_t [NumParts-1:0] score;
+  acc_t [NumParts-1:0] offered;  // scores with the row being written left out
   acc_t best_score;
-  logic flush_wanted;  // any accumulator non-zero, without waiting for the tree
+  logic flush_wanted;
   part_t best_part;
 
-  // PORT
-  logic ram_ce;
-  logic ram_we;
-  part_t ram_addr;
-  logic [RowBits-1:0] ram_wdata;
-  logic [RowBits-1:0] ram_rdata;
+  // PORTS
   logic flush_read;
   logic apb_read;
+  logic any_read;
+  part_t read_part;
+  logic read_bank;
+  logic write_bank;
+  logic collide;
   logic write_due_q;  // flush row read last cycle
   part_t flush_part_q;
+  logic read_bank_q;  // bank read last cycle
   logic apb_due_q;  // register row read last cycle
-  logic pending_q;  // register read waiting for the port
-  logic pending_d;
+  logic pending_q;  // register read waiting one cycle
   logic request;
+  logic [RowBanks-1:0] bank_ce;
+  logic [RowBanks-1:0] bank_we;
+  part_t [RowBanks-1:0] bank_addr;
+  logic [RowBanks-1:0][RowBits-1:0] bank_rdata;
+  logic [RowBits-1:0] row_rdata;
+  logic [RowBits-1:0] flush_row;
   count_t [NumCounters-1:0] flush_total;
 
   // EVENTS
@@ -87,13 +97,15 @@ module ia_cfg_counters
 
   // FLUSH CHOICE
   // The partition whose largest accumulator is largest is flushed next, the
-  // lowest number on a tie. The comparison runs as a tree.
+  // lowest number on a tie. The row being written back is left out, because
+  // its accumulators empty only at the end of the cycle.
   always_comb begin
     for (int unsigned part = 0; part < NumParts; part++) begin
       score[part] = acc_q[part][0];
       for (int unsigned kind = 1; kind < NumCounters; kind++) begin
         if (acc_q[part][kind] > score[part]) score[part] = acc_q[part][kind];
       end
+      offered[part] = (write_due_q && flush_part_q == part_t'(part)) ? '0 : score[part];
     end
   end
 
@@ -101,71 +113,91 @@ module ia_cfg_counters
       .Width(AccBits),
       .Count(NumParts)
   ) u_argmax (
-      .value_i(score),
+      .value_i(offered),
       .index_o(best_part),
       .max_o  (best_score)
   );
 
-  assign flush_wanted = |acc_q;
-
-  // PORT SCHEDULE
-  // A flush reads its row and writes it back in the next cycle. A register
-  // read takes the first cycle with no write.
-  assign request = read_valid_i || pending_q;
-
+  // Any partition worth a flush, without waiting for the tree.
   always_comb begin
-    flush_read = 1'b0;
-    apb_read   = 1'b0;
-    if (!write_due_q) begin
-      if (request) begin
-        apb_read = 1'b1;
-      end else if (flush_wanted) begin
-        flush_read = 1'b1;
-      end
+    flush_wanted = 1'b0;
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      if (offered[part] != '0) flush_wanted = 1'b1;
     end
   end
 
-  assign pending_d = request && !apb_read;
+  // PORT SCHEDULE
+  // A register read takes the read port in its first cycle, unless its row
+  // is being written back, and then in the next. Otherwise a flush reads.
+  // A write goes to the bank that is not read in its cycle.
+  assign request = read_valid_i || pending_q;
+  assign collide = write_due_q && (read_part_i == flush_part_q);
+  assign apb_read = request && !collide;
+  assign flush_read = !apb_read && flush_wanted;
+  assign any_read = apb_read || flush_read;
+  assign read_part = apb_read ? read_part_i : best_part;
+  assign read_bank = home_q[read_part];
+  assign write_bank = any_read ? !read_bank : home_q[flush_part_q];
+
+  for (genvar bank = 0; bank < RowBanks; bank++) begin : gen_bank_port
+    assign bank_we[bank]   = write_due_q && (write_bank == 1'(bank));
+    assign bank_ce[bank]   = bank_we[bank] || (any_read && read_bank == 1'(bank));
+    assign bank_addr[bank] = bank_we[bank] ? flush_part_q : read_part;
+  end
+
+  // ROW BANKS
+  // Each count has macros of its own, which fit 48 bits more closely than
+  // one macro for the whole row.
+  for (genvar column = 0; column < RowBanks * NumCounters; column++) begin : gen_column
+    localparam int unsigned Bank = column / NumCounters;
+    localparam int unsigned Kind = column % NumCounters;
+
+    ia_ram #(
+        .Depth(NumParts),
+        .Width(CounterBits),
+        .Macro(1'b1)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .ce_i   (bank_ce[Bank]),
+        .we_i   (bank_we[Bank]),
+        .addr_i (bank_addr[Bank]),
+        .wdata_i(flush_row[Kind*CounterBits+:CounterBits]),
+        .rdata_o(bank_rdata[Bank][Kind*CounterBits+:CounterBits])
+    );
+
+
+  end
+
+  assign row_rdata = bank_rdata[read_bank_q];
 
   always_comb begin
     for (int unsigned kind = 0; kind < NumCounters; kind++) begin
-      flush_total[kind] = (stale_q[flush_part_q] ? '0 : ram_rdata[kind*CounterBits+:CounterBits]) +
+      flush_total[kind] = (stale_q[flush_part_q] ? '0 : row_rdata[kind*CounterBits+:CounterBits]) +
                           count_t'(acc_q[flush_part_q][kind]);
     end
   end
 
-  assign ram_ce    = write_due_q || flush_read || apb_read;
-  assign ram_we    = write_due_q;
-  assign ram_addr  = write_due_q ? flush_part_q : (apb_read ? read_part_i : best_part);
-  assign ram_wdata = flush_total;
-
-  ia_ram #(
-      .Depth(NumParts),
-      .Width(RowBits)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .ce_i   (ram_ce),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
+  assign flush_row = flush_total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_due_q <= 1'b0;
       apb_due_q   <= 1'b0;
       pending_q   <= 1'b0;
+      home_q      <= '0;
     end else begin
       write_due_q <= flush_read;
       apb_due_q   <= apb_read;
-      pending_q   <= pending_d;
+      pending_q   <= request && !apb_read;
+      if (write_due_q) home_q[flush_part_q] <= write_bank;
     end
   end
 
-  // The row number is qualified by write_due_q and needs no reset.
+  // The row number and bank are qualified by write_due_q and apb_due_q and
+  // need no reset.
   always_ff @(posedge clk_i) begin
     if (flush_read) flush_part_q <= best_part;
+    if (any_read) read_bank_q <= read_bank;
   end
 
   // ACCUMULATORS
@@ -188,7 +220,7 @@ module ia_cfg_counters
     if (clear_i) stale_d = '1;
   end
 
-  // Every row starts as zero, so the macro needs no initialization.
+  // Every row starts as zero, so the macros need no initialization.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q   <= '0;
@@ -204,7 +236,7 @@ module ia_cfg_counters
     read_value_o = '0;
     for (int unsigned kind = 0; kind < NumCounters; kind++) begin
       if (read_kind_i == KindBits'(kind)) begin
-        read_value_o = (stale_q[read_part_i] ? '0 : ram_rdata[kind*CounterBits+:CounterBits]) +
+        read_value_o = (stale_q[read_part_i] ? '0 : row_rdata[kind*CounterBits+:CounterBits]) +
                        count_t'(acc_q[read_part_i][kind]);
       end
     end
@@ -212,13 +244,18 @@ module ia_cfg_counters
 
   assign read_done_o = apb_due_q;
 
+
+
   // ASSERTIONS
   `IA_ASSERT(OneReadAtATime, read_valid_i |-> !pending_q && !apb_due_q)
   `IA_ASSERT(ReadKindInRange, read_valid_i |-> int'(read_kind_i) < NumCounters)
   `IA_ASSERT(ReadHeld, (read_valid_i || pending_q) |=> $stable(read_part_i) && $stable(read_kind_i))
-  `IA_ASSERT(WriteFollowsFlush, flush_read |=> write_due_q && !flush_read && !apb_read)
+  `IA_ASSERT(WriteFollowsFlush, flush_read |=> write_due_q)
   `IA_ASSERT(ReadWaitsOneCycle, pending_q |-> apb_read)
   `IA_ASSERT(FlushOfNonEmpty, flush_read |-> best_score != '0)
+  `IA_ASSERT(ReadAndWriteApart, write_due_q && any_read |-> write_bank != read_bank)
+  `IA_ASSERT(NoReadOfRowBeingWritten, write_due_q && any_read |-> read_part != flush_part_q)
+  `IA_ASSERT_KNOWN(BankKnown, bank_ce)
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_stat_check
     `IA_ASSERT(HitOrMiss, !(stat_i[slice].hit && stat_i[slice].miss))
@@ -235,8 +272,9 @@ module ia_cfg_counters
   end
 
   `IA_COVER(ReadWaits, pending_q)
-  `IA_COVER(ReadAfterFlushOfItsRow, apb_read && $past(write_due_q) && $past(flush_part_q)
-            == read_part_i)
+  `IA_COVER(ReadBesideWrite, apb_read && write_due_q)
+  `IA_COVER(FlushBesideWrite, flush_read && write_due_q)
+  `IA_COVER(RowChangesBank, write_due_q && write_bank != home_q[flush_part_q])
   `IA_COVER(AccumulatorHalfFull, best_score >= acc_t'(1 << (AccBits - 1)))
   `IA_COVER(ClearDuringFlush, clear_i && write_due_q)
 

@@ -1,7 +1,8 @@
 +incdir+rtl/common
 rtl/pkg/ia_llc_pkg.sv
 rtl/common/ia_ram.sv
-rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram7_64x28.sv
+rtl/macros/fakeram_64x20.sv
 rtl/cfg/ia_cfg_argmax.sv
 rtl/cfg/ia_cfg_counters.sv
 rtl/cfg/ia_cfg_errlog.sv

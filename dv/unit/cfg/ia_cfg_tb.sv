@@ -892,8 +892,12 @@ module ia_cfg_tb
     end
     err_host = random_event();
     err_fe   = random_event();
-    if (!rst_n || u_dut.u_counters.best_score > largest_accumulator) begin
-      largest_accumulator = rst_n ? u_dut.u_counters.best_score : largest_accumulator;
+    if (rst_n) begin
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        if (u_dut.u_counters.score[part] > largest_accumulator) begin
+          largest_accumulator = u_dut.u_counters.score[part];
+        end
+      end
     end
     if (!event_sources[0]) err = '0;
     if (!event_sources[1]) err_host = '0;
@@ -1059,7 +1063,17 @@ module ia_cfg_tb
       row[kind*48+:48]     = 48'(value + kind);
       m_total[kind][part] = (value + kind) % CounterModulus;
     end
-    u_dut.u_counters.u_ram.backdoor_write(part, row);
+    // both banks, so the bank that holds the row does not matter
+    u_dut.u_counters.gen_column[0].u_ram.backdoor_write(part, row[0*48+:48]);
+    u_dut.u_counters.gen_column[1].u_ram.backdoor_write(part, row[1*48+:48]);
+    u_dut.u_counters.gen_column[2].u_ram.backdoor_write(part, row[2*48+:48]);
+    u_dut.u_counters.gen_column[3].u_ram.backdoor_write(part, row[3*48+:48]);
+    u_dut.u_counters.gen_column[4].u_ram.backdoor_write(part, row[4*48+:48]);
+    u_dut.u_counters.gen_column[5].u_ram.backdoor_write(part, row[0*48+:48]);
+    u_dut.u_counters.gen_column[6].u_ram.backdoor_write(part, row[1*48+:48]);
+    u_dut.u_counters.gen_column[7].u_ram.backdoor_write(part, row[2*48+:48]);
+    u_dut.u_counters.gen_column[8].u_ram.backdoor_write(part, row[3*48+:48]);
+    u_dut.u_counters.gen_column[9].u_ram.backdoor_write(part, row[4*48+:48]);
   endtask
 
   // RESET
@@ -1396,6 +1410,8 @@ module ia_cfg_tb
     push_stats(5, 100);
     repeat (3000) push(DoIdle);
     repeat (400) push_counter_read($urandom_range(NumCounters - 1), $urandom_range(NumParts - 1));
+    // low words alone, which take the port every third cycle
+    repeat (1500) push_read(cnt_lo_offset[$urandom_range(NumCounters - 1)][$urandom_range(NumParts - 1)]);
     push_stats(0, 0);
     repeat (80) push(DoIdle);
     push_all_counters();
