@@ -380,16 +380,17 @@ Data write entry   slice     2 x 578         10 (64x256 x2, 64x25,
 Line buffer pool   slice     128 x 321       64-deep macros
 Reorder buffer     port      128 x 289       64-deep macros
 Read burst queue   port      64 x 27         one 64x28
-Event counters     block     32 x 240        one 64x256
+Event counters     block     2 x 32 x 240    20 (64x28 and 64x20
+                                             per kind and bank)
 =================  ========  ==============  ======================
 
 All arrays over 4,096 bits go through the RAM wrapper ``ia_ram``, which tiles
 them onto the platform's single-port fakeram macros. Smaller ones are flops,
-with two exceptions that the wrapper is told to place in macros. The read
+with three exceptions that the wrapper is told to place in macros. The read
 burst queue would otherwise take 1,728 bits of flops in each of the eight
 ports. Each data write entry is declared with eight rows, of which only the
 first is used, which trades macro area for about a thousand flops in each
-slice.
+slice. The event counter columns would take 1,536 bits of flops each.
 
 Directory engine
 ----------------
@@ -542,7 +543,8 @@ Configuration unit
 the control registers in flops, because the front end, the slices and the
 quota unit read them all in parallel. Read data and PSLVERR are chosen in the
 setup phase and registered, so the port drives them from flops. The error
-log and the event counters are modules of their own.
+log, the event counters and the maintenance sequencer are modules of their
+own.
 
 Error log
 ~~~~~~~~~
@@ -554,67 +556,126 @@ the capture. In the next cycle the counts are added to the saturating
 counters, the status bits are set, and the capture is loaded if it is free.
 A software clear in the same cycle loses to a new event.
 
+Maintenance sequencer
+~~~~~~~~~~~~~~~~~~~~~
+
+``ia_cfg_maint`` holds the MAINT registers and runs one operation at a time.
+``ia_cfg`` passes it the accesses to the window at 0x0600, and it returns the
+read data and whether the word is mapped.
+
+A write with START is checked in its access phase against the fields as that
+same write leaves them: BUSY first, then OP, then the range or the partition.
+The line addresses of FIRST and LAST are masked to PaWidth before the range
+check, so the reduced build compares and sends the addresses it can hold. A
+refused start sets REFUSED and REASON and changes nothing else, although the
+fields that the write carries are still written, because MAINT_CTRL is an RW
+register. An accepted start copies OP, BY_PART, PART and the masked range into
+the command register, sets BUSY and raises ``maint_start`` for one cycle in
+the cycle after the access phase. The command register drives
+``slice_cfg_o.maint`` and only changes on the next accepted start, so software
+can rewrite the fields while an operation runs.
+
+==================  ======================================================
+Signal              Use
+==================  ======================================================
+``maint_start``     one-cycle pulse, the cycle after the accepted write
+``maint``           OP, BY_PART, PART (5 bits), FIRST and LAST, held from
+                    the pulse until DONE
+``maint_done_i[s]`` one pulse from slice s when its part has drained
+==================  ======================================================
+
+A mask of four bits records which slices have reported since the start. In
+the cycle that the last report arrives, whatever the order of the four, BUSY
+clears and DONE is set, and the mask empties. A report outside an operation
+or a second report from one slice is a design error and is caught by an
+assertion. DONE and REFUSED are set in preference to a software clear in the
+same cycle, as the error log does. Both feed ``irq_o`` through MAINT_IRQ_EN,
+next to the error kinds.
+
+The assertions of the module check that a start is accepted only while no
+operation runs, that the pulse lasts one cycle and follows an idle cycle,
+that the command holds still while BUSY is set, and, with a mask kept apart
+from the one the design uses, that BUSY falls only after every slice has
+reported.
+
 Event counters
 ~~~~~~~~~~~~~~
 
 The 160 counters (32 partitions x 5 kinds x 48 bits) would take 7,680 flops,
-so their totals sit in one 64 x 256 macro behind ``ia_ram``, a row per
-partition with the five counts side by side. Each partition keeps a 6-bit
-accumulator per kind in flops, which takes the events of all four slices in
-the cycle they arrive. A flush reads a partition's row, adds its
-accumulators and writes the row back in the next cycle, and the accumulators
-of that partition restart from the events of the write cycle.
+so their totals sit in macros behind ``ia_ram``, and each partition keeps a
+5-bit accumulator per kind in flops, which takes the events of all four
+slices in the cycle they arrive. A flush reads a partition's totals, adds its
+accumulators and writes them back in the next cycle, and the accumulators of
+that partition restart from the events of the write cycle.
 
-The port is scheduled each cycle as follows:
+The totals are kept twice over in two banks, but only one bank holds the
+current row of a partition, named by a home bit per partition. A flush reads
+the row from its home bank and writes the sum to whichever bank the next
+cycle does not read, and the home bit follows the write. One bank is then
+read and the other written in every cycle, so a flush can start in every
+cycle that no register read takes. Each bank is five columns, one per kind,
+of a 64x28 and a 64x20 macro, which fit 48 bits exactly. The ten columns
+take 20 macros and less macro area than the one 64x256 macro that held a
+single bank before.
 
-- A cycle after a flush read writes the row back.
-- Otherwise a register read of a low counter word takes the port.
+The ports are scheduled each cycle as follows:
+
+- A register read of a low counter word reads its row at once, unless that
+  row is being written back in the same cycle, and then in the next cycle.
+  It cannot meet the same row again, because the flush read of that cycle
+  leaves the row being written out.
 - Otherwise the partition whose largest accumulator is largest is flushed,
   if any accumulator is non-zero. A comparison tree picks it, the lowest
-  partition on a tie.
+  partition on a tie, and the partition whose row is being written is left
+  out of the choice.
+- A flush read of the previous cycle writes its row to the bank that this
+  cycle does not read.
 
 Flushing the largest first bounds the accumulators far more tightly than a
-round robin. A round robin visits each partition every 64 cycles, and a
-partition that receives all four slices' events would then need 9-bit
-accumulators. With largest first, a flush at least every third cycle (two
-flush cycles and one register read, since reads of the low word come at
-least three cycles apart) and four events per cycle, the worst case is the
-adversary that spreads its events evenly over the partitions not yet flushed,
-and that keeps an accumulator below about 12 x H(32), or 49, where H is the
-harmonic number. This is an argument, not a proof. The cfg entries of the
-unit suite (``make test``) run that adversary against the live accumulators
-and report the largest value reached, 40 with both seeds, and an assertion
-checks that no accumulator wraps.
+round robin. Low-word reads come at least three cycles apart, so at least
+two flushes are made in every three cycles, and between two flushes the
+four slices add at most 8 events of a kind. The adversary that spreads its
+events evenly over the partitions not yet flushed, with the larger gaps last,
+then reaches about 8 x (1 + 1/3 + ... + 1/31) + 4 x (1/2 + 1/4 + ... + 1/32),
+or 26, against the 31 that a 5-bit accumulator holds with the events of the
+cycle added. This is an argument, not a proof. The cfg entries of the unit
+suite (``make test``) run that adversary against the live accumulators, also
+with a low-word read every third cycle, and report the largest value reached,
+24 with each of the three seeds, and an assertion checks that no accumulator
+wraps. The single-bank design flushed at most once in three cycles and
+needed 6 bits.
 
-A register read of a low word reads the row in the first free cycle and adds
-the partition's accumulator in the next, and the 48-bit sum goes to the read
-data register and to a 16-bit snapshot that the high word reads. A read
-therefore waits one or two cycles.
+A register read of a low word reads the row and adds the partition's
+accumulator in the next cycle, and the 48-bit sum goes to the read data
+register and to a 16-bit snapshot that the high word reads. A read therefore
+waits one cycle, or two when it meets the write-back of its own row.
 
 A clear empties every accumulator and sets a stale bit per row. A stale row
 reads as zero, and the next flush of the partition writes its accumulators
-into it and clears the bit, so a clear needs no sweep of the macro. The
-stale bits are set at reset for the same reason, and the macro needs no
+into it and clears the bit, so a clear needs no sweep of the macros. The
+stale bits are set at reset for the same reason, and the macros need no
 initialization.
 
 Flops
 ~~~~~
 
-``make synth-unit UNIT=ia_cfg`` counts 3,915 flops in the configuration unit,
-against a budget of 3,500, and the budget is not met.
+``make synth-unit UNIT=ia_cfg UNIT_SIZE=full`` counts 3,956 flops in the
+configuration unit, against a budget of 3,500, and the budget is not met.
+Before the maintenance registers and the two counter banks it counted 3,915.
 
 =================  ======  ===============================================
 Module             Flops   Largest parts
 =================  ======  ===============================================
 ia_cfg             2,553   queue table 1,280, quota registers 1,152
-ia_cfg_counters    1,000   accumulators 960, stale bits 32
+ia_cfg_counters      873   accumulators 800, stale and home bits 64
+ia_cfg_maint         168   registers 86, command 76
 ia_cfg_errlog        362   counts 176, capture and its stage 118
 =================  ======  ===============================================
 
 The tables and quota registers are read in parallel by other units, so they
-stay in flops. Exact counts at four events per cycle through one single-port
-macro need 160 accumulators of at least 6 bits, which alone take the unit
-over the budget.
+stay in flops. The maintenance command must stay in flops as well, because
+every slice compares its lines with it throughout a walk, and the register
+fields can change under a running operation, so both copies are needed.
 
 Host port
 ---------
