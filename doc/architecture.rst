@@ -556,48 +556,6 @@ the capture. In the next cycle the counts are added to the saturating
 counters, the status bits are set, and the capture is loaded if it is free.
 A software clear in the same cycle loses to a new event.
 
-Maintenance sequencer
-~~~~~~~~~~~~~~~~~~~~~
-
-``ia_cfg_maint`` holds the MAINT registers and runs one operation at a time.
-``ia_cfg`` passes it the accesses to the window at 0x0600, and it returns the
-read data and whether the word is mapped.
-
-A write with START is checked in its access phase against the fields as that
-same write leaves them: BUSY first, then OP, then the range or the partition.
-The line addresses of FIRST and LAST are masked to PaWidth before the range
-check, so the reduced build compares and sends the addresses it can hold. A
-refused start sets REFUSED and REASON and changes nothing else, although the
-fields that the write carries are still written, because MAINT_CTRL is an RW
-register. An accepted start copies OP, BY_PART, PART and the masked range into
-the command register, sets BUSY and raises ``maint_start`` for one cycle in
-the cycle after the access phase. The command register drives
-``slice_cfg_o.maint`` and only changes on the next accepted start, so software
-can rewrite the fields while an operation runs.
-
-==================  ======================================================
-Signal              Use
-==================  ======================================================
-``maint_start``     one-cycle pulse, the cycle after the accepted write
-``maint``           OP, BY_PART, PART (5 bits), FIRST and LAST, held from
-                    the pulse until DONE
-``maint_done_i[s]`` one pulse from slice s when its part has drained
-==================  ======================================================
-
-A mask of four bits records which slices have reported since the start. In
-the cycle that the last report arrives, whatever the order of the four, BUSY
-clears and DONE is set, and the mask empties. A report outside an operation
-or a second report from one slice is a design error and is caught by an
-assertion. DONE and REFUSED are set in preference to a software clear in the
-same cycle, as the error log does. Both feed ``irq_o`` through MAINT_IRQ_EN,
-next to the error kinds.
-
-The assertions of the module check that a start is accepted only while no
-operation runs, that the pulse lasts one cycle and follows an idle cycle,
-that the command holds still while BUSY is set, and, with a mask kept apart
-from the one the design uses, that BUSY falls only after every slice has
-reported.
-
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -655,6 +613,48 @@ reads as zero, and the next flush of the partition writes its accumulators
 into it and clears the bit, so a clear needs no sweep of the macros. The
 stale bits are set at reset for the same reason, and the macros need no
 initialization.
+
+Maintenance sequencer
+~~~~~~~~~~~~~~~~~~~~~
+
+``ia_cfg_maint`` holds the MAINT registers and runs one operation at a time.
+``ia_cfg`` passes it the accesses to the window at 0x0600, and it returns the
+read data and whether the word is mapped.
+
+A write with START is checked in its access phase against the fields as that
+same write leaves them: BUSY first, then OP, then the range or the partition.
+The line addresses of FIRST and LAST are masked to PaWidth before the range
+check, so the reduced build compares and sends the addresses it can hold. A
+refused start sets REFUSED and REASON and changes nothing else, although the
+fields that the write carries are still written, because MAINT_CTRL is an RW
+register. An accepted start copies OP, BY_PART, PART and the masked range into
+the command register, sets BUSY and raises ``maint_start`` for one cycle in
+the cycle after the access phase. The command register drives
+``slice_cfg_o.maint`` and only changes on the next accepted start, so software
+can rewrite the fields while an operation runs.
+
+==================  ======================================================
+Signal              Use
+==================  ======================================================
+``maint_start``     one-cycle pulse, the cycle after the accepted write
+``maint``           OP, BY_PART, PART (5 bits), FIRST and LAST, held from
+                    the pulse until DONE
+``maint_done_i[s]`` one pulse from slice s when its part has drained
+==================  ======================================================
+
+A mask of four bits records which slices have reported since the start. In
+the cycle that the last report arrives, whatever the order of the four, BUSY
+clears and DONE is set, and the mask empties. A report outside an operation
+or a second report from one slice is a design error and is caught by an
+assertion. DONE and REFUSED are set in preference to a software clear in the
+same cycle, as the error log does. Both feed ``irq_o`` through MAINT_IRQ_EN,
+next to the error kinds.
+
+The assertions of the module check that a start is accepted only while no
+operation runs, that the pulse lasts one cycle and follows an idle cycle,
+that the command holds still while BUSY is set, and, with a mask kept apart
+from the one the design uses, that BUSY falls only after every slice has
+reported.
 
 Flops
 ~~~~~
