@@ -633,14 +633,14 @@ the cycle after the access phase. The command register drives
 ``slice_cfg_o.maint`` and only changes on the next accepted start, so software
 can rewrite the fields while an operation runs.
 
-==================  ======================================================
-Signal              Use
-==================  ======================================================
-``maint_start``     one-cycle pulse, the cycle after the accepted write
-``maint``           OP, BY_PART, PART (5 bits), FIRST and LAST, held from
-                    the pulse until DONE
-``maint_done_i[s]`` one pulse from slice s when its part has drained
-==================  ======================================================
+===================  =====================================================
+Signal               Use
+===================  =====================================================
+``maint_start``      one-cycle pulse, the cycle after the accepted write
+``maint``            OP, BY_PART, PART (5 bits), FIRST and LAST, held from
+                     the pulse until DONE
+``maint_done_i[s]``  one pulse from slice s when its part has drained
+===================  =====================================================
 
 A mask of four bits records which slices have reported since the start. In
 the cycle that the last report arrives, whatever the order of the four, BUSY
