@@ -78,6 +78,25 @@ module ia_props_tb;
     .pool_free_idx_i(pool_free_idx)
   );
 
+  // MAINTENANCE SEQUENCER
+  logic                 maint_select;
+  logic [6:0]           maint_index;
+  logic                 maint_write;
+  logic [31:0]          maint_wdata;
+  logic [3:0]           maint_strobe;
+  logic [NumSlices-1:0] maint_done;
+
+  ia_cfg_maint_props u_maint (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .select_i(maint_select),
+    .index_i (maint_index),
+    .write_i (maint_write),
+    .wdata_i (maint_wdata),
+    .strobe_i(maint_strobe),
+    .done_i  (maint_done)
+  );
+
   // STIMULUS
   // Inputs change on the falling edge and obey each harness's assumptions.
   int unsigned fifo_pops;
@@ -85,6 +104,7 @@ module ia_props_tb;
   int unsigned credit_accepts;
   int unsigned pool_takes;
   int unsigned link_delay;
+  int unsigned maint_ends;
 
   task automatic drive_idle();
     fifo_clear     = 1'b0;
@@ -102,6 +122,12 @@ module ia_props_tb;
     pool_take      = '0;
     pool_free      = '0;
     pool_free_idx  = '0;
+    maint_select   = 1'b0;
+    maint_index    = '0;
+    maint_write    = 1'b0;
+    maint_wdata    = '0;
+    maint_strobe   = '0;
+    maint_done     = '0;
   endtask
 
   task automatic drive_random(int unsigned cycle);
@@ -136,6 +162,7 @@ module ia_props_tb;
       end
     end
     pool_take = u_pool.cand_valid & 2'($urandom);
+    drive_maint();
 
     // Entries of lines still between their beats are not freed.
     chosen = '0;
@@ -160,8 +187,29 @@ module ia_props_tb;
     end
   endtask
 
+  // Starts are mostly of valid operations, and each slice reports once after a random walk.
+  task automatic drive_maint();
+    maint_select = ($urandom_range(3) == 0);
+    maint_write  = maint_select && ($urandom_range(1) != 0);
+    maint_index  = 7'($urandom_range(7));
+    maint_strobe = 4'($urandom);
+    maint_wdata  = $urandom;
+    if (maint_index == 7'd0 && $urandom_range(3) != 0) begin
+      maint_wdata[1:0]  = 2'($urandom_range(1, 3));
+      maint_wdata[4]    = 1'b1;
+      maint_wdata[15:8] = 8'($urandom_range(40));
+      maint_wdata[31]   = 1'b1;
+      maint_strobe[3]   = 1'b1;
+    end
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      maint_done[slice] = u_maint.in_flight_q && !u_maint.start && !u_maint.reported_q[slice] &&
+                          ($urandom_range(3) == 0);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_maint.ended) maint_ends++;
       if (u_fifo.pop) fifo_pops++;
       if (arb_take && u_arb.valid) begin
         arb_takes++;
@@ -178,6 +226,7 @@ module ia_props_tb;
     arb_takes      = 0;
     credit_accepts = 0;
     pool_takes     = 0;
+    maint_ends     = 0;
     link_delay     = $urandom_range(40);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -193,12 +242,14 @@ module ia_props_tb;
       end
     end
     @(negedge clk);
-    if (fifo_pops < 1000 || arb_takes < 1000 || credit_accepts < 1000 || pool_takes < 1000) begin
-      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d)", fifo_pops,
-             arb_takes, credit_accepts, pool_takes);
+    if (fifo_pops < 1000 || arb_takes < 1000 || credit_accepts < 1000 || pool_takes < 1000 ||
+        maint_ends < 50) begin
+      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d)",
+             fifo_pops, arb_takes, credit_accepts, pool_takes, maint_ends);
     end
-    $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d",
-             Cycles, fifo_pops, arb_takes, credit_accepts, pool_takes);
+    $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d, %s %0d",
+             Cycles, fifo_pops, arb_takes, credit_accepts, pool_takes, "maintenance operations ended",
+             maint_ends);
     $finish;
   end
 
