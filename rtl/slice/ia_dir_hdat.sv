@@ -13,7 +13,7 @@ module ia_dir_hdat
   // beats from the link, never refused
   input  logic                      hdat_valid_i,
   input  hdat_msg_t                 hdat_i,
-  output logic                      hdat_free_o,     // one beat of space freed
+  output logic                      hdat_free_o,     // one slot freed
   output logic                      drop_o,          // no slot left for a new message
   output la_t                       drop_line_o,
 
@@ -206,12 +206,12 @@ module ia_dir_hdat
     end
   end
 
-  // CREDIT RETURN
-  // Two beats of space come back with each slot, one pulse a cycle. A
-  // dropped beat holds no space, so its credit goes back at once and the
-  // link is not starved by it.
-  logic [$clog2(2*Slots+1)-1:0] owed_q;
-  logic [$clog2(Slots+1)-1:0]   released;
+  // SLOT RETURN
+  // Each freed slot is reported once, one pulse a cycle, so the host port
+  // can return the credit of the message that held it. A dropped beat took
+  // no slot and is not reported.
+  logic [$clog2(Slots+1)-1:0] owed_q;
+  logic [$clog2(Slots+1)-1:0] released;
 
   always_comb begin
     released = '0;
@@ -222,8 +222,7 @@ module ia_dir_hdat
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + ($clog2(2 * Slots + 1))'(2 * released) + ($clog2(2 * Slots + 1))'(drop_o)
-                - ($clog2(2 * Slots + 1))'(owed_q != '0);
+      owed_q <= owed_q + released - ($clog2(Slots + 1))'(owed_q != '0);
     end
   end
 
@@ -233,7 +232,7 @@ module ia_dir_hdat
   `IA_ASSERT(ReleaseOnlyUsed, (release_vec & ~used_q) == '0)
   `IA_ASSERT(ClaimReady, claim_i || drop_claim_i |-> ready_q && open_q[ready_slot_q])
   `IA_ASSERT(NoBeatOverrun, beat_take && beat_hit |-> !seen_q[beat_target][hdat_i.half])
-  `IA_ASSERT(OwedBound, owed_q <= ($clog2(2 * Slots + 1))'(2 * Slots))
+  `IA_ASSERT(OwedBound, owed_q <= ($clog2(Slots + 1))'(Slots))
   `IA_ASSERT_KNOWN(FreeKnown, hdat_free_o)
 
 endmodule

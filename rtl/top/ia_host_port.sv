@@ -50,7 +50,7 @@ module ia_host_port
     output hrsp_msg_t [NumSlices-1:0] sl_hrsp_o,
     output logic      [NumSlices-1:0] sl_hdat_valid_o,  // no ready, the slice takes every beat
     output hdat_msg_t                 sl_hdat_o,
-    input  logic      [NumSlices-1:0] sl_hdat_free_i,   // one beat of space freed in that slice
+    input  logic      [NumSlices-1:0] sl_hdat_free_i,   // one data slot freed in that slice
     input  logic      [NumSlices-1:0] sl_dbi_valid_i,
     output logic      [NumSlices-1:0] sl_dbi_ready_o,
     input  dbi_msg_t  [NumSlices-1:0] sl_dbi_i,
@@ -74,6 +74,7 @@ module ia_host_port
   localparam int unsigned LaBits = PaWidth - LineOffsetBits;
   localparam int unsigned UpperBits = LaBits - SliceBits;
   localparam int unsigned ReturnBits = $clog2(NumSlices + 1);
+  localparam int unsigned MsgReturnBits = $clog2(2 * NumSlices + 1);
 
   typedef logic [LaBits-1:0] line_t;
   typedef logic [UpperBits-1:0] upper_t;
@@ -167,7 +168,8 @@ module ia_host_port
   logic [           ReturnBits-1:0] hreq_taken;
   logic [           ReturnBits-1:0] hwb_taken;
   logic [           ReturnBits-1:0] hrsp_taken;
-  logic [           ReturnBits-1:0] hdat_freed;
+  logic [        MsgReturnBits-1:0] hwb_freed;
+  logic [        MsgReturnBits-1:0] hrsp_freed;
   logic [$clog2(HreqCredits+1)-1:0] hreq_pending;
   logic [$clog2(HreqCredits+1)-1:0] hreq_held;
   logic [ $clog2(HwbCredits+1)-1:0] hwb_pending;
@@ -194,14 +196,14 @@ module ia_host_port
 
   ia_host_credit #(
       .Credits   (HwbCredits),
-      .MaxReturns(NumSlices)
+      .MaxReturns(2 * NumSlices)
   ) u_hwb_credit (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .link_up_i(link_up),
       .arrive_i (hwb_valid_i),
       .accept_o (hwb_accept),
-      .return_i (hwb_taken),
+      .return_i (hwb_freed),
       .credit_o (hwb_credit_o),
       .pending_o(hwb_pending),
       .held_o   (hwb_held)
@@ -209,14 +211,14 @@ module ia_host_port
 
   ia_host_credit #(
       .Credits   (HrspCredits),
-      .MaxReturns(NumSlices)
+      .MaxReturns(2 * NumSlices)
   ) u_hrsp_credit (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .link_up_i(link_up),
       .arrive_i (hrsp_valid_i),
       .accept_o (hrsp_accept),
-      .return_i (hrsp_taken),
+      .return_i (hrsp_freed),
       .credit_o (hrsp_credit_o),
       .pending_o(hrsp_pending),
       .held_o   (hrsp_held)
@@ -224,25 +226,72 @@ module ia_host_port
 
   ia_host_credit #(
       .Credits   (HdatCredits),
-      .MaxReturns(NumSlices)
+      .MaxReturns(1)
   ) u_hdat_credit (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .link_up_i(link_up),
       .arrive_i (hdat_valid_i),
       .accept_o (hdat_accept),
-      .return_i (hdat_freed),
+      .return_i (hdat_accept),
       .credit_o (hdat_credit_o),
       .pending_o(hdat_pending),
       .held_o   (hdat_held)
   );
 
+  // DATA-CARRYING MESSAGES
+  // A beat is stored in its slice at once, so its HDAT credit goes back on
+  // arrival. The space of a DirtyEvict or a forwarding answer is its store
+  // entry and its data slot, so its credit is held back from the take until
+  // the slice frees a slot. Slots of one slice are then never more than the
+  // HWB and HRSP credits together. Slots are freed in any order, so a free
+  // returns a held HWB credit first and otherwise a held HRSP credit.
+  logic [      ReturnBits-1:0] hwb_data_taken;
+  logic [      ReturnBits-1:0] hrsp_data_taken;
+  logic [      ReturnBits-1:0] slots_freed;
+  logic [      ReturnBits-1:0] hwb_resumed;
+  logic [      ReturnBits-1:0] hrsp_resumed;
+  logic [ $clog2(HwbCredits+1)-1:0] hwb_deferred_q;
+  logic [$clog2(HrspCredits+1)-1:0] hrsp_deferred_q;
+
   always_comb begin
-    hdat_freed = '0;
+    hwb_data_taken  = '0;
+    hrsp_data_taken = '0;
+    slots_freed     = '0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      hdat_freed += ReturnBits'(sl_hdat_free_i[s]);
+      hwb_data_taken += ReturnBits'(sl_hwb_valid_o[s] && sl_hwb_ready_i[s]
+                                    && (sl_hwb_o[s].op == HwbDirtyEvict));
+      hrsp_data_taken += ReturnBits'(sl_hrsp_valid_o[s] && sl_hrsp_ready_i[s]
+                                     && (sl_hrsp_o[s].op inside {HrspRspIFwdM, HrspRspSFwdM}));
+      slots_freed += ReturnBits'(sl_hdat_free_i[s]);
     end
   end
+
+  always_comb begin
+    if (32'(slots_freed) <= 32'(hwb_deferred_q)) begin
+      hwb_resumed = slots_freed;
+    end else begin
+      hwb_resumed = ReturnBits'(hwb_deferred_q);
+    end
+    hrsp_resumed = slots_freed - hwb_resumed;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hwb_deferred_q  <= '0;
+      hrsp_deferred_q <= '0;
+    end else begin
+      hwb_deferred_q  <= hwb_deferred_q + ($clog2(HwbCredits + 1))'(hwb_data_taken)
+                         - ($clog2(HwbCredits + 1))'(hwb_resumed);
+      hrsp_deferred_q <= hrsp_deferred_q + ($clog2(HrspCredits + 1))'(hrsp_data_taken)
+                         - ($clog2(HrspCredits + 1))'(hrsp_resumed);
+    end
+  end
+
+  assign hwb_freed  = MsgReturnBits'(hwb_taken) - MsgReturnBits'(hwb_data_taken)
+                      + MsgReturnBits'(hwb_resumed);
+  assign hrsp_freed = MsgReturnBits'(hrsp_taken) - MsgReturnBits'(hrsp_data_taken)
+                      + MsgReturnBits'(hrsp_resumed);
 
   // INBOUND STORES
   logic        [            NumSlices-1:0][HreqEntryBits-1:0] hreq_head;
@@ -537,12 +586,15 @@ module ia_host_port
       HreqCreditsConserved,
       32'(hreq_pending) + 32'(hreq_credit_o) + 32'(hreq_held) + 32'(hreq_count) == HreqCredits)
   `IA_ASSERT(HwbCreditsConserved,
-             32'(hwb_pending) + 32'(hwb_credit_o) + 32'(hwb_held) + 32'(hwb_count) == HwbCredits)
-  `IA_ASSERT(
-      HrspCreditsConserved,
-      32'(hrsp_pending) + 32'(hrsp_credit_o) + 32'(hrsp_held) + 32'(hrsp_count) == HrspCredits)
-  `IA_ASSERT(HdatCreditsBounded,
-             32'(hdat_pending) + 32'(hdat_credit_o) + 32'(hdat_held) <= HdatCredits)
+             32'(hwb_pending) + 32'(hwb_credit_o) + 32'(hwb_held) + 32'(hwb_count)
+             + 32'(hwb_deferred_q) == HwbCredits)
+  `IA_ASSERT(HrspCreditsConserved,
+             32'(hrsp_pending) + 32'(hrsp_credit_o) + 32'(hrsp_held) + 32'(hrsp_count)
+             + 32'(hrsp_deferred_q) == HrspCredits)
+  `IA_ASSERT(HdatCreditsConserved,
+             32'(hdat_pending) + 32'(hdat_credit_o) + 32'(hdat_held) == HdatCredits)
+  `IA_ASSERT(FreeOnlyDeferred,
+             32'(slots_freed) <= 32'(hwb_deferred_q) + 32'(hrsp_deferred_q))
 
   `IA_ASSERT(LinkLevelHolds, host_link_ready_o |=> host_link_ready_o)
   `IA_ASSERT(HdatOneSlice, $onehot0(sl_hdat_valid_o))

@@ -154,6 +154,7 @@ module ia_host_port_tb;
   // link, inbound side
   int link_credits[NumIn];  // credits the link holds
   int in_block[NumIn];  // sent with a credit, space not yet freed
+  int deferred[NumIn];  // data-carrying messages taken, their credit held for a slot
   logic send_valid[NumIn];
   rec_t send_rec[NumIn];
   logic send_legal[NumIn];
@@ -173,7 +174,7 @@ module ia_host_port_tb;
   logic [33:0] exp_err_lines[ErrLatency+1][$];
 
   // slices
-  int beats_held[NumSlices];
+  int slots_owed[NumSlices];  // data-carrying messages taken whose slot is not yet freed
   rec_t src[NumOut][NumSlices][$];
   logic presenting[NumOut][NumSlices];
   int open_go[logic [36:0]];  // agent and line of a GO: 1 made, 2 sent, 3 half 0 sent
@@ -221,6 +222,8 @@ module ia_host_port_tb;
     CovHwbStoreFull,
     CovHrspStoreFull,
     CovHdatAllCredits,
+    CovHwbCreditHeld,
+    CovHrspCreditResumed,
     CovSliceBypass,
     CovAllSlicesTake,
     CovMultiFree,
@@ -249,6 +252,8 @@ module ia_host_port_tb;
       "hwb_store_full",
       "hrsp_store_full",
       "hdat_all_credits_used",
+      "hwb_credit_held_for_its_slot",
+      "hrsp_credit_returned_by_a_slot_free",
       "slice_passes_older_message_of_other_slice",
       "four_slices_take_in_one_cycle",
       "several_hdat_frees_in_one_cycle",
@@ -371,9 +376,14 @@ module ia_host_port_tb;
   endfunction
 
   // PHASES
+  // A phase in which every slice stalls is followed by one in which every slice is ready, so the stores that filled
+  // are offered to all four slices at once.
+  int last_style = 1;
+
   task automatic new_phase();
     int style;
-    style    = $urandom_range(5);
+    style    = (last_style == 0) ? 1 : $urandom_range(5);
+    last_style = style;
     send_pct = (style == 0) ? 95 : $urandom_range(20, 90);
     free_pct = $urandom_range(5, 80);
     present_pct = $urandom_range(30, 100);
@@ -411,6 +421,7 @@ module ia_host_port_tb;
     for (int c = 0; c < NumIn; c++) begin
       link_credits[c] = 0;
       in_block[c] = 0;
+      deferred[c] = 0;
       first_credit_seen[c] = 0;
       first_use_done[c] = 0;
     end
@@ -430,7 +441,7 @@ module ia_host_port_tb;
       exp_err_lines[i].delete();
     end
     for (int s = 0; s < NumSlices; s++) begin
-      beats_held[s] = 0;
+      slots_owed[s] = 0;
       half0_open[s] = 0;
     end
     open_go.delete();
@@ -527,7 +538,7 @@ module ia_host_port_tb;
       sl_hreq_ready[s] = chance(ready_pct[0][s]);
       sl_hwb_ready[s]  = chance(ready_pct[1][s]);
       sl_hrsp_ready[s] = chance(ready_pct[2][s]);
-      sl_hdat_free[s]  = beats_held[s] > 0 && chance(free_pct);
+      sl_hdat_free[s]  = slots_owed[s] > 0 && chance(free_pct);
       if (traffic_on) generate_outbound(s);
       for (int c = 0; c < NumOut; c++) begin
         if (src[c][s].size() == 0) presenting[c][s] = 0;
@@ -626,8 +637,10 @@ module ia_host_port_tb;
     int                takes;
     int                frees;
     int                out_slice      [NumOut];
+    int                deferred_before[NumIn];
 
     up = levels_high();
+    deferred_before = deferred;
     credit = {hdat_credit, hrsp_credit, hwb_credit, hreq_credit};
     out_valid = {ddat_valid, drsp_valid, dbi_valid};
 
@@ -659,7 +672,9 @@ module ia_host_port_tb;
         continue;
       end
       link_credits[c]--;
-      in_block[c]++;
+      // a beat's space is its slot, which its message already holds
+      if (c != Hdat) in_block[c]++;
+      else if (link_credits[c] == 0) cov[CovHdatAllCredits]++;
       send_rec[c].cycle = cycle;
       if (first_credit_seen[c] && !first_use_done[c]) cov[CovFirstCreditUse]++;
       first_use_done[c] = 1;
@@ -729,8 +744,15 @@ module ia_host_port_tb;
             if (o != s && exp_in[c][o].size() != 0 && exp_in[c][o][0].cycle < exp_in[c][s][0].cycle)
               cov[CovSliceBypass]++;
           end
+          if ((c == 1 && exp_in[c][s][0].op == 3'(HwbDirtyEvict))
+              || (c == 2 && exp_in[c][s][0].op inside {3'(HrspRspIFwdM), 3'(HrspRspSFwdM)})) begin
+            deferred[c]++;
+            slots_owed[s]++;
+            if (c == 1) cov[CovHwbCreditHeld]++;
+          end else begin
+            in_block[c]--;
+          end
           void'(exp_in[c][s].pop_front());
-          in_block[c]--;
           takes++;
           last_progress = cycle;
         end
@@ -760,23 +782,30 @@ module ia_host_port_tb;
         beat.line = kept(beat.line);
         if (!same_msg(seen, beat, 1))
           fail($sformatf("HDAT beat %s, expected %s", show(seen), show(beat)));
-        beats_held[slice_for(beat.line)]++;
         last_progress = cycle;
       end
       if (exp_beats.size() != 0 && exp_beats[0].cycle + HdatLatency < cycle) begin
         fail("HDAT beat lost");
         void'(exp_beats.pop_front());
       end
+      // a freed slot returns a held HWB credit first, counted before this cycle's takes
       frees = 0;
       for (int s = 0; s < NumSlices; s++) begin
         if (sl_hdat_free[s]) begin
-          beats_held[s]--;
-          in_block[Hdat]--;
+          slots_owed[s]--;
           frees++;
         end
       end
       if (frees > 1) cov[CovMultiFree]++;
-      if (in_block[Hdat] == HdatCredits) cov[CovHdatAllCredits]++;
+      if (frees > deferred_before[1] + deferred_before[2]) fail("slot freed with no message held");
+      for (int f = 0; f < frees; f++) begin
+        int c;
+        c = (deferred_before[1] > 0) ? 1 : 2;
+        if (c == 2) cov[CovHrspCreditResumed]++;
+        deferred_before[c]--;
+        deferred[c]--;
+        in_block[c]--;
+      end
     end
 
     // credits from the block
