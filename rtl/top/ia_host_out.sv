@@ -1,4 +1,4 @@
-// One outbound host channel: slice round robin, link credits and the output register.
+// One outbound host channel: slice round robin, link credits and the registered slice choice.
 module ia_host_out
   import ia_llc_pkg::*;
 #(
@@ -31,9 +31,8 @@ module ia_host_out
   logic [NumSlices-1:0] grant;
   logic [SliceBits-1:0] grant_idx;
   logic                 any_valid;
-  logic [ DataBits-1:0] chosen;
-  logic                 valid_q;
-  logic [ DataBits-1:0] data_q;
+  logic [NumSlices-1:0] offer;
+  logic [NumSlices-1:0] taking_q;  // slice whose message is on the link
 
   // CREDITS
   assign credit_take   = credit_i && link_up_i && (credits_q != CountBits'(MaxCredits));
@@ -51,42 +50,41 @@ module ia_host_out
   end
 
   // SLICE CHOICE
+  // The choice is registered and the slice keeps its offer until its ready,
+  // so the message goes to the link from the slice's own registers through
+  // the output mux and the port holds no copy. A slice whose message is on
+  // the link is not chosen again in that cycle.
+  assign offer = src_valid_i & ~taking_q;
+
   ia_rr_arb #(
       .N(NumSlices)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (src_valid_i),
+      .req_i      (offer),
       .take_i     (send),
       .grant_o    (grant),
       .grant_idx_o(grant_idx),
       .valid_o    (any_valid)
   );
 
-  assign src_ready_o = grant & {NumSlices{send}};
-
-  always_comb begin
-    chosen = '0;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      chosen |= {DataBits{grant[s]}} & src_data_i[s];
-    end
-  end
-
-  // OUTPUT REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
+      taking_q <= '0;
     end else begin
-      valid_q <= send;
+      taking_q <= grant & {NumSlices{send}};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (send) data_q <= chosen;
-  end
+  assign src_ready_o = taking_q;
+  assign valid_o     = (taking_q != '0);
 
-  assign valid_o = valid_q;
-  assign data_o  = data_q;
+  always_comb begin
+    data_o = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      data_o |= {DataBits{taking_q[s]}} & src_data_i[s];
+    end
+  end
 
   // ASSERTIONS
   `IA_ASSERT(CreditsInRange, credits_d <= (CountBits + 1)'(MaxCredits))
@@ -94,6 +92,7 @@ module ia_host_out
   `IA_ASSERT(SendOnlyWhenUp, send |-> link_up_i)
   `IA_ASSERT(ReadyOneHot, $onehot0(src_ready_o))
   `IA_ASSERT(ReadyOnValid, (src_ready_o & ~src_valid_i) == '0)
+  `IA_ASSERT(ChosenNotTaking, (grant & taking_q & {NumSlices{send}}) == '0)
   `IA_ASSERT_KNOWN(ValidKnown, valid_o)
   `IA_ASSERT_KNOWN(ReadyKnown, src_ready_o)
   `IA_ASSERT(DataKnown, valid_o |-> !$isunknown(data_o))
