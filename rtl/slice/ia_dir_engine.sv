@@ -31,6 +31,15 @@ module ia_dir_engine
   assign others      = dir_sharers & ~me;
   assign owner_vec   = (in_i.owner && in_i.resident) ? in_i.sharers : '0;
 
+  // A host request that snooped keeps its hold through the answers, so no
+  // other pass can take the line before its grant.
+  logic req_mine;
+  logic req_waits;
+
+  assign req_mine  = (in_i.hold.lock == LockSnoop) && in_i.hold.for_request
+                     && (in_i.hold.grant_agent == in_i.agent);
+  assign req_waits = req_mine && ((in_i.hold.bi_out != '0) || in_i.client_lock);
+
   // MESSAGE DECODE
   logic is_rdown;
   logic is_dirty_wb;
@@ -75,31 +84,41 @@ module ia_dir_engine
       unique case (in_i.pass)
         // RdShared and RdOwn
         DirHostReq: begin
-          if (locked) begin
+          if ((locked && !req_mine) || req_waits) begin
             out_o.retry = 1'b1;
+          end else if (req_mine && !in_i.resident) begin
+            // the line was lost to a tag error while snooped, so the request allocates again
+            out_o.hold_write   = 1'b1;
+            out_o.hold         = '0;
+            out_o.release_hold = 1'b1;
+            out_o.retry        = 1'b1;
           end else if (!in_i.resident) begin
             out_o.alloc = in_i.can_alloc;
             out_o.retry = 1'b1;
           end else if (!is_rdown && ((owner_vec & ~me) != '0)) begin
-            out_o.dbi_valid   = 1'b1;
-            out_o.dbi_agents  = owner_vec & ~me;
-            out_o.dbi_op      = DbiSnpData;
-            out_o.hold_write  = 1'b1;
-            out_o.hold        = '0;
-            out_o.hold.lock   = LockSnoop;
-            out_o.hold.bi_out = owner_vec & ~me;
-            out_o.hold.bi_op  = DbiSnpData;
-            out_o.retry       = 1'b1;
+            out_o.dbi_valid        = 1'b1;
+            out_o.dbi_agents       = owner_vec & ~me;
+            out_o.dbi_op           = DbiSnpData;
+            out_o.hold_write       = 1'b1;
+            out_o.hold             = '0;
+            out_o.hold.lock        = LockSnoop;
+            out_o.hold.for_request = 1'b1;
+            out_o.hold.grant_agent = in_i.agent;
+            out_o.hold.bi_out      = owner_vec & ~me;
+            out_o.hold.bi_op       = DbiSnpData;
+            out_o.retry            = 1'b1;
           end else if (is_rdown && (others != '0)) begin
-            out_o.dbi_valid   = 1'b1;
-            out_o.dbi_agents  = others;
-            out_o.dbi_op      = DbiSnpInv;
-            out_o.hold_write  = 1'b1;
-            out_o.hold        = '0;
-            out_o.hold.lock   = LockSnoop;
-            out_o.hold.bi_out = others;
-            out_o.hold.bi_op  = DbiSnpInv;
-            out_o.retry       = 1'b1;
+            out_o.dbi_valid        = 1'b1;
+            out_o.dbi_agents       = others;
+            out_o.dbi_op           = DbiSnpInv;
+            out_o.hold_write       = 1'b1;
+            out_o.hold             = '0;
+            out_o.hold.lock        = LockSnoop;
+            out_o.hold.for_request = 1'b1;
+            out_o.hold.grant_agent = in_i.agent;
+            out_o.hold.bi_out      = others;
+            out_o.hold.bi_op       = DbiSnpInv;
+            out_o.retry            = 1'b1;
           end else begin
             out_o.done             = 1'b1;
             out_o.go_valid         = 1'b1;
@@ -193,7 +212,8 @@ module ia_dir_engine
               // the line was lost to a tag error while snooped
               out_o.data = rsp_fwd ? DataToMemory : DataNone;
             end
-            if (bi_left == '0) begin
+            // the snoop of a host request stays until the request's grant
+            if ((bi_left == '0) && !in_i.hold.for_request) begin
               out_o.release_hold = 1'b1;
               out_o.victim_wb    = is_victim && (in_i.hold.victim_dirty || rsp_fwd);
               out_o.hold         = '0;
@@ -273,8 +293,11 @@ module ia_dir_engine
   `IA_ASSERT(NoSnoopOfRequester,
              valid_i && out_o.dbi_valid && (in_i.pass == DirHostReq) |-> !out_o.dbi_agents[in_i.agent])
   `IA_ASSERT(OneBackInvalidatePerLine, out_o.dbi_valid |-> in_i.hold.lock == LockNone)
+  `IA_ASSERT(AnsweredRequestGranted,
+             valid_i && (in_i.pass == DirHostReq) && req_mine && !req_waits && in_i.resident
+             |-> out_o.go_valid)
   `IA_ASSERT(SnoopHasTargets, out_o.dbi_valid |-> out_o.dbi_agents != '0)
-  `IA_ASSERT(GrantOnlyUnlocked, out_o.go_valid |-> !locked && in_i.resident)
+  `IA_ASSERT(GrantOnlyUnlocked, out_o.go_valid |-> (!locked || (req_mine && !req_waits)) && in_i.resident)
   `IA_ASSERT(GrantAndSnoopApart, !(out_o.go_valid && out_o.dbi_valid))
   `IA_ASSERT(OwnerExact, out_o.dir_write && out_o.owner |-> $onehot(out_o.sharers))
   `IA_ASSERT(WritebackAnswered, valid_i && (in_i.pass == DirHostWb) && out_o.done |-> out_o.wbcmp)

@@ -25,6 +25,7 @@ module ia_dir_hold
   input  logic                      upd_valid_i,   // replace the hold of an entry
   input  logic        [IdxBits-1:0] upd_idx_i,
   input  dir_hold_t                 upd_hold_i,
+  input  logic                      upd_excl_i,    // grant of a snooped request is GO_E
   input  logic                      new_valid_i,   // open an entry
   input  la_t                       new_line_i,
   input  way_t                      new_way_i,
@@ -163,9 +164,14 @@ module ia_dir_hold
   assign rel_line_o  = line_q[ann_idx];
 
   // UPDATE
+  // A request's snoop hold that has all its answers is announced like an
+  // end, so the request's channel and the passes behind it wake, although
+  // the hold stays until the grant.
   logic upd_ends;
+  logic upd_answered;
 
-  assign upd_ends = upd_valid_i && (upd_hold_i.lock == LockNone);
+  assign upd_ends     = upd_valid_i && (upd_hold_i.lock == LockNone);
+  assign upd_answered = upd_valid_i && upd_hold_i.for_request && (upd_hold_i.bi_out == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,6 +189,7 @@ module ia_dir_hold
           ann_q[upd_idx_i]  <= 1'b1;
           send_q[upd_idx_i] <= '0;
         end
+        if (upd_answered) ann_q[upd_idx_i] <= 1'b1;
       end
       if (new_valid_i) begin
         live_q[new_idx_o] <= 1'b1;
@@ -199,6 +206,7 @@ module ia_dir_hold
       way_q[new_idx_o]  <= new_way_i;
       excl_q[new_idx_o] <= new_excl_i;
     end
+    if (upd_valid_i && (upd_hold_i.lock == LockGrant)) excl_q[upd_idx_i] <= upd_excl_i;
   end
 
   // ASSERTIONS

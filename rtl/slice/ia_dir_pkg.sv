@@ -27,7 +27,8 @@ package ia_dir_pkg;
   // The directory of a held victim lives here, because its way is reused.
   typedef struct packed {
     dir_lock_e  lock;
-    agent_t     grant_agent;
+    logic       for_request;   // snoop of a host request, kept until its grant
+    agent_t     grant_agent;   // granted agent, or the requester of a snoop
     agent_vec_t bi_out;        // back-invalidate outstanding, per agent
     dbi_op_e    bi_op;
     agent_vec_t sharers;       // victim only

@@ -128,6 +128,7 @@ module ia_slice_pipe_host
     .upd_valid_i(upd_valid),
     .upd_idx_i  (p2_idx_q),
     .upd_hold_i (upd_hold),
+    .upd_excl_i (main_out.go_op == DrspGoE),
     .new_valid_i(new_valid),
     .new_line_i (new_line),
     .new_way_i  (new_way),
@@ -268,7 +269,7 @@ module ia_slice_pipe_host
   assign sharers_o   = main_out.sharers;
   assign owner_o     = main_out.owner;
   assign go_read_o   = commit && main_out.go_valid;
-  assign go_idx_o    = new_idx;
+  assign go_idx_o    = p2_hit_q ? p2_idx_q : new_idx;
 
   assign upd_valid = commit && main_out.hold_write && p2_hit_q;
   assign upd_hold  = main_out.hold;

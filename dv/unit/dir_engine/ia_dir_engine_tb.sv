@@ -62,7 +62,8 @@ module ia_dir_engine_tb;
     bit         dty;
     bit         clock;
     int         lk;
-    int         gnt;
+    int         gnt;      // granted agent, or the requester of a snoop
+    bit         req;      // the snoop belongs to a host request and stays until its grant
     bit [7:0]   waiting;  // agents whose back-invalidate is unanswered
     bit         inv;      // those back-invalidates are BISnpInv
     bit [7:0]   vsh;
@@ -94,14 +95,20 @@ module ia_dir_engine_tb;
     bit    vict;
     bit [7:0] dsh;
     bit       down;
+    bit       mine;
     e    = '{default: 0};
     busy = (l.lk != LkNone) || l.clock;
     vict = (l.lk == LkVictim);
     case (kind)
       KReq: begin
         // a line in use waits; a miss allocates first; snoops go before the grant
-        if (busy) begin
+        mine = (l.lk == LkSnoop) && l.req && (l.gnt == agent);
+        if ((busy && !mine) || (mine && (l.waiting != 0 || l.clock))) begin
           e.retry = 1;
+        end else if (mine && !l.res) begin
+          e.retry = 1;
+          l.lk    = LkNone;
+          l.req   = 0;
         end else if (!l.res) begin
           e.retry = 1;
           e.alloc = can_alloc;
@@ -111,6 +118,8 @@ module ia_dir_engine_tb;
             e.snoop_inv = 0;
             e.retry     = 1;
             l.lk        = LkSnoop;
+            l.req       = 1;
+            l.gnt       = agent;
             l.waiting   = e.snoop;
             l.inv       = 0;
           end else begin
@@ -119,6 +128,7 @@ module ia_dir_engine_tb;
             l.sh  = l.sh | bit_of(agent);
             l.own = 0;
             l.lk  = LkGrant;
+            l.req = 0;
             l.gnt = agent;
           end
         end else begin
@@ -127,6 +137,8 @@ module ia_dir_engine_tb;
             e.snoop_inv = 1;
             e.retry     = 1;
             l.lk        = LkSnoop;
+            l.req       = 1;
+            l.gnt       = agent;
             l.waiting   = e.snoop;
             l.inv       = 1;
           end else begin
@@ -135,6 +147,7 @@ module ia_dir_engine_tb;
             l.sh   = bit_of(agent);
             l.own  = 1;
             l.lk   = LkGrant;
+            l.req  = 0;
             l.gnt  = agent;
           end
         end
@@ -209,7 +222,7 @@ module ia_dir_engine_tb;
             // a line lost to a tag error: its forwarded data goes to memory
             e.dest = DstMemory;
           end
-          if (l.waiting == 0) begin
+          if (l.waiting == 0 && !l.req) begin
             e.vwb = vict && l.vdty;
             l.lk  = LkNone;
           end
@@ -224,6 +237,7 @@ module ia_dir_engine_tb;
           e.snoop_inv = 0;
           e.retry     = 1;
           l.lk        = LkSnoop;
+          l.req       = 0;
           l.waiting   = l.sh;
           l.inv       = 0;
         end else begin
@@ -239,6 +253,7 @@ module ia_dir_engine_tb;
           e.snoop_inv = 1;
           e.retry     = 1;
           l.lk        = LkSnoop;
+          l.req       = 0;
           l.waiting   = l.sh;
           l.inv       = 1;
         end else begin
@@ -255,6 +270,7 @@ module ia_dir_engine_tb;
             e.snoop     = l.sh;
             e.snoop_inv = 1;
             l.lk        = LkVictim;
+            l.req       = 0;
             l.waiting   = l.sh;
             l.inv       = 1;
             l.vsh       = l.sh;
@@ -397,6 +413,9 @@ module ia_dir_engine_tb;
       fail($sformatf("line %0d: lock %0d, model %0d", line, s.hold.lock, m.lk));
     if (m.lk == LkGrant && int'(s.hold.grant_agent) != m.gnt)
       fail($sformatf("line %0d: grant agent differs", line));
+    if (m.lk == LkSnoop && (s.hold.for_request != m.req || (m.req && int'(s.hold.grant_agent) != m.gnt)))
+      fail($sformatf("line %0d: snoop of request %0b agent %0d, model %0b %0d", line,
+                     s.hold.for_request, s.hold.grant_agent, m.req, m.gnt));
     if ((m.lk == LkSnoop || m.lk == LkVictim)
         && (s.hold.bi_out != m.waiting || ((s.hold.bi_op == DbiSnpInv) != m.inv)))
       fail($sformatf("line %0d: outstanding %b, model %b", line, s.hold.bi_out, m.waiting));
@@ -871,8 +890,18 @@ module ia_dir_engine_tb;
                 "RdShared downgrades the owner");
     // RspS to BISnpData keeps the sharer without the owner flag
     pass(0, KRsp, 7, 1, 1'b0, 1'b0, o);
-    expect_that(o.done && o.release_hold && o.sharers == 8'b1000_0000 && !o.owner,
+    expect_that(o.done && !o.release_hold && o.sharers == 8'b1000_0000 && !o.owner,
                 "RspS keeps the sharer without the owner flag");
+    expect_that(o.hold_write && o.hold.lock == LockSnoop && o.hold.for_request && o.hold.bi_out == '0,
+                "the answered snoop of a request keeps the line for the request");
+    // the line stays locked for the requester against clients and other agents
+    pass(0, KWrite, 0, 0, 1'b0, 1'b0, o);
+    expect_that(o.retry && !o.dbi_valid, "a client write waits behind the answered snoop");
+    pass(0, KReq, 3, 1, 1'b1, 1'b0, o);
+    expect_that(o.retry && !o.dbi_valid, "another agent's request waits behind the answered snoop");
+    pass(0, KReq, 0, 0, 1'b1, 1'b0, o);
+    expect_that(o.done && o.go_valid && o.go_op == DrspGoS && o.hold.lock == LockGrant,
+                "the requester is granted in the first pass after the answers");
 
     // RspS to BISnpInv is a protocol error and is dropped
     clear_all();
