@@ -62,10 +62,13 @@ module ia_part_repl
   // HOST OVERRIDE
   // Inclusion needs the allocation of a host request, so when every usable
   // way is held by protected partitions it takes the best of those ways.
+  // A partition at its maximum never overrides, so the override keeps to the
+  // guard band above a maximum and waits instead.
   logic [NumWays-1:0] candidate;
   logic               override;
 
-  assign override  = host_req_i && (eligible == '0) && (base_ok != '0) && ((base_ok & ~shielded) == '0);
+  assign override  = host_req_i && below_max && (eligible == '0) && (base_ok != '0)
+                     && ((base_ok & ~shielded) == '0);
   assign candidate = override ? base_ok : eligible;
 
   // NARROWING
@@ -177,6 +180,7 @@ module ia_part_repl
   `IA_ASSERT(PickIsCandidate, choice_known |-> (pick & ~candidate) == '0)
   `IA_ASSERT(OverrideOnlyForHost, choice_known && override_o |-> host_req_i)
   `IA_ASSERT(OverrideTakesProtected, choice_known && override_o |-> (pick & ~shielded) == '0)
+  `IA_ASSERT(OverrideBelowMaximum, choice_known && override_o |-> below_max)
   `IA_ASSERT(ClientKeepsMinimum, choice_known && !host_req_i |-> (pick & shielded & ~own) == '0)
   `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max |-> (pick & invalid) == '0)
 `endif

@@ -56,8 +56,9 @@ module ia_part_repl_tb;
   // REFERENCE
   // A way is a candidate when it is usable and the quota rules allow it.
   // Candidates are ranked by (class, not held by a host, RRPV) and the
-  // lowest way wins a tie. A host request whose usable ways all belong to
-  // protected partitions takes the best of them and flags the override.
+  // lowest way wins a tie. A host request below its maximum whose usable ways
+  // all belong to protected partitions takes the best of them and flags the
+  // override.
   function automatic bit ref_usable(int w);
     tag_entry_t e = row[w];
     return !(excl[w] || e.disabled || e.state == StP);
@@ -73,7 +74,7 @@ module ia_part_repl_tb;
 
   function automatic bit ref_override();
     bit any_usable = 1'b0;
-    if (!host_req) return 1'b0;
+    if (!host_req || quota.at_max[part]) return 1'b0;
     for (int w = 0; w < NumWays; w++) begin
       if (ref_quota_ok(w)) return 1'b0;
       if (!ref_usable(w)) continue;
