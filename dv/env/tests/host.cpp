@@ -10,6 +10,8 @@
 #include <vector>
 
 #include "ia_llc_regs.h"
+#include "ia_part_model.h"
+#include "ia_part_regs.h"
 #include "ia_test_util.h"
 
 namespace ia {
@@ -1071,6 +1073,126 @@ void test_host_hdat_interleave(Tb& tb) { run_hdat_interleave(tb, 8); }
 
 void test_host_hdat_sixteen(Tb& tb) { run_hdat_interleave(tb, 0); }
 
+// A RdOwn must snoop two sharers whose back-invalidates are held in the link for 400 cycles, while all eight client
+// ports write the line and two other agents ask for it. The snoop keeps the line for the request through the answers,
+// so once they are delivered the request is granted within a few replays, ahead of the clients and the other agents.
+void test_host_snoop_bound(Tb& tb) {
+  if (!host_up(tb)) return;
+  // the answers cross the link, wake the request, and its replay reads the line for the GO
+  const uint64_t kGrantLimit = 150;
+  const int slice = 1;
+  for (int round = 0; round < 3 && !tb.stop; round++) {
+    const uint64_t line = set_lines(tb, slice, 70 + static_cast<uint64_t>(round), 1, 0x6600)[0];
+    tb.host.read_shared(1, line);
+    tb.host.read_shared(6, line);
+    host_drain(tb);
+    tb.host.hold_delivery[1] = true;
+    tb.host.hold_delivery[6] = true;
+    if (!tb.host.read_own(2, line)) Log::get().error("host_snoop_bound: the host model refused the RdOwn");
+    tb.steps(20);
+    tb.host.read_shared(3, line);
+    tb.host.read_own(4, line);
+    uint64_t hold_end = tb.cycle + 400;
+    uint64_t released = 0;
+    uint64_t granted = 0;
+    uint64_t limit = tb.cycle + 20000;
+    int writes = 0;
+    while (!tb.stop && tb.cycle < limit) {
+      for (int p = 0; p < kNumPorts; p++) {
+        if (tb.client[p]->pending() < 2) {
+          tb.client[p]->push(tb.traffic.full_line(true, line, p + 1));
+          writes++;
+        }
+      }
+      if (!released && tb.cycle >= hold_end) {
+        tb.host.hold_delivery[1] = false;
+        tb.host.hold_delivery[6] = false;
+        released = tb.cycle;
+      }
+      tb.step();
+      if (released && tb.host.state(2, line) == HostState::kE) {
+        granted = tb.cycle;
+        break;
+      }
+      if (!released && tb.host.state(2, line) != HostState::kI) {
+        Log::get().error("host_snoop_bound: agent 2 was granted before the snoops were answered");
+        break;
+      }
+    }
+    for (int a : {3, 4}) {
+      if (granted && tb.host.state(a, line) != HostState::kI) {
+        Log::get().error("host_snoop_bound: agent %d got the line ahead of the snooping request", a);
+      }
+    }
+    if (!granted) {
+      Log::get().error("host_snoop_bound: round %d, agent 2 not granted %llu cycles after the answers were released",
+                       round, ull(tb.cycle - released));
+    } else {
+      std::printf("host_snoop_bound: round %d, granted %llu cycles after the answers were released, %d client writes\n",
+                  round, ull(granted - released), writes);
+      if (granted - released > kGrantLimit) {
+        Log::get().error("host_snoop_bound: round %d, grant %llu cycles after the answers were released, limit %llu",
+                         round, ull(granted - released), ull(kGrantLimit));
+      }
+    }
+    host_drain(tb);
+    read_line(tb, 0, line);
+    check_host_quiet(tb, "host_snoop_bound");
+  }
+  tb.cover.hit("host.snoop_bound");
+  expect_host_errors(tb, "host_snoop_bound", 0, 0);
+}
+
+// An agent's partition is at its maximum and holds no line in a set whose sixteen ways belong to a protected
+// partition. The agent's request takes no way, counts no override and waits. Once the maximum is raised, the
+// request overrides the protected partition and allocates.
+void test_host_override_at_max(Tb& tb) {
+  if (!host_up(tb)) return;
+  const int kAgentPart = 9;
+  const int kProtected = 7;
+  const int slice = 3;
+  const uint64_t set = 44;
+  tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(0)), kAgentPart);
+  write_quota(tb, kProtected, kNumWays, PartModel::kQuotaMaxReset);
+  write_quota(tb, kAgentPart, 0, 0);
+  auto lines = set_lines(tb, slice, set, kNumWays + 1, 0x7700);
+  for (int w = 0; w < kNumWays; w++) {
+    tb.client[w % 4]->push(tb.traffic.full_line(true, lines[w], 1, (1 << kUserDirectBit) | kProtected));
+  }
+  tb.drain(50000);
+  uint64_t overrides = read_quota_override(tb);
+  const uint64_t host_line = lines[kNumWays];
+  if (!tb.host.read_shared(0, host_line)) Log::get().error("host_override_at_max: the host model refused the request");
+  tb.steps(3000);
+  if (tb.find_way(host_line) >= 0) {
+    Log::get().error("host_override_at_max: the request of a partition at its maximum allocated");
+  }
+  if (tb.host.state(0, host_line) != HostState::kI) {
+    Log::get().error("host_override_at_max: the request was granted while its partition was at its maximum");
+  }
+  if (read_quota_override(tb) != overrides) {
+    Log::get().error("host_override_at_max: an override was counted while the partition was at its maximum");
+  }
+  int kept = 0;
+  for (int w = 0; w < kNumWays; w++) kept += tb.find_way(lines[w]) >= 0;
+  if (kept != kNumWays) Log::get().error("host_override_at_max: %d protected lines left the set", kNumWays - kept);
+
+  write_quota(tb, kAgentPart, 0, PartModel::kQuotaMaxReset);
+  host_drain(tb);
+  if (tb.find_way(host_line) < 0) Log::get().error("host_override_at_max: the request did not allocate its line");
+  if (tb.host.state(0, host_line) != HostState::kS) {
+    Log::get().error("host_override_at_max: agent 0 holds the line in %s after its RdShared",
+                     state_name(tb.host.state(0, host_line)));
+  }
+  if (read_quota_override(tb) != overrides + 1) {
+    Log::get().error("host_override_at_max: the override counters went from %llu to %llu for one host request",
+                     ull(overrides), ull(read_quota_override(tb)));
+  }
+  tb.cover.hit("host.override_waited_at_max");
+  check_host_quiet(tb, "host_override_at_max");
+  expect_host_errors(tb, "host_override_at_max", 0, 0);
+}
+
 const TestTable kTests = {
     {"host_rand_mix", test_host_rand_mix},
     {"host_rand_bp", test_host_rand_bp},
@@ -1093,6 +1215,8 @@ const TestTable kTests = {
     {"host_dr7", test_host_dr7},
     {"host_hdat_interleave", test_host_hdat_interleave},
     {"host_hdat_sixteen", test_host_hdat_sixteen},
+    {"host_snoop_bound", test_host_snoop_bound},
+    {"host_override_at_max", test_host_override_at_max},
 };
 
 }  // namespace
