@@ -33,6 +33,16 @@ package ia_slice_pkg;
     way_t way;
   } dat_wr_done_t;
 
+  // PIPELINE
+  typedef enum logic [2:0] {
+    SrcClient = 3'd0,
+    SrcInst   = 3'd1,
+    SrcScrub  = 3'd2,
+    SrcHreq   = 3'd3,
+    SrcHwb    = 3'd4,
+    SrcHrsp   = 3'd5
+  } pipe_src_e;
+
   // TRACKER
   typedef enum logic [2:0] {
     TrkReadMiss     = 3'd0,  // fill, answer waiters, install clean

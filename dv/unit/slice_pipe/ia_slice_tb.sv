@@ -752,7 +752,7 @@ module ia_slice_tb;
       if (dut.alloc_valid && dut.alloc.victim_valid) stat_victim++;
       if (int'(dut.u_pipe.rq_count) > stat_rq_peak) stat_rq_peak = int'(dut.u_pipe.rq_count);
       if (!dut.u_pipe.rq_free_valid) stat_rq_full++;
-      if (dut.u_pipe.wh_trk_q || dut.u_pipe.wh_pool_q) stat_withhold++;
+      if (dut.u_pipe.u_dec.wh_trk_q || dut.u_pipe.u_dec.wh_pool_q) stat_withhold++;
     end
   end
 
@@ -1762,13 +1762,13 @@ module ia_slice_tb;
     if (trace_on && rst_n) begin
       if (dut.u_pipe.tag_rd_valid_o)
         $display("%0d S0 set %0d client %0b retry %0b inst %0b scrub %0b line %h", cycle,
-                 dut.u_pipe.tag_rd_set_o, dut.u_pipe.sel_client, dut.u_pipe.sel_retry,
-                 dut.u_pipe.sel_inst, dut.u_pipe.sel_scrub, dut.u_pipe.s0_req.line);
-      if (dut.u_pipe.p2_valid_q)
+                 dut.u_pipe.tag_rd_set_o, dut.u_pipe.u_arb.sel_client, dut.u_pipe.u_arb.sel_retry,
+                 dut.u_pipe.u_arb.sel_inst, dut.u_pipe.u_arb.sel_scrub, dut.u_pipe.u_arb.s0_req.line);
+      if (dut.u_pipe.p2_valid)
         $display("%0d S2 src %0d hit %0b lock %0b order %0b pend %0b err %0b success %0b alloc %0b kind %0d coal %0b wake now/line/rel/pool %0b%0b%0b%0b",
-                 cycle, dut.u_pipe.p2_src_q, dut.u_pipe.p2_hit_q, dut.u_pipe.p2_lock_q, dut.u_pipe.p2_order_q,
-                 dut.u_pipe.p2_pend_q, dut.u_pipe.p2_err_q, dut.u_pipe.success, dut.u_pipe.do_alloc,
-                 dut.u_pipe.kind, dut.u_pipe.do_coal, dut.u_pipe.rq_wake_now, dut.u_pipe.rq_wake_line,
+                 cycle, dut.u_pipe.p2_src, dut.u_pipe.p2_hit, dut.u_pipe.p2_lock, dut.u_pipe.p2_order,
+                 dut.u_pipe.p2_pend, dut.u_pipe.p2_err, dut.u_pipe.u_dec.success, dut.u_pipe.do_alloc,
+                 dut.u_pipe.kind, dut.u_pipe.u_dec.do_coal, dut.u_pipe.rq_wake_now, dut.u_pipe.rq_wake_line,
                  dut.u_pipe.rq_wake_release, dut.u_pipe.rq_wake_pool);
       if (mem_ar_valid) $display("%0d AR %h id %0d ready %0b", cycle, mem_ar.addr, mem_ar.id, mem_ar_ready);
       if (hreq_valid && hreq_ready) $display("%0d HREQ agent %0d op %0d line %h", cycle, hreq.agent, hreq.op, hreq.line);

@@ -1,0 +1,457 @@
+// Slice pipeline stage 2: victim choice, resources and the decision of a pass.
+module ia_slice_pipe_dec
+  import ia_llc_pkg::*;
+  import ia_slice_pkg::*;
+  import ia_dir_pkg::*;
+#(
+  parameter int unsigned SliceId      = 0,
+  parameter int unsigned SetsPerSlice = FullSetsPerSlice,
+  localparam int unsigned SetBits     = $clog2(SetsPerSlice),
+  localparam int unsigned SlotBits    = $clog2(RetryEntries)
+) (
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+
+  // pass in S2
+  input  logic                                  p2_valid_i,
+  input  pipe_src_e                             p2_src_i,
+  input  slice_req_t                            p2_req_i,
+  input  logic          [SlotBits-1:0]          p2_slot_i,
+  input  set_t                                  p2_set_i,
+  input  tag_row_t                              p2_row_i,
+  input  logic                                  p2_err_i,
+  input  part_t                                 p2_unc_part_i,
+  input  logic                                  p2_unc_counted_i,
+  input  logic                                  p2_hit_i,
+  input  way_t                                  p2_hit_way_i,
+  input  logic                                  p2_pend_i,
+  input  logic                                  p2_lock_i,
+  input  logic                                  p2_coal_ok_i,
+  input  trk_idx_t                              p2_coal_idx_i,
+  input  logic          [NumWays-1:0]           p2_excl_i,
+  input  logic                                  p2_order_i,
+  input  logic          [SlotBits-1:0]          p2_behind_i,
+  input  logic                                  p2_poison_i,
+
+  // resources
+  input  logic          [TrackerBits:0]         trk_free_i,
+  input  logic                                  trk_host_free_i,
+  input  logic          [1:0]                   pool_cand_valid_i,
+  input  pool_idx_t     [1:0]                   pool_cand_i,
+  input  logic                                  dat_a_ready_i,
+  input  logic                                  credit_ok_i,
+  input  logic                                  ack_ok_i,
+  input  logic                                  coal_accept_i,
+  input  quota_flags_t                          quota_i,
+
+  // retry queue
+  input  logic                                  rq_oldest_valid_i,
+  input  logic          [SlotBits-1:0]          rq_oldest_slot_i,
+  output logic                                  rq_done_valid_o,
+  output logic                                  rq_done_retry_o,
+  output logic                                  rq_wake_now_o,
+  output logic                                  rq_wake_line_o,
+  output logic                                  rq_wake_release_o,
+  output logic                                  rq_wake_pool_o,
+  output logic                                  rq_wake_set_o,
+  output logic                                  rq_wake_slot_o,
+  output logic          [SlotBits-1:0]          rq_wake_behind_o,
+
+  // host side
+  output logic                                  host_valid_o,
+  output dir_pass_e                             host_pass_o,
+  output logic                                  host_can_alloc_o,
+  output logic                                  host_data_trk_ok_o,
+  output logic                                  host_nap_o,
+  output logic                                  evict_valid_o,
+  input  logic                                  host_held_i,
+  input  logic                                  host_free_i,
+  input  logic                                  host_done_i,
+  input  logic                                  host_alloc_i,
+  input  logic                                  host_data_alloc_i,
+  input  logic                                  host_data_line_i,
+  input  pool_idx_t                             host_data_entry_i,
+  output logic                                  hreq_ready_o,
+  output logic                                  hwb_ready_o,
+  output logic                                  hrsp_ready_o,
+
+  // tracker allocation and coalescing
+  output logic                                  alloc_valid_o,
+  output logic                                  alloc_host_o,
+  output trk_alloc_t                            alloc_o,
+  output logic          [1:0]                   pool_take_o,
+  output logic                                  coal_valid_o,
+  output trk_idx_t                              coal_idx_o,
+  output trk_waiter_t                           coal_waiter_o,
+
+  // decision, to the row write and the next lookup
+  output logic                                  do_read_hit_o,
+  output logic                                  do_alloc_o,
+  output logic                                  miss_alloc_o,
+  output trk_kind_e                             kind_o,
+  output way_t                                  victim_way_o,
+  output tag_entry_t                            victim_entry_o,
+  output logic                                  victim_dirty_o,
+  output la_t                                   victim_line_o,
+  output logic          [NumWays-1:0]           age_mask_o,
+  output logic          [RrpvBits-1:0]          age_amount_o,
+  output stash_wt_e                             stash_wt_o,
+  output logic                                  quota_override_o,
+
+  // occupancy
+  output occ_count_t    [NumParts-1:0]          occ_o
+);
+
+  `include "ia_assert.svh"
+
+  logic             p2_client;
+  logic             p2_read;
+  logic             p2_stash;
+  logic             victim_valid;
+  logic             repl_override;
+  way_t             victim_way;
+  logic [NumWays-1:0] age_mask;
+  logic [RrpvBits-1:0] age_amount;
+  tag_entry_t       victim_entry;
+  logic             victim_dirty;
+  la_t              victim_line;
+
+  logic             occ_inc_valid;
+  part_t            occ_inc_part;
+  logic             occ_dec_valid;
+  part_t            occ_dec_part;
+
+  logic             wh_trk_q;
+  logic             wh_pool_q;
+  logic [SlotBits-1:0] wh_slot_q;
+  logic             is_withholder;
+  logic             trk_ok;
+  logic             pool_ok;
+  logic             p2_hreq;
+  logic             p2_host;
+  logic             victim_shared;
+  logic             client_dir_ok;
+
+  assign p2_client = p2_valid_i && (p2_src_i == SrcClient);
+  assign p2_read   = (p2_req_i.op == OpRead);
+  assign p2_stash  = (p2_req_i.op == OpStash);
+  assign p2_hreq   = p2_valid_i && (p2_src_i == SrcHreq);
+  assign p2_host   = p2_valid_i && (p2_src_i inside {SrcHreq, SrcHwb, SrcHrsp});
+
+  ia_part_repl u_part_repl (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .row_i         (p2_row_i),
+    .part_i        (p2_req_i.part),
+    .excl_i        (p2_excl_i),
+    .quota_i       (quota_i),
+    .host_req_i    (p2_hreq),
+    .victim_valid_o(victim_valid),
+    .override_o    (repl_override),
+    .victim_way_o  (victim_way),
+    .age_mask_o    (age_mask),
+    .age_amount_o  (age_amount),
+    .inc_valid_i   (occ_inc_valid),
+    .inc_part_i    (occ_inc_part),
+    .dec_valid_i   (occ_dec_valid),
+    .dec_part_i    (occ_dec_part),
+    .occ_o         (occ_o)
+  );
+
+  assign victim_entry  = p2_row_i[victim_way];
+  assign victim_dirty  = (victim_entry.state == StD);
+  assign victim_shared = (victim_entry.state inside {StC, StD}) && (victim_entry.sharers != '0);
+  assign victim_line  = la_of(victim_entry.tag, p2_set_i, slice_t'(SliceId), SetBits);
+
+  // resources, with the withhold rule for the oldest waiting pass
+  assign is_withholder = (wh_trk_q || wh_pool_q) && (p2_slot_i == wh_slot_q);
+  assign trk_ok        = (trk_free_i != '0) && (!wh_trk_q || is_withholder);
+  assign pool_ok       = !wh_pool_q || is_withholder;
+
+  // decision
+  logic          success;
+  logic          do_read_hit;
+  logic          do_alloc;
+  logic          do_coal;
+  logic          short_trk;
+  logic          short_pool;
+  trk_kind_e     kind;
+  logic          need_trk;
+  logic          need_fill;
+  logic          need_victim;
+  logic          pool_have;
+  logic [1:0]    take;
+  pool_idx_t     fill_pool;
+  pool_idx_t     victim_pool;
+  logic          miss_alloc;
+
+  // stash decision and quota events
+  trk_kind_e stash_kind;
+  logic      stash_binv;
+  stash_wt_e stash_wt;
+  logic      quota_override;
+
+  ia_stash_engine u_stash (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (p2_client && p2_stash),
+    .done_i        (do_alloc),
+    .part_i        (p2_req_i.part),
+    .row_i         (p2_row_i),
+    .hit_i         (p2_hit_i),
+    .hit_way_i     (p2_hit_way_i),
+    .victim_valid_i(victim_valid),
+    .at_max_i      (quota_i.at_max[p2_req_i.part]),
+    .kind_o        (stash_kind),
+    .binv_o        (stash_binv),
+    .wt_o          (stash_wt)
+  );
+
+  assign quota_override = do_alloc && miss_alloc && repl_override;
+
+  always_comb begin
+    kind        = TrkReadMiss;
+    need_trk    = 1'b0;
+    need_fill   = 1'b0;
+    need_victim = 1'b0;
+    miss_alloc  = 1'b0;
+    if (p2_host && (p2_src_i != SrcHreq)) begin
+      // host data into the resident line, or through to memory
+      kind     = host_data_line_i ? TrkWriteHit : TrkWriteThrough;
+      need_trk = 1'b1;
+    end else if (p2_hit_i) begin
+      kind     = TrkWriteHit;
+      need_trk = !p2_read;
+    end else if (victim_valid) begin
+      miss_alloc  = 1'b1;
+      need_trk    = 1'b1;
+      need_victim = victim_dirty;
+      if (p2_hreq) begin
+        kind      = TrkHostFill;
+        need_fill = 1'b1;
+      end else if (p2_read) begin
+        kind      = TrkReadMiss;
+        need_fill = 1'b1;
+      end else if (p2_req_i.full) begin
+        kind = TrkWriteAlloc;
+      end else begin
+        kind      = TrkWriteMiss;
+        need_fill = 1'b1;
+      end
+    end else begin
+      need_trk = 1'b1;
+      if (p2_read) begin
+        kind      = TrkReadBypass;
+        need_fill = 1'b1;
+      end else begin
+        kind = TrkWriteThrough;
+      end
+    end
+    if (p2_stash) begin
+      kind      = stash_kind;
+      need_fill = 1'b0;
+    end
+  end
+
+  // pool candidates: fill first, victim on the other candidate
+  always_comb begin
+    take        = '0;
+    fill_pool   = pool_cand_i[0];
+    victim_pool = pool_cand_i[1];
+    pool_have   = 1'b1;
+    if (need_fill && need_victim) begin
+      pool_have = pool_cand_valid_i[0] && pool_cand_valid_i[1];
+      take      = 2'b11;
+    end else if (need_fill || need_victim) begin
+      pool_have   = pool_cand_valid_i[0] || pool_cand_valid_i[1];
+      take        = pool_cand_valid_i[0] ? 2'b01 : 2'b10;
+      fill_pool   = pool_cand_valid_i[0] ? pool_cand_i[0] : pool_cand_i[1];
+      victim_pool = fill_pool;
+    end
+  end
+
+  always_comb begin
+    success     = 1'b0;
+    do_read_hit = 1'b0;
+    do_alloc    = 1'b0;
+    do_coal     = 1'b0;
+    short_trk   = 1'b0;
+    short_pool  = 1'b0;
+    rq_wake_now_o     = 1'b0;
+    rq_wake_line_o    = 1'b0;
+    rq_wake_release_o = 1'b0;
+    rq_wake_pool_o    = 1'b0;
+    rq_wake_set_o     = 1'b0;
+    rq_wake_slot_o    = 1'b0;
+    if (p2_client) begin
+      if (p2_err_i) begin
+        // corrected row goes back first, then the pass is replayed
+        rq_wake_now_o = 1'b1;
+      end else if (p2_order_i) begin
+        rq_wake_slot_o = 1'b1;
+      end else if (p2_lock_i) begin
+        if (p2_read && p2_coal_ok_i) begin
+          do_coal        = 1'b1;
+          success        = coal_accept_i;
+          rq_wake_line_o = !coal_accept_i;
+        end else begin
+          rq_wake_line_o = 1'b1;
+        end
+      end else if (p2_pend_i) begin
+        rq_wake_line_o = 1'b1;
+        rq_wake_set_o  = 1'b1;
+      end else if (host_held_i) begin
+        rq_wake_line_o = 1'b1;
+      end else if (p2_hit_i && !client_dir_ok) begin
+        // back-invalidates sent, or no hold entry left to send them from
+        rq_wake_line_o    = host_free_i;
+        rq_wake_release_o = !host_free_i;
+      end else if (p2_hit_i && p2_read) begin
+        if (dat_a_ready_i && credit_ok_i) begin
+          do_read_hit = 1'b1;
+          success     = 1'b1;
+        end else begin
+          rq_wake_now_o = 1'b1;
+        end
+      end else begin
+        short_trk  = need_trk && !trk_ok;
+        short_pool = (need_fill || need_victim) && !(pool_have && pool_ok);
+        if (miss_alloc && victim_shared && !host_free_i) begin
+          rq_wake_release_o = 1'b1;
+        end else if (!short_trk && !short_pool && (p2_read || ack_ok_i)) begin
+          do_alloc = 1'b1;
+          success  = 1'b1;
+        end else begin
+          rq_wake_release_o = short_trk;
+          rq_wake_pool_o    = short_pool;
+          rq_wake_now_o     = !short_trk && !short_pool;
+        end
+      end
+    end else if (host_alloc_i || host_data_alloc_i) begin
+      do_alloc = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // HOST DECISIONS
+  // ===========================================================================
+  // Client hits ask the directory engine before they proceed; misses have
+  // no directory. A host request's miss allocates through the same path.
+  logic client_dir_pass;
+
+  assign client_dir_pass    = p2_client && !p2_err_i && !p2_order_i && !p2_lock_i && !p2_pend_i
+                              && !host_held_i && p2_hit_i;
+  assign client_dir_ok      = host_done_i;
+  assign host_valid_o       = (p2_host && !p2_err_i) || client_dir_pass;
+  assign host_can_alloc_o   = victim_valid && trk_ok && pool_have && pool_ok
+                              && (!victim_shared || host_free_i);
+  assign evict_valid_o      = do_alloc && miss_alloc && victim_shared;
+  assign host_data_trk_ok_o = ((trk_free_i != '0) && !wh_trk_q) || trk_host_free_i;
+  assign host_nap_o         = p2_host && !host_done_i;
+
+  always_comb begin
+    unique case (p2_src_i)
+      SrcHreq: host_pass_o = DirHostReq;
+      SrcHwb:  host_pass_o = DirHostWb;
+      SrcHrsp: host_pass_o = DirHostRsp;
+      default: host_pass_o = p2_read ? DirClientRd : DirClientWr;
+    endcase
+  end
+
+  assign hreq_ready_o = p2_valid_i && (p2_src_i == SrcHreq) && host_done_i;
+  assign hwb_ready_o  = p2_valid_i && (p2_src_i == SrcHwb) && host_done_i;
+  assign hrsp_ready_o = p2_valid_i && (p2_src_i == SrcHrsp) && host_done_i;
+
+  assign rq_done_valid_o  = p2_client;
+  assign rq_done_retry_o  = !success;
+  assign rq_wake_behind_o = p2_behind_i;
+
+  // tracker allocation
+  always_comb begin
+    alloc_o              = '0;
+    alloc_o.kind         = kind;
+    alloc_o.line         = p2_req_i.line;
+    alloc_o.set          = p2_set_i;
+    alloc_o.way          = p2_hit_i ? p2_hit_way_i : victim_way;
+    alloc_o.part         = p2_req_i.part;
+    alloc_o.victim_valid = miss_alloc && victim_dirty;
+    alloc_o.victim_line  = victim_line;
+    alloc_o.victim_way   = victim_way;
+    alloc_o.fill_pool    = need_fill ? fill_pool : '0;
+    alloc_o.victim_pool  = need_victim ? victim_pool : '0;
+    alloc_o.data_pool    = host_data_alloc_i ? host_data_entry_i : p2_req_i.pool;
+    alloc_o.data_full    = host_data_alloc_i || p2_req_i.full;
+    alloc_o.port         = p2_req_i.port;
+    alloc_o.tid          = p2_req_i.tid;
+    alloc_o.poison_fill  = p2_poison_i;
+  end
+
+  assign alloc_valid_o = do_alloc;
+  assign alloc_host_o  = host_data_alloc_i;
+  assign pool_take_o   = do_alloc ? take : 2'b00;
+
+  // coalescing
+  assign coal_valid_o       = do_coal;
+  assign coal_idx_o         = p2_coal_idx_i;
+  assign coal_waiter_o.port = p2_req_i.port;
+  assign coal_waiter_o.tid  = p2_req_i.tid;
+
+  // occupancy
+  assign occ_inc_valid = do_alloc && miss_alloc;
+  assign occ_inc_part  = p2_req_i.part;
+  assign occ_dec_valid = (do_alloc && miss_alloc && (victim_entry.state != StI))
+                         || (p2_valid_i && p2_err_i && p2_unc_counted_i);
+  assign occ_dec_part  = p2_err_i ? p2_unc_part_i : victim_entry.part;
+
+  // withhold rule
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wh_trk_q  <= 1'b0;
+      wh_pool_q <= 1'b0;
+      wh_slot_q <= '0;
+    end else if (p2_client && !p2_err_i) begin
+      if ((short_trk || short_pool) && rq_oldest_valid_i && (rq_oldest_slot_i == p2_slot_i)) begin
+        wh_trk_q  <= short_trk;
+        wh_pool_q <= short_pool;
+        wh_slot_q <= p2_slot_i;
+      end else if (is_withholder) begin
+        wh_trk_q  <= 1'b0;
+        wh_pool_q <= 1'b0;
+      end
+    end
+  end
+
+  assign do_read_hit_o    = do_read_hit;
+  assign do_alloc_o       = do_alloc;
+  assign miss_alloc_o     = miss_alloc;
+  assign kind_o           = kind;
+  assign victim_way_o     = victim_way;
+  assign victim_entry_o   = victim_entry;
+  assign victim_dirty_o   = victim_dirty;
+  assign victim_line_o    = victim_line;
+  assign age_mask_o       = age_mask;
+  assign age_amount_o     = age_amount;
+  assign stash_wt_o       = stash_wt;
+  assign quota_override_o = quota_override;
+
+  wire unused_ok;
+
+  assign unused_ok = ^{stash_binv};
+
+  // ===========================================================================
+  // ASSERTIONS
+  // ===========================================================================
+  `IA_ASSERT(AllocOnlyWithFreeEntry,
+             alloc_valid_o |-> (trk_free_i != '0) || (alloc_host_o && trk_host_free_i))
+  `IA_ASSERT(TakeOnlyOffered, ((pool_take_o & ~pool_cand_valid_i) == '0))
+  `IA_ASSERT(MissWayNotBusy, alloc_valid_o && miss_alloc |-> !p2_excl_i[victim_way])
+  `IA_ASSERT_KNOWN(AllocKnown, alloc_valid_o)
+  `IA_ASSERT(AllocPayloadKnown, alloc_valid_o |-> !$isunknown(alloc_o))
+  `IA_ASSERT(CoalesceKnown, coal_valid_o |-> !$isunknown({coal_idx_o, coal_waiter_o}))
+  `IA_ASSERT_KNOWN(PoolTakeKnown, pool_take_o)
+  `IA_COVER(CoverCoalesce, coal_valid_o && coal_accept_i)
+  `IA_COVER(CoverWithhold, wh_trk_q || wh_pool_q)
+  `IA_COVER(CoverBypass, alloc_valid_o && alloc_o.kind == TrkReadBypass)
+  `IA_COVER(CoverDirtyVictim, alloc_valid_o && alloc_o.victim_valid)
+
+endmodule
