@@ -187,7 +187,6 @@ module ia_slice_pipe_dec
 
   // stash decision and quota events
   trk_kind_e stash_kind;
-  logic      stash_binv;
   stash_wt_e stash_wt;
   logic      quota_override;
 
@@ -199,11 +198,9 @@ module ia_slice_pipe_dec
     .part_i        (p2_req_i.part),
     .row_i         (p2_row_i),
     .hit_i         (p2_hit_i),
-    .hit_way_i     (p2_hit_way_i),
     .victim_valid_i(victim_valid),
     .at_max_i      (quota_i.at_max[p2_req_i.part]),
     .kind_o        (stash_kind),
-    .binv_o        (stash_binv),
     .wt_o          (stash_wt)
   );
 
@@ -433,10 +430,6 @@ module ia_slice_pipe_dec
   assign age_amount_o     = age_amount;
   assign stash_wt_o       = stash_wt;
   assign quota_override_o = quota_override;
-
-  wire unused_ok;
-
-  assign unused_ok = ^{stash_binv};
 
   // ===========================================================================
   // ASSERTIONS

@@ -12,13 +12,11 @@ module ia_stash_engine
   input  part_t        part_i,
   input  tag_row_t     row_i,
   input  logic         hit_i,
-  input  way_t         hit_way_i,
   input  logic         victim_valid_i,
   input  logic         at_max_i,        // partition of the pass at its maximum
 
   // decision
   output trk_kind_e    kind_o,
-  output logic         binv_o,          // host copies of the hit line go first
   output stash_wt_e    wt_o             // reason of a completed write-through
 );
 
@@ -68,14 +66,10 @@ module ia_stash_engine
 
   assign wt_o = (valid_i && done_i) ? reason : WtNone;
 
-  // BACK-INVALIDATE
-  assign binv_o = valid_i && hit_i && (row_i[hit_way_i].sharers != '0);
-
   // ASSERTIONS
-  `IA_ASSERT(DecisionKnown, done_i && valid_i |-> !$isunknown({kind_o, wt_o, binv_o}))
+  `IA_ASSERT(DecisionKnown, done_i && valid_i |-> !$isunknown({kind_o, wt_o}))
   `IA_ASSERT(ReasonOnlyThrough, wt_o != WtNone |-> kind_o == TrkWriteThrough)
   `IA_ASSERT(AtMaxReasonAtMax, wt_o == WtAtMax |-> at_max_i)
   `IA_ASSERT(ThroughHasReason, valid_i && done_i && kind_o == TrkWriteThrough |-> wt_o != WtNone)
-  `IA_ASSERT(InvalidateOnlyHit, binv_o |-> hit_i)
 
 endmodule

@@ -13,11 +13,9 @@ module ia_stash_engine_tb;
   part_t     part;
   tag_row_t  row;
   logic      hit;
-  way_t      hit_way;
   logic      victim_valid;
   logic      at_max;
   trk_kind_e kind;
-  logic      binv;
   stash_wt_e wt;
 
   ia_stash_engine dut (
@@ -28,11 +26,9 @@ module ia_stash_engine_tb;
     .part_i        (part),
     .row_i         (row),
     .hit_i         (hit),
-    .hit_way_i     (hit_way),
     .victim_valid_i(victim_valid),
     .at_max_i      (at_max),
     .kind_o        (kind),
-    .binv_o        (binv),
     .wt_o          (wt)
   );
 
@@ -42,7 +38,6 @@ module ia_stash_engine_tb;
   int errors;
   int seen_kind[3];
   int seen_reason[3];
-  int seen_binv;
   int seen_at_max_own;
 
   // MODEL
@@ -60,7 +55,6 @@ module ia_stash_engine_tb;
   task automatic check(int n);
     trk_kind_e exp_kind;
     stash_wt_e exp_wt;
-    bit        exp_binv;
     if (hit) exp_kind = TrkWriteHit;
     else if (victim_valid) exp_kind = TrkWriteAlloc;
     else exp_kind = TrkWriteThrough;
@@ -68,12 +62,11 @@ module ia_stash_engine_tb;
     if (valid && done && exp_kind == TrkWriteThrough) begin
       exp_wt = (at_max && !model_own_any()) ? WtAtMax : WtNoWay;
     end
-    exp_binv = valid && hit && (row[hit_way].sharers != '0);
-    if (kind !== exp_kind || wt !== exp_wt || binv !== exp_binv) begin
+    if (kind !== exp_kind || wt !== exp_wt) begin
       errors++;
       if (errors < 20) begin
-        $error("pass %0d: kind %s reason %s back-invalidate %0b, expected %s %s %0b",
-               n, kind.name(), wt.name(), binv, exp_kind.name(), exp_wt.name(), exp_binv);
+        $error("pass %0d: kind %s reason %s, expected %s %s",
+               n, kind.name(), wt.name(), exp_kind.name(), exp_wt.name());
       end
     end
     if (valid && done) begin
@@ -85,7 +78,6 @@ module ia_stash_engine_tb;
       seen_reason[int'(exp_wt)]++;
       if (exp_kind == TrkWriteThrough && at_max && model_own_any()) seen_at_max_own++;
     end
-    if (exp_binv) seen_binv++;
   endtask
 
   // STIMULUS
@@ -111,7 +103,6 @@ module ia_stash_engine_tb;
     valid        = ($urandom_range(9) != 0);
     done         = ($urandom_range(3) != 0);
     hit          = ($urandom_range(3) == 0);
-    hit_way      = way_t'($urandom_range(NumWays - 1));
     victim_valid = ($urandom_range(1) == 0);
     at_max       = ($urandom_range(1) == 0);
   endtask
@@ -119,7 +110,6 @@ module ia_stash_engine_tb;
   initial begin
     int seed;
     errors = 0;
-    seen_binv = 0;
     seen_at_max_own = 0;
     for (int k = 0; k < 3; k++) begin
       seen_kind[k]   = 0;
@@ -133,7 +123,6 @@ module ia_stash_engine_tb;
     part         = '0;
     row          = '0;
     hit          = 1'b0;
-    hit_way      = '0;
     victim_valid = 1'b0;
     at_max       = 1'b0;
     repeat (3) @(posedge clk);
@@ -146,11 +135,11 @@ module ia_stash_engine_tb;
       check(n);
     end
 
-    $display("overwrite %0d, allocate %0d, write-through %0d (at maximum %0d, no way %0d, at maximum with own lines %0d); back-invalidates %0d",
+    $display("overwrite %0d, allocate %0d, write-through %0d (at maximum %0d, no way %0d, at maximum with own lines %0d)",
              seen_kind[0], seen_kind[1], seen_kind[2], seen_reason[int'(WtAtMax)],
-             seen_reason[int'(WtNoWay)], seen_at_max_own, seen_binv);
+             seen_reason[int'(WtNoWay)], seen_at_max_own);
     if (seen_kind[0] == 0 || seen_kind[1] == 0 || seen_reason[int'(WtAtMax)] == 0
-        || seen_reason[int'(WtNoWay)] == 0 || seen_at_max_own == 0 || seen_binv == 0) begin
+        || seen_reason[int'(WtNoWay)] == 0 || seen_at_max_own == 0) begin
       errors++;
       $error("a decision was never exercised");
     end
