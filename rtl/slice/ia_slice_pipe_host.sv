@@ -103,6 +103,7 @@ module ia_slice_pipe_host
   dir_hold_t           rd_hold;
   logic                upd_valid;
   dir_hold_t           upd_hold;
+  logic                upd_excl;
   logic                new_valid;
   la_t                 new_line;
   way_t                new_way;
@@ -128,7 +129,7 @@ module ia_slice_pipe_host
     .upd_valid_i(upd_valid),
     .upd_idx_i  (p2_idx_q),
     .upd_hold_i (upd_hold),
-    .upd_excl_i (main_out.go_op == DrspGoE),
+    .upd_excl_i (upd_excl),
     .new_valid_i(new_valid),
     .new_line_i (new_line),
     .new_way_i  (new_way),
@@ -273,6 +274,7 @@ module ia_slice_pipe_host
 
   assign upd_valid = commit && main_out.hold_write && p2_hit_q;
   assign upd_hold  = main_out.hold;
+  assign upd_excl  = (main_out.go_op == DrspGoE);
 
   always_comb begin
     new_valid = 1'b0;

@@ -1205,12 +1205,19 @@ module ia_slice_tb;
     hdat_credit = HdatCreditsTb;
   end
 
-  // data beats, one a cycle with gaps, within the credits
+  // data beats, one a cycle with gaps, within the credits. The host port
+  // returns a beat's credit when the beat arrives, and the slice reports each
+  // data slot it frees, one per data-carrying message.
+  int host_data_msgs;
+  int host_slots_freed;
+
   always @(posedge clk) begin
     if (rst_n) begin
       int give;
       give = 0;
-      if (hdat_free) give = 1;
+      if (hdat_valid) give = 1;
+      if (hdat_free) host_slots_freed++;
+      if (host_slots_freed > host_data_msgs) fail("more host data slots freed than messages sent");
       if (beat_q.size() != 0 && hdat_credit + give > 0 && ($urandom_range(2) != 0)) begin
         int pick;
         pick = (beat_q.size() > 1 && $urandom_range(3) == 0) ? 1 : 0;
@@ -1225,8 +1232,6 @@ module ia_slice_tb;
       if (hdat_credit > HdatCreditsTb) fail("more HDAT space freed than used");
     end
   end
-
-  int host_data_msgs;
 
   task automatic send_beats(int a, la_t line, line_data_t data);
     hdat_msg_t b0;
@@ -1571,7 +1576,7 @@ module ia_slice_tb;
       if (!found) fail("no ErrOrphanWb for the writeback of the lost line");
     end
     if (mem_read(h) !== value) fail("orphan writeback data did not reach memory");
-    if (hdat_credit != HdatCreditsTb) fail("orphan writeback beats not freed");
+    if (host_slots_freed != host_data_msgs) fail("orphan writeback slot not freed");
 
     cfg.errset_clear = 1'b1;
     @(posedge clk);
@@ -1608,6 +1613,7 @@ module ia_slice_tb;
     host_fill_count  = 0;
     host_victim_count = 0;
     host_data_msgs   = 0;
+    host_slots_freed = 0;
     host_reserved_count = 0;
     host_full_cycles    = 0;
     host_on          = 1'b1;
@@ -1640,8 +1646,8 @@ module ia_slice_tb;
       waited++;
     end
     settle(50);
-    if (hdat_credit != HdatCreditsTb)
-      fail($sformatf("%0d HDAT beats of space not freed", HdatCreditsTb - hdat_credit));
+    if (host_slots_freed != host_data_msgs)
+      fail($sformatf("%0d host data slots not freed", host_data_msgs - host_slots_freed));
     if (!host_quiet()) begin
       fail("host traffic did not drain");
       for (int a = 0; a < NumAgents; a++) begin
