@@ -222,9 +222,11 @@ The quota flags enter victim choice in S2 straight from the quota unit's
 output registers. Eligibility and the three classes are masks over the 16
 ways, and each narrowing step keeps the preferred subset when it is not
 empty, so the choice is a few levels of 16-bit reductions. A host request
-pass (``host_req_i``) that finds no eligible way, with every usable way in a
-protected partition, takes the usable ways as its candidates and raises
-``override_o``. The pipeline counts an override only when the pass
+pass (``host_req_i``) of a partition below its maximum that finds no
+eligible way, with every usable way in a protected partition, takes the
+usable ways as its candidates and raises ``override_o``. A partition at its
+maximum never overrides, because every way it could take then belongs to
+another partition. The pipeline counts an override only when the pass
 allocates.
 
 Stash passes take their tracker kind from ``ia_stash_engine`` in S2. A hit
@@ -232,10 +234,11 @@ becomes a write hit, whose full-line merge overwrites the line, a miss with a
 victim becomes an allocation without a fill, and a miss without one a
 write-through. The engine gives the write-through reason (WtAtMax when the
 partition is at its maximum and holds no line in the set, WtNoWay otherwise)
-only for a pass that completes, and raises ``binv_o`` when the hit line has
-host sharers, for the directory engine. A stash that lacks a tracker entry or
-pool entry takes the common retry path, so resources never cause a
-write-through.
+only for a pass that completes. A stash hit on a line with host sharers is
+decided by the directory engine, like a client write, which sends the
+back-invalidates and holds the pass until they are answered. A stash that
+lacks a tracker entry or pool entry takes the common retry path, so
+resources never cause a write-through.
 
 Retry queue
 ~~~~~~~~~~~
@@ -406,9 +409,9 @@ A host message stays at the head of its channel in the host port while its
 pass runs, and the slice takes it in S2 when the pass completes. Each of
 HREQ, HWB and HRSP has at most one pass in flight. A pass that cannot
 complete leaves its message at the port and its channel naps for 15 cycles,
-or until a tracker release, the end of a host hold, an install or a freed
-pool entry, whichever comes first. Host passes take the S0 set gate like
-every other pass.
+or until a tracker release, the end of a host hold, the last answer to a
+request's snoop, an install or a freed pool entry, whichever comes first.
+Host passes take the S0 set gate like every other pass.
 
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,
@@ -454,9 +457,13 @@ cycle on DBI from a registered choice. When a hold ends, its line is
 announced to the retry queue as a release in a cycle the tracker leaves
 free, which wakes the client passes that wait on it.
 
-A host request that must snoop opens a snoop hold and is replayed. It is
-granted once the answers have cleared the other sharers, in a later pass
-that finds the line free. A requester is never snooped.
+A host request that must snoop opens a snoop hold marked as the request's,
+with the requester in ``grant_agent``, and is replayed. The last answer
+leaves the hold in place with nothing outstanding and announces the line,
+which wakes the request's channel. The request's replay finds its own hold,
+passes it and turns it into the grant hold in the same entry, so the line is
+never free between the snoop and the grant. Every other pass of the line
+still finds it locked. A requester is never snooped.
 
 GO and its data
 ~~~~~~~~~~~~~~~
@@ -478,10 +485,14 @@ line. Its partition is the agent's entry in the host-agent partition map.
 Host data
 ~~~~~~~~~
 
-The top 16 pool entries are set aside for host data, one per HDAT credit,
-so the pool's free list starts with 48 entries. A message holds its slot
-from its first beat until its data has been used, so a slice that kept
-fewer slots could be overrun by a link within its credits. ``ia_dir_hdat``
+The top 16 pool entries are set aside for host data, one per HWB and HRSP
+credit, so the pool's free list starts with 48 entries. A message holds its
+slot from its first beat until its data has been used. The host port
+returns an HDAT credit when the beat arrives and holds back the credit of a
+data-carrying message until its slice reports a freed slot, so the slots of
+a slice never outnumber the data-carrying messages that hold a credit. With
+the credits returned the other way round, sixteen first beats took every
+HDAT credit and no second beat could follow. ``ia_dir_hdat``
 pairs each beat with a slot by
 agent and line (a new pair takes a free slot) and writes it into the pool
 one cycle later. The bank of that write is kept free by blocking, one cycle
@@ -497,7 +508,7 @@ Data for a held victim waits until the tracker has written the block's own
 dirty victim. The last tracker entry is reserved for host data passes when
 no other entry is free, so a set whose ways all wait for back-invalidates
 still drains. Discarded data frees its slot at once. Each freed slot gives
-two ``hdat_free`` pulses, one per cycle.
+one ``hdat_free`` pulse, at most one per cycle.
 
 Measured size
 ~~~~~~~~~~~~~
@@ -663,23 +674,36 @@ in and driven as zero on the way out.
 
 HDAT beats pass one register stage and reach their slice on
 ``sl_hdat_valid_o`` in the cycle after they arrive. The slice takes every
-beat and reports each beat of space it frees on ``sl_hdat_free_i``. Several
-frees can come in one cycle, and they are added to the pending count, which
-still goes out at one pulse per cycle.
+beat into a slot that its message already holds a credit for, so the HDAT
+keeper returns each accepted beat's credit at once.
+
+The HWB and HRSP keepers return a credit when a slice takes a message,
+except for DirtyEvict, RspIFwdM and RspSFwdM. Those are counted as held,
+one count per channel, and a slice pulses ``sl_hdat_free_i`` for each data
+slot it frees. Slots are freed in any order, so each pulse returns a held
+HWB credit while there is one and a held HRSP credit otherwise. The totals
+per channel stay exact, and the slots in use in any slice never exceed the
+held credits plus the data-carrying messages in the stores, which is at
+most 16.
 
 Outbound
 ~~~~~~~~
 
 DBI, DRSP and DDAT each have an ``ia_host_out`` with a 6-bit credit counter,
-a round-robin arbiter over the slices that present a message and an output
-register. A message is taken from a slice only while the counter is above
-zero and the link is up, and it appears on the link in the next cycle. A
-credit pulse is counted at the end of its cycle, so it is used in the next
-cycle at the earliest. The three channels share nothing, and a channel
-without credits never holds up another one. A slice presents the two DDAT
-beats of a GO only after the GO's DRSP handshake, half 0 first. The beats
-therefore leave at least one cycle after the GO, and the beats of one slice
-stay in order because they are taken one at a time.
+a round-robin arbiter over the slices that present a message and a
+registered choice of slice. A slice is chosen only while the counter is
+above zero and the link is up. In the next cycle its message goes to the
+link through the output multiplexer and the slice sees its ready, so the
+message leaves from the slice's own registers and the port keeps no copy.
+That slice is not chosen again in the cycle of its handshake, so one slice
+sends at most one message every other cycle on a channel, while two or more
+slices fill every cycle. A credit pulse is counted at the end of its cycle,
+so it is used in the next cycle at the earliest. The three channels share
+nothing, and a channel without credits never holds up another one. A slice
+presents the two DDAT beats of a GO only after the GO's DRSP handshake,
+half 0 first. The beats therefore leave at least two cycles after the GO,
+and the beats of one slice stay in order because they are taken one at a
+time.
 
 Every dropped message, beat or credit pulse is reported on ``err_o`` as
 ErrHostProto in the next cycle, once ``init_done_i`` is high. The drops of
@@ -692,25 +716,33 @@ Path                                               Cycles
 Both levels high to the first credit pulse         1
 Inbound message to its offer to the slice          1
 HDAT beat to ``sl_hdat_valid_o``                   1
-Slice take or HDAT free to its credit pulse        2
-Slice handshake to the outbound message            1
+Take, HDAT arrival or slot free to its credit      2
+Slice choice to the outbound message and ready     1
 Drop to the event on ``err_o``                     1
 =================================================  ======
 
 The flops below were counted by ``make synth-unit UNIT=ia_host_port`` at the
 reduced size, with the submodules kept through ``UNIT_KEEP`` for the
-breakdown. The same target with ``UNIT_SIZE=full`` counts 1,800 flops.
+breakdown. The same target with ``UNIT_SIZE=full`` counts 1,441 flops and
+meets the clock with 361 ps to spare by the estimate of the layout. Before
+the outbound output registers were taken out it counted 1,800 flops (1,716
+at the reduced size, 396 of them in the outbound channels).
 
 =====================================================  =====
 Part                                                   Flops
 =====================================================  =====
 Inbound stores (HREQ, HWB, HRSP)                       952
 HDAT register stage                                    296
-Outbound registers, credit counters and arbiters       396
+Outbound credit counters, arbiters and slice choices   42
 Inbound credit keepers                                 38
-Link levels and error register                         34
-Total                                                  1,716
+Link levels, error register and held message credits   38
+Total                                                  1,366
 =====================================================  =====
+
+The outbound messages now leave the block through the slice choice
+multiplexer from the slices' registers. We kept the HDAT register stage,
+because the beat pairing behind it in the slice starts the longest host path
+of the slice (see Measured size under Directory engine).
 
 Model checking
 --------------

@@ -158,14 +158,19 @@ passes except ``stash_rate_loaded`` (DR5).
        minimum rule nor be refused, because inclusion needs the allocation.
      - The host request takes the best protected way and the override is
        counted. The specification states this as the only case in which a
-       partition drops below its minimum. A way per set reserved for host
-       partitions would cost capacity in every set and was not taken.
-     - Unit test ``part_repl`` (a host request whose usable ways are all
-       protected takes the best of them and raises the override, a client
-       request in the same set does not). Top-level test
-       ``quota_override`` (a client read and write are refused the set, a
-       host request takes a protected way and the override counter rises),
-       which passes.
+       partition drops below its minimum. A request whose own partition is
+       at its maximum never overrides and waits until the partition falls
+       below its maximum, so the override keeps to the guard band above a
+       maximum. A way per set reserved for host partitions would cost
+       capacity in every set and was not taken.
+     - Unit test ``part_repl`` (a host request below its maximum whose
+       usable ways are all protected takes the best of them and raises the
+       override, a client request in the same set and a host request at its
+       maximum do not). Top-level tests ``quota_override`` (a client read
+       and write are refused the set, a host request takes a protected way
+       and the override counter rises) and ``host_override_at_max`` (the
+       request at its maximum waits without an override, and overrides once
+       the maximum is raised), which pass.
    * - DR10
      - high
      - A single-ported pool is touched four times per stash beat (ingress,

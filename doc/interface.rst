@@ -681,7 +681,11 @@ link model is reset together with the block.
 Once both levels are high, each receiver grants its initial credits by
 pulsing the credit signal of the channel once per credit, in consecutive
 cycles or not. From then on the receiver returns one credit with each pulse
-as it frees the space that a message or beat used. A credit that arrives in
+as it frees the space that a message or beat used. The block returns the
+HDAT credit of a beat once the beat is stored in its slice. The space of a
+DirtyEvict, RspIFwdM or RspSFwdM includes the room for its data, so the
+block returns its HWB or HRSP credit only when the slice has used that data,
+which can be after the message's WbCmp. A credit that arrives in
 cycle *n* can be used from cycle *n* + 1. A sender does not send on a channel
 for which it holds no credit. The link may grant at most 63 credits per
 outbound channel.
@@ -742,6 +746,12 @@ requester, whatever the directory records for it.
 - After a GO the line stays locked until the agent's GOAck arrives, so an
   agent never receives a back-invalidate for a line whose grant is still on
   its way.
+- A host request that must snoop locks its line from the pass that sends
+  the back-invalidates until its GOAck. In between, client accesses,
+  evictions and other requests of the line wait, while writebacks and
+  answers act as usual. The request is granted by its first pass after the
+  last answer has been taken, so it waits for its own back-invalidates and
+  one replay, however many other requesters want the line.
 - A back-invalidate is sent to an agent only when none is outstanding for
   that agent and line, so an agent never holds more than one
   back-invalidate per line.
@@ -811,10 +821,12 @@ stated otherwise, by the line's slice.
   line's tag entry was lost to an uncorrectable error while its
   back-invalidates were outstanding, forwarded data is written to memory in
   the same way.
-- Each slice has room for the beats of 16 data-carrying messages, one per
-  HDAT credit, so a link that keeps to its credits never overruns it. A beat
-  that finds no room anyway is dropped and logged, its credit is returned,
-  and its message never completes.
+- Each slice has room for the beats of 16 data-carrying messages, as many as
+  the HWB and HRSP credits together. Because the credit of such a message
+  comes back only after its data has been used (see Link-ready levels and
+  credits), a link that keeps to its credits never overruns it. A beat that
+  finds no room anyway, which only a beat without its message can cause, is
+  dropped and logged, and its message never completes.
 
 Caching, replacement and partitions
 -----------------------------------
@@ -893,11 +905,17 @@ Victim choice follows these rules:
   second class holds the ways of partitions at their maximum.
 - A client request never takes a way of another partition that is protected,
   so no partition drops below its minimum through client traffic.
-- A host request for which no way is eligible, and whose usable ways all
-  hold lines of protected partitions, takes the best of those ways in the
-  same order, and the slice reports a quota override. This is the only case
-  in which a partition drops below its minimum. It can also take *p* over its
-  maximum by more than the band.
+- A host request of a partition *p* that is not at its maximum, for which
+  no way is eligible and whose usable ways all hold lines of protected
+  partitions, takes the best of those ways in the same order, and the slice
+  reports a quota override. This is the only case in which a partition drops
+  below its minimum. Because *p* is not at its maximum, the override keeps
+  *p* within the guard band above its maximum like any other allocation.
+- A host request whose partition is at its maximum and has none of its lines
+  among the usable ways of the set finds no eligible way and never
+  overrides. It is held and retried (see Replacement) until its partition
+  falls below its maximum, which takes an eviction of one of its lines in
+  another set or a higher QUOTA_MAX. Its wait has no other bound.
 - A partition can exceed its maximum by at most the guard band through
   allocation. Its lines are then in the second class of every set, so
   replacement takes the excess back first.

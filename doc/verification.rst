@@ -780,6 +780,18 @@ time, and then clears the error-set table and the error log.
    * - host_hdat_sixteen
      - 62
      - The same with sixteen open messages, within the HDAT credits
+   * - host_snoop_bound
+     - 63
+     - A RdOwn snoops two sharers whose back-invalidates are held in the
+       link for 400 cycles, while every client port writes the line and two
+       more agents ask for it. The requester must be granted within 150
+       cycles of the answers' release and ahead of the other agents
+   * - host_override_at_max
+     - 64
+     - An agent's partition is at its maximum with no line in a set whose
+       ways all belong to a protected partition. The request must wait
+       without an override or an allocation, and must override and allocate
+       once the maximum is raised
    * - tag_multi_uncorr
      - 60
      - Two, five and fifteen entries of one tag row damaged at once. Each
@@ -1127,14 +1139,6 @@ failing as known issues.
   both disabled, but one ErrTagUncorr is logged and the partition counter
   falls by one, so the counters no longer match a recount. The only-way
   setup of the host tests therefore damages one entry at a time.
-- host_hdat_sixteen (seed 62): sixteen data-carrying host messages to slice 0
-  (eight DirtyEvicts and eight RspIFwdM), each with its second beat held back
-  60 cycles, which the HDAT credits allow. No beat is dropped and nothing is
-  logged, but none of the sixteen completes, and the first DirtyEvict has
-  no WbCmp 8,000 cycles later. At the time-out the link model holds no HDAT
-  credit and has the sixteen second beats queued, so the block has returned
-  no credit for the first beats it stored. The cause has not been probed.
-  host_hdat_interleave, with eight such messages, passes.
 
 Not yet tested
 --------------
