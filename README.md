@@ -84,8 +84,10 @@ most tests use.
   lines are held with their data until every answer is in. Writebacks are
   absorbed by the transaction that holds their line, orphan writebacks go to
   memory with WbCmp and are logged, and unexpected messages are logged and
-  dropped. Sixteen pool entries per slice hold host data, one per HDAT
-  credit.
+  dropped. Sixteen pool entries per slice hold host data, one per HWB and
+  HRSP credit, and the credit of a data-carrying message comes back once its
+  data is used. A host request that must snoop keeps its line locked from
+  the snoop to its grant.
 - Quotas: the quota unit adds the slice occupancy counters and broadcasts
   at-maximum and protected flags (guard band of 7 lines), victim choice
   follows the quota rules, and a host request may take a protected way,
@@ -166,28 +168,24 @@ as a known issue without failing the run.
 - `tag_multi_uncorr`: when one lookup finds two damaged entries in one tag
   row, both ways are disabled but only one ErrTagUncorr is logged and the
   occupancy counter falls by one, so it no longer equals a recount.
-- `host_hdat_sixteen`: sixteen data-carrying host messages to one slice with
-  their second beats held back hang. The slice keeps sixteen host data
-  entries, one per HDAT credit, but a message is freed only when it is
-  processed, so a link that spends all sixteen credits on first beats cannot
-  send any second beat.
 - The front end, host port and configuration unit together hold 20,193 flops
   against the plan's budget of 20,000 (`make synth`). The largest parts are
   the host port's three inbound stores (952), the queue table and quota
   registers of the configuration unit (2,432) and the counter accumulators
   (960).
-- A host request that must snoop is replayed after the answers and can lose
-  the line to another request in between, so its wait has no bound under
-  contention. A host request whose partition is at its maximum with none of
-  its lines in the set, and whose set has no protected way to override, waits
-  until the partition falls below its maximum.
-- The host-request override is not bounded by the guard band, so it can take
-  a partition over its maximum by more than 7 lines as well as below its
-  minimum.
+- A host request whose partition is at its maximum, with none of its lines
+  among the usable ways of its set, waits until the partition falls below
+  its maximum, which takes an eviction of one of its lines in another set or
+  a higher QUOTA_MAX. That wait has no bound of its own.
+- Each outbound host channel takes a message from one slice at most every
+  other cycle, because the host port chooses the slice a cycle ahead and
+  sends from the slice's own registers. Two or more slices together fill
+  every cycle. No host throughput is specified and none was measured.
+- The HWB or HRSP credit of a DirtyEvict or forwarding answer comes back only
+  once the slice has written the message's data, so a link that writes back
+  heavily to one slice waits for those writes.
 - `rtl/slice/ia_slice_pipe.sv` is about 1,260 lines, past the team's split
-  point of 600 lines of logic, and the stash engine's back-invalidate output
-  has no reader, because the directory engine decides stash hits on shared
-  lines itself.
+  point of 600 lines of logic.
 - The timing margins are thin: +39.5 ps for the whole block by the synthesis
   estimate, and a few picoseconds in the front end's R data and write-data
   offer paths and in the memory interface's host-beat path when those units
@@ -211,10 +209,13 @@ as a known issue without failing the run.
   still holds. The test needs a load that fills every slot.
 - The mutant equivalence proofs (`make mutant-proofs`) were last run before
   this version; the lines of M019, M020, M027 and M030 have moved since.
+  Row M046 left the mutant table with the stash engine's back-invalidate
+  output, the line it changed, so the mutant figures above were measured
+  with one row more than the table now holds.
 - Host checks: the directory and inclusion invariants are checked at quiet
   points through the tag backdoor, not continuously, and victims waiting for
   back-invalidates are not checked. Host agents never send poisoned data, the
-  host-agent partition map stays at its reset value in the host tests, and
-  host tests run on the reduced build only.
+  host-agent partition map stays at its reset value in the host tests except
+  `host_override_at_max`, and host tests run on the reduced build only.
 - The victim partition test (`make victim-partition`) has not completed a
   run, so the victim partition target is not measured.
