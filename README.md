@@ -117,9 +117,9 @@ reserved.
 | Victim partition, share of its standalone hit rate kept under an aggressor | not measured yet (the run was not completed) | at least 98% | `make victim-partition` |
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 to 0.485 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 0.23 to 0.27 | 0.5 | `make test` (write_stream) |
-| Flops outside macros per slice, full build | 18,882 | at most 20,000 | `make synth` |
-| Flops of front end, host port and configuration unit, full build | 20,193 | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +39.5 ps | 0 or more | `make synth` |
+| Flops outside macros per slice, full build | 18,889 | at most 20,000 | `make synth` |
+| Flops of front end, host port and configuration unit, full build | 19,834 | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +10.2 ps | 0 or more | `make synth` |
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not rerun since the changes below; see Known issues | all routed, no DRC violation, no negative slack | `make pnr` steps |
 | Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved | | `make model` |
@@ -168,11 +168,6 @@ as a known issue without failing the run.
 - `tag_multi_uncorr`: when one lookup finds two damaged entries in one tag
   row, both ways are disabled but only one ErrTagUncorr is logged and the
   occupancy counter falls by one, so it no longer equals a recount.
-- The front end, host port and configuration unit together hold 20,193 flops
-  against the plan's budget of 20,000 (`make synth`). The largest parts are
-  the host port's three inbound stores (952), the queue table and quota
-  registers of the configuration unit (2,432) and the counter accumulators
-  (960).
 - A host request whose partition is at its maximum, with none of its lines
   among the usable ways of its set, waits until the partition falls below
   its maximum, which takes an eviction of one of its lines in another set or
@@ -186,8 +181,9 @@ as a known issue without failing the run.
   heavily to one slice waits for those writes.
 - `rtl/slice/ia_slice_pipe.sv` is about 1,260 lines, past the team's split
   point of 600 lines of logic.
-- The timing margins are thin: +39.5 ps for the whole block by the synthesis
-  estimate, and a few picoseconds in the front end's R data and write-data
+- The timing margins are thin: +10.2 ps for the whole block by the synthesis
+  estimate (a slice path from the retry queue to the tracker, +39.5 ps in the
+  run before), and a few picoseconds in the front end's R data and write-data
   offer paths and in the memory interface's host-beat path when those units
   are synthesized alone.
 - The layout was not rerun after the front end, data array and pool changes
