@@ -9,6 +9,7 @@ rtl/common/ia_rst_sync.sv
 rtl/common/ia_ram.sv
 rtl/common/ia_secded_enc.sv
 rtl/common/ia_secded_dec.sv
+rtl/common/ia_err_gather.sv
 rtl/cfg/ia_cfg_argmax.sv
 rtl/cfg/ia_cfg_counters.sv
 rtl/cfg/ia_cfg_errlog.sv

@@ -27,7 +27,7 @@ module ia_cfg_errlog
   localparam int unsigned SourceBits = $clog2(SliceErrSources);
   localparam int unsigned NumBlockSources = 2;
   localparam int unsigned NumEvents = NumSlices * SliceErrSources + NumBlockSources;
-  localparam int unsigned EventCountBits = $clog2(NumEvents + 1);
+  localparam int unsigned EventCountBits = $clog2(NumEvents * ErrMaxBatch + 1);
 
   typedef logic [NumErrKinds-1:0] kind_mask_t;
 
@@ -58,9 +58,9 @@ module ia_cfg_errlog
   assign block_unit[1] = ErrUnitFe;
 
   // EVENT STAGE
-  // Every event of the cycle is counted. The capture takes the lowest slice,
-  // then the lowest source, then the host port and the front end. Kinds
-  // outside the enum are dropped.
+  // Every event of the cycle is counted, a batch as all of its events. The
+  // capture takes the lowest slice, then the lowest source, then the host
+  // port and the front end. Kinds outside the enum are dropped.
   always_comb begin
     kind_events = '0;
     first_valid = 1'b0;
@@ -69,7 +69,9 @@ module ia_cfg_errlog
       if (block_err[block].valid && block_err[block].kind != ErrNone &&
           int'(block_err[block].kind) < NumErrKinds) begin
         for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-          if (block_err[block].kind == err_kind_e'(kind)) kind_events[kind] += 1'b1;
+          if (block_err[block].kind == err_kind_e'(kind)) begin
+            kind_events[kind] += EventCountBits'(block_err[block].more) + 1'b1;
+          end
         end
         first_valid      = 1'b1;
         first_event      = '0;
@@ -85,7 +87,9 @@ module ia_cfg_errlog
         if (err_i[slice][source].valid && err_i[slice][source].kind != ErrNone &&
             int'(err_i[slice][source].kind) < NumErrKinds) begin
           for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-            if (err_i[slice][source].kind == err_kind_e'(kind)) kind_events[kind] += 1'b1;
+            if (err_i[slice][source].kind == err_kind_e'(kind)) begin
+              kind_events[kind] += EventCountBits'(err_i[slice][source].more) + 1'b1;
+            end
           end
           first_valid        = 1'b1;
           first_event.kind   = err_i[slice][source].kind;

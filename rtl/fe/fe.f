@@ -7,6 +7,7 @@ rtl/common/ia_rr_arb.sv
 rtl/common/ia_ram.sv
 rtl/common/ia_secded_enc.sv
 rtl/common/ia_secded_dec.sv
+rtl/common/ia_err_gather.sv
 rtl/fe/ia_fe_rob.sv
 rtl/fe/ia_fe_rd.sv
 rtl/fe/ia_fe_wr.sv

@@ -160,36 +160,38 @@ module ia_fe
   );
 
   // BUFFER ERRORS
-  // Each port's events wait in a pending bit per kind, and one is reported
-  // per cycle, uncorrectable ones and lower ports first. A second event of a
-  // kind on a port whose first is still pending merges with it. The buffers
-  // hold no line address, so the event carries none.
-  logic [NumPorts-1:0] pend_corr_q;
-  logic [NumPorts-1:0] pend_uncorr_q;
-  logic [NumPorts-1:0] pick_corr;
-  logic [NumPorts-1:0] pick_uncorr;
+  // A port reports at most one beat a cycle, corrected or not, so eight
+  // events a cycle at most are gathered by kind. The buffers hold no line
+  // address, so the events carry none.
+  err_event_t [NumPorts-1:0] err_new;
+  logic                      unused_err_busy;
 
-  assign pick_uncorr = pend_uncorr_q & ~(pend_uncorr_q - 1'b1);
-  assign pick_corr   = (pend_uncorr_q != '0) ? '0 : (pend_corr_q & ~(pend_corr_q - 1'b1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_corr_q   <= '0;
-      pend_uncorr_q <= '0;
-      err_o         <= '0;
-    end else begin
-      pend_corr_q   <= (pend_corr_q & ~pick_corr) | err_corrected;
-      pend_uncorr_q <= (pend_uncorr_q & ~pick_uncorr) | err_uncorrected;
-      err_o.valid   <= (pend_corr_q != '0) || (pend_uncorr_q != '0);
-      err_o.kind    <= (pend_uncorr_q != '0) ? ErrBufUncorr :
-                       (pend_corr_q != '0)   ? ErrBufCorr : ErrNone;
+  always_comb begin
+    err_new = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      err_new[port].valid = err_corrected[port] || err_uncorrected[port];
+      err_new[port].kind  = err_uncorrected[port] ? ErrBufUncorr : ErrBufCorr;
     end
   end
 
+  ia_err_gather #(
+    .Inputs   (NumPorts),
+    .Kinds    (2),
+    .KindCodes({ErrBufUncorr, ErrBufCorr}),
+    .PendBits (5),
+    .HasLine  (1'b0),
+    .HasPlace (1'b0)
+  ) u_err_gather (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .ev_i  (err_new),
+    .busy_o(unused_err_busy),
+    .err_o (err_o)
+  );
+
   `IA_ASSERT(ErrorKindValid, err_o.valid |-> err_o.kind inside {ErrBufCorr, ErrBufUncorr})
+  `IA_ASSERT(OneEventPerPort, (err_corrected & err_uncorrected) == '0)
   `IA_COVER(BufferErrorLogged, err_o.valid)
-  `IA_COVER(BufferErrorsQueued, $countones({pend_corr_q, pend_uncorr_q}) > 1)
-  `IA_COVER(BufferErrorMerged, (err_corrected & pend_corr_q & ~pick_corr) != '0)
 
   `IA_ASSERT_INIT(SetsPowerOfTwo, (SetsPerSlice & (SetsPerSlice - 1)) == 0)
   `IA_ASSERT_INIT(PaWidthInRange, PaWidth > LineOffsetBits && PaWidth <= AxiAddrWidth)

@@ -313,12 +313,17 @@ package ia_llc_pkg;
     ErrBufUncorr   = 4'd11
   } err_kind_e;
 
+  // An event may stand for several of one kind, reported together.
+  localparam int unsigned ErrMoreBits = 3;
+  localparam int unsigned ErrMaxBatch = 1 << ErrMoreBits;
+
   typedef struct packed {
-    logic      valid;
-    err_kind_e kind;
-    la_t       line;  // request line address where one is known
-    set_t      set;
-    way_t      way;
+    logic                   valid;
+    err_kind_e              kind;
+    logic [ErrMoreBits-1:0] more;  // events of this kind beyond the first
+    la_t                    line;  // request line address where one is known
+    set_t                   set;
+    way_t                   way;
   } err_event_t;
 
   // error sources per slice: tag path, data array, memory interface, host

@@ -471,11 +471,9 @@ module ia_data_array
   line_code_t [WriteEntries-1:0]       staged_line;  // corrected and coded again
 
   // An error in the write data is corrected, or poisons its beat, on the way
-  // to the bank. It is not logged.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // to the bank, and is logged as a buffer error.
   logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_corr;
   logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_uncorr;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_w_in_enc
     assign w_in_code[beat].data   = w_req_i.data[beat*BeatBits+:BeatBits];
@@ -817,58 +815,54 @@ module ia_data_array
   assign w_done_info_o = w_done_info_q;
 
   // ERROR EVENTS
-  // Lane A reports first. A lane B event that meets one waits a cycle in a
-  // holding register; if that is still full, the correctable one of the two
-  // is dropped.
-  err_event_t lane_a_event;
-  err_event_t lane_b_event;
-  err_event_t err_q;
-  err_event_t err_hold_q;
-  err_event_t err_d;
-  err_event_t err_hold_d;
+  // Each read of a stored line with a bit error is one data event, and each
+  // use of a write entry's RAM with one is a buffer event. The three can
+  // meet in a cycle, so they are gathered by kind.
+  localparam int unsigned ErrInputs = 3;
+
+  err_event_t [ErrInputs-1:0] err_new;
+  write_idx_t                 used_idx;
+  logic                       used_corr;
+  logic                       used_uncorr;
+  logic                       unused_busy;
+
+  assign used_idx    = merge_write ? la2_widx_q : write_idx;
+  assign used_corr   = staged_corr[used_idx] != '0;
+  assign used_uncorr = staged_uncorr[used_idx] != '0;
 
   always_comb begin
-    lane_a_event       = '0;
-    lane_a_event.valid = la2_valid_q && (la2_corr != '0 || la2_uncorr != '0);
-    lane_a_event.kind  = (la2_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
-    lane_a_event.set   = set_t'({la2_key_q.upper, la2_key_q.bank});
-    lane_a_event.way   = la2_key_q.way;
+    err_new = '0;
 
-    lane_b_event       = '0;
-    lane_b_event.valid = lb2_new_q && (lb2_corr != '0 || lb2_uncorr != '0);
-    lane_b_event.kind  = (lb2_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
-    lane_b_event.set   = set_t'({lb2_key_q.upper, lb2_key_q.bank});
-    lane_b_event.way   = lb2_key_q.way;
+    err_new[0].valid = la2_valid_q && (la2_corr != '0 || la2_uncorr != '0);
+    err_new[0].kind  = (la2_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
+    err_new[0].set   = set_t'({la2_key_q.upper, la2_key_q.bank});
+    err_new[0].way   = la2_key_q.way;
 
-    if (lane_a_event.valid) begin
-      err_d = lane_a_event;
-      if (!err_hold_q.valid ||
-          (lane_b_event.valid && lane_b_event.kind == ErrDataUncorr &&
-           err_hold_q.kind == ErrDataCorr)) begin
-        err_hold_d = lane_b_event;
-      end else begin
-        err_hold_d = err_hold_q;
-      end
-    end else if (err_hold_q.valid) begin
-      err_d      = err_hold_q;
-      err_hold_d = lane_b_event;
-    end else begin
-      err_d      = lane_b_event;
-      err_hold_d = '0;
-    end
+    err_new[1].valid = lb2_new_q && (lb2_corr != '0 || lb2_uncorr != '0);
+    err_new[1].kind  = (lb2_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
+    err_new[1].set   = set_t'({lb2_key_q.upper, lb2_key_q.bank});
+    err_new[1].way   = lb2_key_q.way;
+
+    err_new[2].valid = (full_write || merge_write) && (used_corr || used_uncorr);
+    err_new[2].kind  = used_uncorr ? ErrBufUncorr : ErrBufCorr;
+    err_new[2].set   = set_t'({write_key.upper, write_key.bank});
+    err_new[2].way   = write_key.way;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q      <= '0;
-      err_hold_q <= '0;
-    end else begin
-      err_q      <= err_d;
-      err_hold_q <= err_hold_d;
-    end
-  end
-
-  assign err_o = err_q;
+  ia_err_gather #(
+    .Inputs   (ErrInputs),
+    .Kinds    (4),
+    .KindCodes({ErrBufUncorr, ErrBufCorr, ErrDataUncorr, ErrDataCorr}),
+    .PendBits (6),
+    .HasLine  (1'b0),
+    .HasPlace (1'b1)
+  ) u_err_gather (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .ev_i  (err_new),
+    .busy_o(unused_busy),
+    .err_o (err_o)
+  );
 
   // ASSERTIONS
   `IA_ASSERT_INIT(SetsPerSliceSupported, SetsPerSlice >= 2 * NumBanks &&

@@ -121,7 +121,7 @@ module ia_mem_if (
   localparam int unsigned RowBits = $clog2(Rows);
   localparam int unsigned BeatWords = BeatBits / 64;
   localparam int unsigned Lanes = WdLanes;
-  localparam int unsigned ErrSources = 4;
+  localparam int unsigned ErrSources = 5;
 
   typedef struct packed {
     logic [BeatBytes-1:0] strb;
@@ -857,12 +857,10 @@ module ia_mem_if (
   end
 
   // ERROR EVENTS
-  // Each source holds one pending event. A new event that finds its source
-  // still pending is dropped, because the log keeps only the first error.
+  // A memory error is logged per beat or response, and a pool error per row
+  // read. Up to five can meet in a cycle, so they are gathered by kind.
   err_event_t [ErrSources-1:0] err_new;
-  err_event_t [ErrSources-1:0] err_pend_q;
-  err_event_t                  err_q;
-  logic [ErrSources-1:0]       err_pick;
+  logic                        unused_err_busy;
 
   always_comb begin
     err_new = '0;
@@ -874,41 +872,29 @@ module ia_mem_if (
     err_new[1].kind  = ErrMemWrite;
     err_new[1].line  = entry_mw_line_i[trk_idx_t'(mem_b_i.id)];
     for (int unsigned engine = 0; engine < OutEngines; engine++) begin
-      if (rd_land_q[engine] && (rd_corr[engine] || rd_uncorr[engine]) && !err_new[2].valid) begin
-        err_new[2].valid = 1'b1;
-        err_new[2].kind  = rd_uncorr[engine] ? ErrDataUncorr : ErrDataCorr;
-        err_new[2].line  = entry_line_i[out_land_idx[engine]];
-      end
+      err_new[2+engine].valid = rd_land_q[engine] && (rd_corr[engine] || rd_uncorr[engine]);
+      err_new[2+engine].kind  = rd_uncorr[engine] ? ErrBufUncorr : ErrBufCorr;
+      err_new[2+engine].line  = entry_line_i[out_land_idx[engine]];
     end
-    err_new[3].valid = rd_land_q[MemReader] && (rd_corr[MemReader] || rd_uncorr[MemReader]);
-    err_new[3].kind  = rd_uncorr[MemReader] ? ErrDataUncorr : ErrDataCorr;
-    err_new[3].line  = mwj_line_q;
-
-    err_pick = '0;
-    for (int unsigned source = 0; source < ErrSources; source++) begin
-      if (err_pend_q[source].valid && (err_pick == '0)) err_pick[source] = 1'b1;
-    end
+    err_new[4].valid = rd_land_q[MemReader] && (rd_corr[MemReader] || rd_uncorr[MemReader]);
+    err_new[4].kind  = rd_uncorr[MemReader] ? ErrBufUncorr : ErrBufCorr;
+    err_new[4].line  = mwj_line_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_pend_q <= '0;
-      err_q      <= '0;
-    end else begin
-      err_q <= '0;
-      for (int unsigned source = 0; source < ErrSources; source++) begin
-        if (err_pick[source]) begin
-          err_q                    <= err_pend_q[source];
-          err_pend_q[source].valid <= 1'b0;
-        end
-        if (err_new[source].valid && (!err_pend_q[source].valid || err_pick[source])) begin
-          err_pend_q[source] <= err_new[source];
-        end
-      end
-    end
-  end
-
-  assign err_o = err_q;
+  ia_err_gather #(
+    .Inputs   (ErrSources),
+    .Kinds    (4),
+    .KindCodes({ErrBufUncorr, ErrBufCorr, ErrMemWrite, ErrMemRead}),
+    .PendBits (6),
+    .HasLine  (1'b1),
+    .HasPlace (1'b0)
+  ) u_err_gather (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .ev_i  (err_new),
+    .busy_o(unused_err_busy),
+    .err_o (err_o)
+  );
 
   // ORDERING CHECKS
 `ifndef SYNTHESIS
@@ -943,6 +929,7 @@ module ia_mem_if (
   `IA_ASSERT(BExpected, mem_b_valid_i |-> wr_out_q[trk_idx_t'(mem_b_i.id)])
 `endif
 
+  `IA_ASSERT_INIT(ErrorInputPerReader, ErrSources == Readers + 2)
   `IA_ASSERT(WriteFifoNeverFull, rd_land_q[MemReader] |-> wfifo_in_ready)
   `IA_ASSERT(HostBeatOwnsBank, hb_valid_i |->
              !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(hb_entry_i))) &&

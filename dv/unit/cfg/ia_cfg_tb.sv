@@ -462,7 +462,7 @@ module ia_cfg_tb;
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       for (int unsigned source = 0; source < SliceErrSources; source++) begin
         if (err[slice][source].valid) begin
-          m_stage_count[err[slice][source].kind]++;
+          m_stage_count[err[slice][source].kind] += 1 + err[slice][source].more;
           if (!m_stage_valid) begin
             m_stage_valid  = 1'b1;
             m_stage_event  = err[slice][source];
@@ -477,7 +477,7 @@ module ia_cfg_tb;
       err_event_t event_value;
       event_value = (block == 0) ? err_host : err_fe;
       if (event_value.valid) begin
-        m_stage_count[event_value.kind]++;
+        m_stage_count[event_value.kind] += 1 + event_value.more;
         if (!m_stage_valid) begin
           m_stage_valid  = 1'b1;
           m_stage_event  = event_value;
@@ -507,6 +507,8 @@ module ia_cfg_tb;
   function automatic err_event_t random_event();
     err_event_t event_value;
     event_value.valid = ($urandom_range(99) < event_percent);
+    // most events are single, some stand for a batch of their kind
+    event_value.more  = ($urandom_range(3) == 0) ? ErrMoreBits'($urandom()) : '0;
     event_value.kind  = err_kind_e'((event_kind != 0) ? event_kind :
                                     $urandom_range(NumErrKinds - 1, 1));
     event_value.line  = la_t'({$urandom(), $urandom()});

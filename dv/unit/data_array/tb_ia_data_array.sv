@@ -304,9 +304,17 @@ module tb_ia_data_array;
     writes_open_total = 0;
   endtask
 
+  // An event may stand for several of its kind.
+  function automatic int unsigned events_seen();
+    int unsigned total;
+    total = 0;
+    foreach (errors_seen[index]) total += 1 + errors_seen[index].more;
+    return total;
+  endfunction
+
   task automatic expect_errors(err_kind_e kind, int unsigned line, int unsigned count);
-    if (errors_seen.size() != count) begin
-      fail($sformatf("%0d error events, expected %0d", errors_seen.size(), count));
+    if (events_seen() != count) begin
+      fail($sformatf("%0d error events, expected %0d", events_seen(), count));
     end
     foreach (errors_seen[index]) begin
       if (errors_seen[index].kind != kind ||
@@ -655,7 +663,7 @@ module tb_ia_data_array;
   endtask
 
   // Correctable errors on two lanes in neighbouring cycles: every event is
-  // reported, one per cycle.
+  // counted, and each report names one of the two lines.
   task automatic test_error_burst();
     logic [LineCodeBits-1:0] stored_a;
     logic [LineCodeBits-1:0] stored_b;
@@ -689,12 +697,16 @@ module tb_ia_data_array;
       count_b = 0;
       foreach (errors_seen[index]) begin
         if (errors_seen[index].kind != ErrDataCorr) fail("wrong error kind in burst");
-        if (line_of(errors_seen[index].set, errors_seen[index].way) == line_a) count_a++;
-        if (line_of(errors_seen[index].set, errors_seen[index].way) == line_b) count_b++;
+        if (line_of(errors_seen[index].set, errors_seen[index].way) == line_a) begin
+          count_a += 1 + errors_seen[index].more;
+        end
+        if (line_of(errors_seen[index].set, errors_seen[index].way) == line_b) begin
+          count_b += 1 + errors_seen[index].more;
+        end
       end
-      if (count_a != 2 || count_b != 2 || errors_seen.size() != 4) begin
-        fail($sformatf("burst reported %0d and %0d events of %0d, expected 2 and 2",
-                       count_a, count_b, errors_seen.size()));
+      if (count_a + count_b != 4 || events_seen() != 4) begin
+        fail($sformatf("burst reported %0d events naming one line and %0d the other of %0d, expected 4",
+                       count_a, count_b, events_seen()));
       end
       errors_seen.delete();
       poke_line(line_a, stored_a);
@@ -704,7 +716,7 @@ module tb_ia_data_array;
 
   // Bit errors in the write data RAM, injected after the accept and before
   // the load read: one bit is corrected, two bits in one word poison the
-  // beat. Neither is logged.
+  // beat. Each is logged once as a buffer error when the entry is written.
   task automatic flip_write_ram(int unsigned position);
     int unsigned entry;
     entry = 2;
@@ -750,7 +762,7 @@ module tb_ia_data_array;
 
       a_todo.push_back(make_read(line));
       drain();
-      expect_errors(ErrDataCorr, line, 0);
+      expect_errors((trial % 4 == 3) ? ErrBufUncorr : ErrBufCorr, line, 1);
     end
   endtask
 

@@ -1215,18 +1215,19 @@ module ia_miss_path_tb;
 
   task automatic observe_errors();
     if (!err.valid) return;
+    // an event may stand for several of its kind, and names the line of the first
     case (err.kind)
       ErrMemRead: begin
-        err_mem_read++;
-        window_err_mem_read++;
+        err_mem_read += 1 + err.more;
+        window_err_mem_read += 1 + err.more;
         expect_true(tainted_read.exists(err.line), "ErrMemRead for a line with no injected error");
       end
       ErrMemWrite: begin
-        err_mem_write++;
+        err_mem_write += 1 + err.more;
         expect_true(tainted_write.exists(err.line), "ErrMemWrite for a line with no injected error");
       end
-      ErrDataCorr: err_data_corr++;
-      ErrDataUncorr: err_data_uncorr++;
+      ErrBufCorr: err_data_corr += 1 + err.more;
+      ErrBufUncorr: err_data_uncorr += 1 + err.more;
       default: fail("unexpected error kind from the miss path");
     endcase
   endtask
@@ -1576,8 +1577,7 @@ module ia_miss_path_tb;
                   "memory read errors and their log events disagree");
       expect_true((write_errors_injected == 0) == (err_mem_write == 0),
                   "memory write errors and their log events disagree");
-      // Read errors have the first claim on the error port, so none may be
-      // lost while the unit is out of reset.
+      // No event may be lost while the unit is out of reset.
       expect_true(window_err_mem_read == window_error_beats,
                   $sformatf("%0d ErrMemRead events for %0d bad R beats since the reset",
                             window_err_mem_read, window_error_beats));

@@ -7,6 +7,7 @@ rtl/common/ia_rr_arb.sv
 rtl/common/ia_ram.sv
 rtl/common/ia_secded_enc.sv
 rtl/common/ia_secded_dec.sv
+rtl/common/ia_err_gather.sv
 rtl/slice/ia_data_beat_enc.sv
 rtl/slice/ia_data_beat_dec.sv
 rtl/slice/ia_pool_alloc.sv
