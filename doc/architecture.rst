@@ -90,11 +90,9 @@ writes its other half at once and the blocked half a cycle later.
 
 Corrected and uncorrectable reorder buffer errors are reported on ``err_o``
 as ``ErrBufCorr`` and ``ErrBufUncorr`` events, which carry no line address.
-Each port's events wait in a pending bit per kind, and one event leaves per
-cycle, uncorrectable ones and lower ports first, so events of several ports
-in one cycle are all reported. A second event of one kind on a port whose
-first is still pending is merged with it, so the count is a lower bound when
-a port shows erroneous beats faster than the queue drains.
+Each port flags at most one beat a cycle, and an ``ia_err_gather`` (see
+Error log) counts the flags of all eight ports by kind, so no event is lost
+however fast the ports show damaged beats.
 
 The whole front end (eight ports, crossbars and error merge) synthesizes to
 14,464 flops and 104 macros in the full build (``make synth-unit UNIT=ia_fe
@@ -354,7 +352,8 @@ reads and W carries writes.
   then holds it until the entry leaves. A write issues one cycle later than it
   would from flops, and the port takes at most two writes every three cycles.
   A single-bit error in this RAM is corrected on the way to the bank, and a
-  double-bit error poisons its beat. Neither is logged.
+  double-bit error poisons its beat. Either is logged as a buffer error in
+  the cycle the entry is written into its bank.
 
 A write goes when every older read and write of its line has gone. A partial
 write reads the stored line in lane A, merges the bytes without a strobe in
@@ -553,6 +552,17 @@ of the cycle are counted per kind and the first one by priority is chosen for
 the capture. In the next cycle the counts are added to the saturating
 counters, the status bits are set, and the capture is loaded if it is free.
 A software clear in the same cycle loses to a new event.
+
+A source port carries one report a cycle, but the data array can see three
+errors in a cycle (lanes A and B and a write entry), the memory interface five
+(an R beat, a B response and three pool readers) and the front end eight.
+These units put their events through ``ia_err_gather``, which keeps a
+counter per kind and the set, way and line of the oldest waiting event of
+each kind. Each cycle the kind with the largest count is reported as one
+batch of up to eight events (the ``more`` field of ``err_event_t``). When no
+cycle brings more than eight events, largest first keeps every counter below
+(kinds + 1) x 8, and an assertion checks each counter for overflow. A report
+leaves the gather two cycles after its events.
 
 Event counters
 ~~~~~~~~~~~~~~

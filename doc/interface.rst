@@ -940,9 +940,10 @@ Errors
 Tags are protected by a (48,41) SECDED code per entry, and data by a (72,64)
 code per 64-bit word, with the first word of each 32-byte half coded
 together with the half's poison bit as a 65-bit word. Data at rest in the
-block's buffers (the line buffer pools of the slices and the reorder buffers
-of the client ports) is protected in the same way, so a single-bit error in
-any stored data is corrected and a double-bit error poisons its half.
+block's buffers (the line buffer pools of the slices, the write entries of
+the data arrays and the reorder buffers of the client ports) is protected in
+the same way, so a single-bit error in any stored data is corrected and a
+double-bit error poisons its half.
 
 Tag errors
 ~~~~~~~~~~
@@ -972,17 +973,16 @@ Tag errors
 Data errors and poison
 ~~~~~~~~~~~~~~~~~~~~~~
 
-- A correctable data error is corrected in the data returned and ErrDataCorr
-  is logged. The stored line is not rewritten, so each read of it logs the
-  error again until the line is written or evicted.
-- An uncorrectable data error poisons the 32-byte half it is in and
-  ErrDataUncorr is logged. A client read gets SLVERR on each beat from that
-  half, a host read gets the half with its poison bit set, and a dirty victim
-  is written to memory with WUSER set on that beat. A clean victim is dropped,
-  so the next read of the line gets memory's data.
-- Errors in a slice's line buffer pool and in the reorder buffers of the
-  client ports are logged as ErrBufCorr and ErrBufUncorr, by the slice's
-  memory interface and by the front end respectively.
+- A correctable data error is corrected in the data returned. The stored
+  line is not rewritten, so each read of it logs the error again until the
+  line is written or evicted.
+- An uncorrectable data error poisons the 32-byte half it is in. A client
+  read gets SLVERR on each beat from that half, a host read gets the half
+  with its poison bit set, and a dirty victim is written to memory with WUSER
+  set on that beat. A clean victim is dropped, so the next read of the line
+  gets memory's data.
+- An error in a buffer is corrected, or poisons its half, in the same way as
+  the data leaves the buffer.
 - A poisoned half of a cached line stays poisoned until a write sets all 32
   of its bytes, or until the line is dropped as a clean victim. A partial
   write into a poisoned half leaves it poisoned.
@@ -991,65 +991,97 @@ Data errors and poison
   RUSER on either beat poisons the whole line, both halves of such a line are
   poisoned when it is read back from memory.
 
+Each read of stored data with an error logs one event, uncorrectable when any
+word read has a double-bit error and correctable otherwise:
+
+- The data array logs ErrDataCorr or ErrDataUncorr for each line it reads
+  from its banks (for a hit, a merge with a partial write or a victim),
+  naming the set and way.
+- The data array logs ErrBufCorr or ErrBufUncorr for each write entry whose
+  RAM copy has an error when the entry is written into the banks, naming the
+  set and way.
+- The memory interface logs ErrBufCorr or ErrBufUncorr for each 32-byte row
+  it reads from the line buffer pool, naming the line of the entry (the
+  request's line, or the victim's for a write-back).
+- The front end logs ErrBufCorr or ErrBufUncorr for each beat it reads from a
+  reorder buffer, with no set, way or address. While no other port shows a
+  damaged beat, the event is in the log at most eight cycles after the
+  beat's last cycle on R.
+
 Error log
 ~~~~~~~~~
 
 The configuration unit keeps the error log. Each slice reports error events
 from four sources, and the host port and the front end each report from one
 source of their own. An event carries a kind, the set, the way and, where it
-is known, the line address.
+is known, the line address. A source may report several events of one kind
+together, up to eight at once, and all of them are counted. The set, way and
+address are then those of the oldest of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 20 52 20
+   :widths: 7 16 37 24 16
 
    * - Code
      - Kind
      - Event
+     - Reported by
      - Interrupt at reset
    * - 1
      - ErrTagCorr
-     - Correctable tag error
+     - Correctable tag error, one per entry
+     - tag path
      - disabled
    * - 2
      - ErrTagUncorr
-     - Uncorrectable tag error
+     - Uncorrectable tag error, one per entry
+     - tag path
      - enabled
    * - 3
      - ErrDataCorr
-     - Correctable data error
+     - Correctable data error, one per line read
+     - data array
      - disabled
    * - 4
      - ErrDataUncorr
-     - Uncorrectable data error
+     - Uncorrectable data error, one per line read
+     - data array
      - enabled
    * - 5
      - ErrMemRead
-     - Memory read error or RUSER poison
+     - Memory read error or RUSER poison, one per R beat
+     - memory interface
      - disabled
    * - 6
      - ErrMemWrite
-     - Memory write error
+     - Memory write error, one per B response
+     - memory interface
      - enabled
    * - 7
      - ErrOrphanWb
      - Host writeback of a line neither resident nor held
+     - host directory
      - enabled
    * - 8
      - ErrHostProto
      - Unexpected host message
+     - host directory, host port
      - enabled
    * - 9
      - ErrErrsetFull
-     - Uncorrectable tag error with the error-set table full
+     - Uncorrectable tag error with the error-set table full, one per lookup
+     - tag path
      - disabled
    * - 10
      - ErrBufCorr
-     - Correctable error in a line buffer pool or a reorder buffer
+     - Correctable error in a buffer: one per data array write entry
+       written, pool row read or reorder buffer beat read
+     - data array, memory interface, front end
      - disabled
    * - 11
      - ErrBufUncorr
-     - Uncorrectable error in a line buffer pool or a reorder buffer
+     - Uncorrectable error in a buffer, counted as for ErrBufCorr
+     - data array, memory interface, front end
      - enabled
 
 For each kind the log keeps a saturating 16-bit count and a status bit.
@@ -1289,7 +1321,8 @@ Error log
 
 Errors are reported by three kinds of unit. Each slice has four sources,
 numbered as follows, and the host port and the front end have one each, so
-up to eighteen events can arrive in one cycle.
+up to eighteen reports can arrive in one cycle. A report carries one to eight
+events of one kind (Error log under Errors lists the kinds of each source).
 
 ====== ====================
 Source Unit within a slice
@@ -1331,7 +1364,8 @@ Kind Name         Event                                          IRQ at reset
 
 An event is logged two cycles after its unit presents it. Every event is
 counted in ERR_COUNT of its kind and sets its bit in ERR_STATUS, also when
-several units and sources report in the same cycle. When ERR_CAPTURE.VALID
+several units and sources report in the same cycle and when one report
+carries several events. When ERR_CAPTURE.VALID
 is clear, the next event is captured. If several arrive in one cycle, a
 slice event is taken first, the one with the lowest slice number and then
 the lowest source number, then a host port event and last a front end

@@ -659,7 +659,17 @@ kinds 10 and 11 there, pool and reorder buffer errors must be logged as
 ErrBufCorr and ErrBufUncorr, the reorder buffers through the front end, as
 the interface specification says in Data errors and poison. Without them,
 pool errors must be data errors and reorder buffer errors must not be
-logged, which is how the block behaved before the buffer kinds existed.
+logged, which is how the block behaved before the buffer kinds existed. The
+reorder buffer case reads the log eight cycles after the last R beat, the
+bound that the specification gives for a front end event. It read the log
+at once before, and a probe showed that the read then came in the cycle the
+front end presented the events, two cycles before they were logged.
+
+The data array unit test flips one or two bits of a write entry's RAM
+between the accept and the load, and expects one ErrBufCorr or ErrBufUncorr
+naming the line when the entry is written. Its burst case reads two damaged
+lines on both lanes in neighbouring cycles and expects all four events
+counted, whether they come as single events or in a batch.
 
 Host coherence tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1108,13 +1118,6 @@ failing as known issues.
   streaming together each gets 0.227 to 0.265 against 0.5. The
   specification does not say what write rate the slices take together, and
   the cause has not been probed.
-- error_buffers (seed 41): the register header and the specification give
-  buffer errors kinds 10 and 11, but pool errors are still logged as
-  ErrDataCorr and ErrDataUncorr, and captured with those kinds. The reorder
-  buffer cases count one event of each buffer kind, yet the same check
-  reads their ERR_STATUS bits as clear. The second symptom has not been
-  probed. The data, the poison and every reorder buffer beat (corrected or
-  answered SLVERR) are as required.
 - part_counters (seed 42): OCC of every partition and every miss counter
   equal the model, but each partition counts fewer hits (324 against 355
   for partition 0). A probe before the merge showed why: a FIXED read of

@@ -296,6 +296,9 @@ bool pool_case(Tb& tb, int slice, uint64_t set, bool uncorrectable) {
 }
 
 // REORDER BUFFER
+// Cycles from a beat's last cycle on R until its error is in the log, at most.
+constexpr int kRobLogCycles = 8;
+
 // A read of four lines waits in the port while RREADY is low. One beat gets a single-bit error and another a
 // double-bit error in one word. The lines in the cache stay good.
 bool rob_case(Tb& tb, int port, uint64_t first_line) {
@@ -346,6 +349,9 @@ bool rob_case(Tb& tb, int port, uint64_t first_line) {
   client.p_r_ready = 1.0;
   tb.drain(20000);
   if (tb.stop) return false;
+  // The front end reports a beat's error a few cycles after the beat is shown on R, and the log takes two more, so
+  // the log is read once that bound has passed.
+  tb.steps(kRobLogCycles);
   if (client.beats.size() != 8) {
     Log::get().error("reorder buffer case port %d: %zu R beats, expected 8", port, client.beats.size());
   }

@@ -155,14 +155,6 @@ as a known issue without failing the run.
 - `part_counters`: an access that meets its line pending a fill (a later beat
   of a FIXED burst, or a read that joins another read's fill) is counted as
   neither a hit nor a miss, so the hit counters fall short of the model.
-- `error_buffers`: ECC errors in the line buffer pools are still logged with
-  the data array's kinds (ErrDataCorr and ErrDataUncorr), not with the buffer
-  kinds 10 and 11, and errors in the data array's write entries are corrected
-  or poisoned but not logged. The front end merges a second reorder-buffer
-  event of one kind on one port while the first is pending, so its counts are
-  a lower bound. In the reorder-buffer cases the test also reads ERR_STATUS
-  bits 10 and 11 as clear while their counts read 1, which has not been
-  explained yet (the read may come before the front end's event is logged).
 - `tag_multi_uncorr`: when one lookup finds two damaged entries in one tag
   row, both ways are disabled but only one ErrTagUncorr is logged and the
   occupancy counter falls by one, so it no longer equals a recount.
