@@ -26,30 +26,100 @@ module ia_cfg_errlog
 
   localparam int unsigned SourceBits = $clog2(SliceErrSources);
   localparam int unsigned NumBlockSources = 2;
-  localparam int unsigned NumEvents = NumSlices * SliceErrSources + NumBlockSources;
-  localparam int unsigned EventCountBits = $clog2(NumEvents * ErrMaxBatch + 1);
 
   typedef logic [NumErrKinds-1:0] kind_mask_t;
 
+  // KINDS AND BATCHES OF EACH SOURCE
+  // A source reports only its own kinds, in batches no larger than its own
+  // limit, so each kind's count of a cycle has a known bound.
+  localparam kind_mask_t TagKinds = kind_mask_t'((1 << ErrTagCorr) | (1 << ErrTagUncorr) |
+                                                 (1 << ErrErrsetFull));
+  localparam kind_mask_t DataKinds = kind_mask_t'((1 << ErrDataCorr) | (1 << ErrDataUncorr) |
+                                                  (1 << ErrBufCorr) | (1 << ErrBufUncorr));
+  localparam kind_mask_t MemKinds = kind_mask_t'((1 << ErrMemRead) | (1 << ErrMemWrite) |
+                                                 (1 << ErrBufCorr) | (1 << ErrBufUncorr));
+  localparam kind_mask_t HostDirKinds = kind_mask_t'((1 << ErrOrphanWb) | (1 << ErrHostProto));
+  localparam kind_mask_t HostPortKinds = kind_mask_t'(1 << ErrHostProto);
+  localparam kind_mask_t FeKinds = kind_mask_t'((1 << ErrBufCorr) | (1 << ErrBufUncorr));
+
+  function automatic kind_mask_t slice_kinds(int unsigned source);
+    case (source)
+      0:       return TagKinds;
+      1:       return DataKinds;
+      2:       return MemKinds;
+      default: return HostDirKinds;
+    endcase
+  endfunction
+
+  function automatic int unsigned slice_batch(int unsigned source);
+    case (source)
+      0:       return ErrBatchTag;
+      1:       return ErrBatchData;
+      2:       return ErrBatchMem;
+      default: return ErrBatchHost;
+    endcase
+  endfunction
+
+  function automatic kind_mask_t block_kinds(int unsigned block);
+    return (block == 0) ? HostPortKinds : FeKinds;
+  endfunction
+
+  function automatic int unsigned block_batch(int unsigned block);
+    return (block == 0) ? ErrBatchHost : ErrBatchFe;
+  endfunction
+
+  // most events of one kind in a cycle
+  function automatic int unsigned kind_max(int unsigned kind);
+    int unsigned total;
+    total = 0;
+    for (int unsigned source = 0; source < SliceErrSources; source++) begin
+      if (((slice_kinds(source) >> kind) & kind_mask_t'(1)) != '0) begin
+        total += NumSlices * slice_batch(source);
+      end
+    end
+    for (int unsigned block = 0; block < NumBlockSources; block++) begin
+      if (((block_kinds(block) >> kind) & kind_mask_t'(1)) != '0) total += block_batch(block);
+    end
+    return total;
+  endfunction
+
+  function automatic int unsigned all_kinds_max();
+    int unsigned most;
+    most = 0;
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      if (kind_max(kind) > most) most = kind_max(kind);
+    end
+    return most;
+  endfunction
+
+  localparam int unsigned EventCountBits = $clog2(all_kinds_max() + 1);
+
+  typedef logic [EventCountBits-1:0] event_count_t;
+
+  // events of one report that its source may send
+  function automatic event_count_t batch_size(logic [ErrMoreBits-1:0] more, int unsigned batch);
+    return (event_count_t'(more) & event_count_t'(batch - 1)) + 1'b1;
+  endfunction
+
   // EVENT STAGE
-  logic         [    NumErrKinds-1:0][EventCountBits-1:0] kind_events;
-  logic         [    NumErrKinds-1:0][EventCountBits-1:0] kind_events_q;
-  logic                                                   first_valid;
-  logic                                                   first_valid_q;
-  err_capture_t                                           first_event;
-  err_capture_t                                           first_event_q;
-  err_event_t   [NumBlockSources-1:0]                     block_err;
-  err_unit_e    [NumBlockSources-1:0]                     block_unit;
+  event_count_t [  NumErrKinds-1:0] kind_events;
+  event_count_t [  NumErrKinds-1:0] kind_events_q;
+  logic                             first_valid;
+  logic                             first_valid_q;
+  err_capture_t                     first_event;
+  err_capture_t                     first_event_q;
+  err_event_t   [NumBlockSources-1:0] block_err;
+  err_unit_e    [NumBlockSources-1:0] block_unit;
 
   // LOG
-  kind_mask_t                                             err_status_q;
-  kind_mask_t                                             err_status_d;
-  logic         [    NumErrKinds-1:0][              15:0] err_count_q;
-  logic         [    NumErrKinds-1:0][              15:0] err_count_d;
-  logic                                                   capture_valid_q;
-  logic                                                   capture_valid_d;
-  err_capture_t                                           capture_q;
-  err_capture_t                                           capture_d;
+  kind_mask_t                       err_status_q;
+  kind_mask_t                       err_status_d;
+  logic         [  NumErrKinds-1:0][15:0] err_count_q;
+  logic         [  NumErrKinds-1:0][15:0] err_count_d;
+  logic                             capture_valid_q;
+  logic                             capture_valid_d;
+  err_capture_t                     capture_q;
+  err_capture_t                     capture_d;
 
   // Block sources rank after every slice source, the host port first.
   assign block_err[0]  = err_host_i;
@@ -60,59 +130,71 @@ module ia_cfg_errlog
   // EVENT STAGE
   // Every event of the cycle is counted, a batch as all of its events. The
   // capture takes the lowest slice, then the lowest source, then the host
-  // port and the front end. Kinds outside the enum are dropped.
+  // port and the front end. A kind that its source does not report is
+  // dropped.
   always_comb begin
     kind_events = '0;
     first_valid = 1'b0;
     first_event = '0;
     for (int signed block = NumBlockSources - 1; block >= 0; block--) begin
-      if (block_err[block].valid && block_err[block].kind != ErrNone &&
-          int'(block_err[block].kind) < NumErrKinds) begin
-        for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-          if (block_err[block].kind == err_kind_e'(kind)) begin
-            kind_events[kind] += EventCountBits'(block_err[block].more) + 1'b1;
+      if (block_err[block].valid) begin
+        for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
+          if (block_kinds(block)[kind] && (block_err[block].kind == err_kind_e'(kind))) begin
+            kind_events[kind] += batch_size(block_err[block].more, block_batch(block));
+            first_valid      = 1'b1;
+            first_event      = '0;
+            first_event.kind = block_err[block].kind;
+            first_event.unit = block_unit[block];
+            first_event.line = block_err[block].line;
+            first_event.set  = block_err[block].set;
+            first_event.way  = block_err[block].way;
           end
         end
-        first_valid      = 1'b1;
-        first_event      = '0;
-        first_event.kind = block_err[block].kind;
-        first_event.unit = block_unit[block];
-        first_event.line = block_err[block].line;
-        first_event.set  = block_err[block].set;
-        first_event.way  = block_err[block].way;
       end
     end
     for (int signed slice = NumSlices - 1; slice >= 0; slice--) begin
       for (int signed source = SliceErrSources - 1; source >= 0; source--) begin
-        if (err_i[slice][source].valid && err_i[slice][source].kind != ErrNone &&
-            int'(err_i[slice][source].kind) < NumErrKinds) begin
-          for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-            if (err_i[slice][source].kind == err_kind_e'(kind)) begin
-              kind_events[kind] += EventCountBits'(err_i[slice][source].more) + 1'b1;
+        if (err_i[slice][source].valid) begin
+          for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
+            if (slice_kinds(source)[kind] && (err_i[slice][source].kind == err_kind_e'(kind))) begin
+              kind_events[kind] += batch_size(err_i[slice][source].more, slice_batch(source));
+              first_valid        = 1'b1;
+              first_event.kind   = err_i[slice][source].kind;
+              first_event.unit   = ErrUnitSlice;
+              first_event.slice  = SliceBits'(slice);
+              first_event.source = SourceBits'(source);
+              first_event.line   = err_i[slice][source].line;
+              first_event.set    = err_i[slice][source].set;
+              first_event.way    = err_i[slice][source].way;
             end
           end
-          first_valid        = 1'b1;
-          first_event.kind   = err_i[slice][source].kind;
-          first_event.unit   = ErrUnitSlice;
-          first_event.slice  = SliceBits'(slice);
-          first_event.source = SourceBits'(source);
-          first_event.line   = err_i[slice][source].line;
-          first_event.set    = err_i[slice][source].set;
-          first_event.way    = err_i[slice][source].way;
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kind_events_q <= '0;
-      first_valid_q <= 1'b0;
-    end else begin
-      kind_events_q <= kind_events;
-      first_valid_q <= first_valid;
+  // Each kind's count is held in as few bits as its bound needs.
+  for (genvar kind = 0; kind < NumErrKinds; kind++) begin : gen_stage
+    localparam int unsigned Width = (kind_max(kind) == 0) ? 1 : $clog2(kind_max(kind) + 1);
+
+    logic [Width-1:0] events_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        events_q <= '0;
+      end else begin
+        events_q <= Width'(kind_events[kind]);
+      end
     end
+
+    assign kind_events_q[kind] = event_count_t'(events_q);
+
+    `IA_ASSERT(StageCountFits, kind_events[kind] <= event_count_t'(kind_max(kind)))
   end
+
+  // Every counted event adds at least one to its kind, so a captured event
+  // is staged exactly when some count is.
+  assign first_valid_q = (kind_events_q != '0);
 
   // The staged event needs no reset because first_valid_q qualifies it.
   always_ff @(posedge clk_i) begin
@@ -199,17 +281,20 @@ module ia_cfg_errlog
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_event_check
     for (genvar source = 0; source < SliceErrSources; source++) begin : gen_source
-      `IA_ASSERT(EventKindLegal,
+      `IA_ASSERT(EventKindOfSource,
                  err_i[slice][source].valid |->
-                 err_i[slice][source].kind != ErrNone &&
-                 int'(err_i[slice][source].kind) < NumErrKinds)
+                 int'(err_i[slice][source].kind) < NumErrKinds &&
+                 slice_kinds(source)[err_i[slice][source].kind])
+      `IA_ASSERT(BatchOfSource,
+                 err_i[slice][source].valid |-> int'(err_i[slice][source].more) < slice_batch(source))
     end
   end
 
   for (genvar block = 0; block < NumBlockSources; block++) begin : gen_block_check
-    `IA_ASSERT(EventKindLegal,
+    `IA_ASSERT(EventKindOfSource,
                block_err[block].valid |->
-               block_err[block].kind != ErrNone && int'(block_err[block].kind) < NumErrKinds)
+               int'(block_err[block].kind) < NumErrKinds && block_kinds(block)[block_err[block].kind])
+    `IA_ASSERT(BatchOfSource, block_err[block].valid |-> int'(block_err[block].more) < block_batch(block))
   end
 
 endmodule

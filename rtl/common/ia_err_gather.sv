@@ -5,6 +5,7 @@ module ia_err_gather
   parameter int unsigned             Inputs    = 2,
   parameter int unsigned             Kinds     = 2,
   parameter logic [Kinds-1:0][3:0]   KindCodes = '0,  // kind of each counter, index 0 first
+  parameter int unsigned             MaxBatch  = ErrMaxBatch,  // events in one report at most
   parameter int unsigned             PendBits  = 6,
   parameter bit                      HasLine   = 1'b1,  // inputs name a line
   parameter bit                      HasPlace  = 1'b1   // inputs name a set and way
@@ -49,14 +50,19 @@ module ia_err_gather
   pend_t      [Kinds-1:0] pend_q;
   pend_t      [Kinds-1:0] pend_d;
   kind_idx_t              pick;
+  pend_t                  pick_pend;
   pend_t                  batch;
 
   always_comb begin
-    pick = '0;
+    pick      = '0;
+    pick_pend = pend_q[0];
     for (int unsigned kind = 1; kind < Kinds; kind++) begin
-      if (pend_q[kind] > pend_q[pick]) pick = KindBits'(kind);
+      if (pend_q[kind] > pick_pend) begin
+        pick      = KindBits'(kind);
+        pick_pend = pend_q[kind];
+      end
     end
-    batch = (pend_q[pick] > PendBits'(ErrMaxBatch)) ? PendBits'(ErrMaxBatch) : pend_q[pick];
+    batch = (pick_pend > PendBits'(MaxBatch)) ? PendBits'(MaxBatch) : pick_pend;
   end
 
   // COUNTERS
@@ -92,7 +98,9 @@ module ia_err_gather
       for (int unsigned kind = 0; kind < Kinds; kind++) begin
         if (drained[kind] && (arrive[kind] != '0)) held_line_q[kind] <= first[kind].line;
       end
-      out_line_q <= held_line_q[pick];
+      for (int unsigned kind = 0; kind < Kinds; kind++) begin
+        if (pick == KindBits'(kind)) out_line_q <= held_line_q[kind];
+      end
     end
   end else begin : gen_no_line
     assign out_line_q = '0;
@@ -109,8 +117,12 @@ module ia_err_gather
           held_way_q[kind] <= first[kind].way;
         end
       end
-      out_set_q <= held_set_q[pick];
-      out_way_q <= held_way_q[pick];
+      for (int unsigned kind = 0; kind < Kinds; kind++) begin
+        if (pick == KindBits'(kind)) begin
+          out_set_q <= held_set_q[kind];
+          out_way_q <= held_way_q[kind];
+        end
+      end
     end
   end else begin : gen_no_place
     assign out_set_q = '0;
@@ -132,7 +144,7 @@ module ia_err_gather
       out_kind_q  <= '0;
       out_more_q  <= '0;
     end else begin
-      out_valid_q <= (pend_q[pick] != '0);
+      out_valid_q <= (pick_pend != '0);
       out_kind_q  <= pick;
       out_more_q  <= ErrMoreBits'(batch - 1'b1);
     end
@@ -141,7 +153,9 @@ module ia_err_gather
   always_comb begin
     err_o       = '0;
     err_o.valid = out_valid_q;
-    err_o.kind  = out_valid_q ? err_kind_e'(KindCodes[out_kind_q]) : ErrNone;
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      if (out_valid_q && (out_kind_q == KindBits'(kind))) err_o.kind = err_kind_e'(KindCodes[kind]);
+    end
     err_o.more  = out_valid_q ? out_more_q : '0;
     err_o.line  = out_line_q;
     err_o.set   = out_set_q;
@@ -180,6 +194,6 @@ module ia_err_gather
   `IA_COVER(BatchOfSeveral, out_valid_q && (out_more_q != '0))
   `IA_COVER(KindsWaitTogether, $countones(waiting) > 1)
 
-  `IA_ASSERT_INIT(BatchFits, PendBits > ErrMoreBits)
+  `IA_ASSERT_INIT(BatchFits, MaxBatch <= ErrMaxBatch && PendBits > $clog2(MaxBatch))
 
 endmodule

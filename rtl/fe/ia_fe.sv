@@ -178,6 +178,7 @@ module ia_fe
     .Inputs   (NumPorts),
     .Kinds    (2),
     .KindCodes({ErrBufUncorr, ErrBufCorr}),
+    .MaxBatch (ErrBatchFe),
     .PendBits (5),
     .HasLine  (1'b0),
     .HasPlace (1'b0)

@@ -329,6 +329,13 @@ package ia_llc_pkg;
   // error sources per slice: tag path, data array, memory interface, host
   localparam int unsigned SliceErrSources = 4;
 
+  // Largest batch each source reports, as many as it can meet in a cycle
+  localparam int unsigned ErrBatchTag  = 4;
+  localparam int unsigned ErrBatchData = 4;
+  localparam int unsigned ErrBatchMem  = 8;
+  localparam int unsigned ErrBatchHost = 1;
+  localparam int unsigned ErrBatchFe   = 8;
+
   localparam int unsigned NumErrKinds = 12;
 
   // Units that report errors. Slice events name their slice and source too.

@@ -853,7 +853,8 @@ module ia_data_array
     .Inputs   (ErrInputs),
     .Kinds    (4),
     .KindCodes({ErrBufUncorr, ErrBufCorr, ErrDataUncorr, ErrDataCorr}),
-    .PendBits (6),
+    .MaxBatch (ErrBatchData),
+    .PendBits (5),
     .HasLine  (1'b0),
     .HasPlace (1'b1)
   ) u_err_gather (

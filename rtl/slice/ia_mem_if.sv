@@ -885,6 +885,7 @@ module ia_mem_if (
     .Inputs   (ErrSources),
     .Kinds    (4),
     .KindCodes({ErrBufUncorr, ErrBufCorr, ErrMemWrite, ErrMemRead}),
+    .MaxBatch (ErrBatchMem),
     .PendBits (6),
     .HasLine  (1'b1),
     .HasPlace (1'b0)

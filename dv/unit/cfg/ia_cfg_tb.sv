@@ -504,13 +504,49 @@ module ia_cfg_tb;
   logic [2:0]  event_sources;  // slices, host port, front end
   int unsigned cycle_count;
 
-  function automatic err_event_t random_event();
-    err_event_t event_value;
+  // Kinds each source reports and its largest batch, as the specification
+  // lists them: tag path, data array, memory interface, host directory, then
+  // the host port and the front end.
+  typedef logic [NumErrKinds-1:0] source_kinds_t;
+
+  function automatic source_kinds_t source_kinds(int unsigned source);
+    case (source)
+      0: return source_kinds_t'((1 << ErrTagCorr) | (1 << ErrTagUncorr) | (1 << ErrErrsetFull));
+      1: return source_kinds_t'((1 << ErrDataCorr) | (1 << ErrDataUncorr) | (1 << ErrBufCorr) |
+                                (1 << ErrBufUncorr));
+      2: return source_kinds_t'((1 << ErrMemRead) | (1 << ErrMemWrite) | (1 << ErrBufCorr) |
+                                (1 << ErrBufUncorr));
+      3: return source_kinds_t'((1 << ErrOrphanWb) | (1 << ErrHostProto));
+      4: return source_kinds_t'(1 << ErrHostProto);
+      default: return source_kinds_t'((1 << ErrBufCorr) | (1 << ErrBufUncorr));
+    endcase
+  endfunction
+
+  function automatic int unsigned source_batch(int unsigned source);
+    case (source)
+      0: return ErrBatchTag;
+      1: return ErrBatchData;
+      2: return ErrBatchMem;
+      3, 4: return ErrBatchHost;
+      default: return ErrBatchFe;
+    endcase
+  endfunction
+
+  function automatic err_event_t random_event(int unsigned source);
+    err_event_t    event_value;
+    source_kinds_t kinds;
+    kinds = source_kinds(source);
     event_value.valid = ($urandom_range(99) < event_percent);
     // most events are single, some stand for a batch of their kind
-    event_value.more  = ($urandom_range(3) == 0) ? ErrMoreBits'($urandom()) : '0;
+    event_value.more  = ($urandom_range(3) == 0) ?
+                        ErrMoreBits'($urandom_range(source_batch(source) - 1)) : '0;
     event_value.kind  = err_kind_e'((event_kind != 0) ? event_kind :
                                     $urandom_range(NumErrKinds - 1, 1));
+    while (event_kind == 0 && !kinds[event_value.kind]) begin
+      event_value.kind = err_kind_e'($urandom_range(NumErrKinds - 1, 1));
+    end
+    // a fixed kind comes only from the sources that report it
+    if (!kinds[event_value.kind]) event_value.valid = 1'b0;
     event_value.line  = la_t'({$urandom(), $urandom()});
     event_value.set   = set_t'($urandom());
     event_value.way   = way_t'($urandom());
@@ -629,15 +665,15 @@ module ia_cfg_tb;
                       logic [3:0] strobe = '0, bit error_now = 0);
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       for (int unsigned source = 0; source < SliceErrSources; source++) begin
-        err[slice][source] = random_event();
+        err[slice][source] = random_event(source);
       end
     end
     if (stat_mode == 5) adversary_choose();
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       stat[slice] = random_stat(slice);
     end
-    err_host = random_event();
-    err_fe   = random_event();
+    err_host = random_event(SliceErrSources);
+    err_fe   = random_event(SliceErrSources + 1);
     if (!rst_n || u_dut.u_counters.best_score > largest_accumulator) begin
       largest_accumulator = rst_n ? u_dut.u_counters.best_score : largest_accumulator;
     end
@@ -1018,13 +1054,14 @@ module ia_cfg_tb;
     push_write(capture_offset, 32'(cap_valid_mask));
     push_read(capture_offset);
 
-    // every source of every slice at once until a count saturates
-    push_events(100, ErrDataCorr);
-    repeat (4200) push(DoIdle);
-    push(DoSaturated, 16'(ErrDataCorr));
-    push_read(count_offset[ErrDataCorr]);
-    push_write(count_offset[ErrDataCorr], '0);
-    push_read(count_offset[ErrDataCorr]);
+    // every source of the kind at once until its count saturates (nine
+    // sources report buffer errors)
+    push_events(100, ErrBufCorr);
+    repeat (7400) push(DoIdle);
+    push(DoSaturated, 16'(ErrBufCorr));
+    push_read(count_offset[ErrBufCorr]);
+    push_write(count_offset[ErrBufCorr], '0);
+    push_read(count_offset[ErrBufCorr]);
     push_events(0);
     repeat (3) push(DoIdle);
     push_all_registers();
