@@ -22,6 +22,7 @@ module ia_part_repl
   input  part_t                        inc_part_i,
   input  logic                         dec_valid_i,
   input  part_t                        dec_part_i,
+  input  logic         [NumWays-1:0]   drop_i,         // ways of row_i lost to tag errors
   output occ_count_t   [NumParts-1:0]  occ_o
 );
 
@@ -147,7 +148,21 @@ module ia_part_repl
   assign age_mask_o     = candidate & ~invalid & ~pick;
 
   // OCCUPANCY COUNTERS
-  occ_count_t [NumParts-1:0] occ_q;
+  // Several entries of one row can be lost to tag errors at once, each
+  // counted against the partition found in it.
+  localparam int unsigned DropBits = $clog2(NumWays + 1);
+
+  occ_count_t [NumParts-1:0]               occ_q;
+  logic       [NumParts-1:0][DropBits-1:0] drop_count;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      drop_count[p] = '0;
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        drop_count[p] += DropBits'(drop_i[w] && (row_i[w].part == part_t'(p)));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,9 +170,11 @@ module ia_part_repl
     end else begin
       for (int unsigned p = 0; p < NumParts; p++) begin
         if (inc_valid_i && (inc_part_i == part_t'(p)) && !(dec_valid_i && (dec_part_i == part_t'(p)))) begin
-          occ_q[p] <= occ_q[p] + 1'b1;
+          occ_q[p] <= occ_q[p] + 1'b1 - occ_count_t'(drop_count[p]);
         end else if (dec_valid_i && (dec_part_i == part_t'(p)) && !(inc_valid_i && (inc_part_i == part_t'(p)))) begin
-          occ_q[p] <= occ_q[p] - 1'b1;
+          occ_q[p] <= occ_q[p] - 1'b1 - occ_count_t'(drop_count[p]);
+        end else begin
+          occ_q[p] <= occ_q[p] - occ_count_t'(drop_count[p]);
         end
       end
     end
@@ -186,5 +203,6 @@ module ia_part_repl
              inc_valid_i && !(dec_valid_i && inc_part_i == dec_part_i) |-> occ_q[inc_part_i] != '1)
   `IA_ASSERT_KNOWN(IncKnown, inc_valid_i)
   `IA_ASSERT_KNOWN(DecKnown, dec_valid_i)
+  `IA_ASSERT_KNOWN(DropKnown, drop_i)
 
 endmodule

@@ -180,10 +180,9 @@ module ia_slice_pipe
   set_t                p2_set;
   tag_row_t            p2_row;
   logic                p2_err;
-  logic                p2_unc;
-  way_t                p2_err_way;
-  part_t               p2_unc_part;
-  logic                p2_unc_counted;
+  logic [NumWays-1:0]  p2_corr_ways;
+  logic [NumWays-1:0]  p2_unc_ways;
+  logic                err_busy;
   logic                p2_hit;
   way_t                p2_hit_way;
   logic                p2_pend;
@@ -282,6 +281,7 @@ module ia_slice_pipe
     .host_wake_i    (host_wake),
     .tag_init_done_i(tag_init_done_i),
     .tag_rd_stall_i (tag_rd_stall_i),
+    .err_busy_i     (err_busy),
     .tag_rd_valid_o (tag_rd_valid_o),
     .tag_rd_set_o   (tag_rd_set_o),
     .cam_valid_o    (cam_valid_o),
@@ -337,10 +337,8 @@ module ia_slice_pipe
     .p2_set_o         (p2_set),
     .p2_row_o         (p2_row),
     .p2_err_o         (p2_err),
-    .p2_unc_o         (p2_unc),
-    .p2_err_way_o     (p2_err_way),
-    .p2_unc_part_o    (p2_unc_part),
-    .p2_unc_counted_o (p2_unc_counted),
+    .p2_corr_ways_o   (p2_corr_ways),
+    .p2_unc_ways_o    (p2_unc_ways),
     .p2_hit_o         (p2_hit),
     .p2_hit_way_o     (p2_hit_way),
     .p2_pend_o        (p2_pend),
@@ -366,8 +364,7 @@ module ia_slice_pipe
     .p2_set_i          (p2_set),
     .p2_row_i          (p2_row),
     .p2_err_i          (p2_err),
-    .p2_unc_part_i     (p2_unc_part),
-    .p2_unc_counted_i  (p2_unc_counted),
+    .p2_unc_ways_i     (p2_unc_ways),
     .p2_hit_i          (p2_hit),
     .p2_hit_way_i      (p2_hit_way),
     .p2_pend_i         (p2_pend),
@@ -454,6 +451,7 @@ module ia_slice_pipe
     .p2_hit_way_i    (p2_hit_way),
     .do_read_hit_i   (do_read_hit),
     .do_alloc_i      (do_alloc),
+    .coal_hit_i      (coal_valid_o && coal_accept_i),
     .miss_alloc_i    (miss_alloc),
     .victim_way_i    (victim_way),
     .age_mask_i      (age_mask),
@@ -497,12 +495,13 @@ module ia_slice_pipe
     .query_set_i   (p1_set),
     .query_listed_o(errset_hit),
     .ev_valid_i    (p2_valid && p2_err),
-    .ev_uncorr_i   (p2_unc),
+    .ev_corr_i     (p2_corr_ways),
+    .ev_uncorr_i   (p2_unc_ways),
     .ev_listed_i   (p2_poison),
     .ev_line_i     (err_line),
     .ev_set_i      (p2_set),
-    .ev_way_i      (p2_err_way),
     .err_o         (err_o),
+    .busy_o        (err_busy),
     .occ_approx_o  (occ_approx_o),
     .scrub_take_i  (scrub_take),
     .scrub_due_o   (scrub_due),

@@ -50,6 +50,7 @@ module ia_slice_pipe_arb
   // tag read and tracker lookup
   input  logic                                  tag_init_done_i,
   input  logic                                  tag_rd_stall_i,
+  input  logic                                  err_busy_i,  // tag error events wait
   output logic                                  tag_rd_valid_o,
   output set_t                                  tag_rd_set_o,
   output logic                                  cam_valid_o,
@@ -148,7 +149,7 @@ module ia_slice_pipe_arb
   // A pass never enters S0 for the set of the pass in S1. The older pass
   // writes its row from S2 in the cycle of the younger read, and the tag
   // array forwards that write, so no row bypass is needed.
-  assign s0_ok        = tag_init_done_i && !tag_rd_stall_i;
+  assign s0_ok        = tag_init_done_i && !tag_rd_stall_i && !err_busy_i;
   assign can_client   = s0_ok && rq_free_valid_i && !(p1_valid_q && (p1_set_q == req_set));
   assign want_inst    = inst_valid_i && s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set));
   assign want_retry   = rq_head_valid_i && s0_ok && !(p1_valid_q && (p1_set_q == head_set));

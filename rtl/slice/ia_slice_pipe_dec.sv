@@ -20,8 +20,7 @@ module ia_slice_pipe_dec
   input  set_t                                  p2_set_i,
   input  tag_row_t                              p2_row_i,
   input  logic                                  p2_err_i,
-  input  part_t                                 p2_unc_part_i,
-  input  logic                                  p2_unc_counted_i,
+  input  logic          [NumWays-1:0]           p2_unc_ways_i,
   input  logic                                  p2_hit_i,
   input  way_t                                  p2_hit_way_i,
   input  logic                                  p2_pend_i,
@@ -120,6 +119,7 @@ module ia_slice_pipe_dec
   part_t            occ_inc_part;
   logic             occ_dec_valid;
   part_t            occ_dec_part;
+  logic [NumWays-1:0] occ_drop;
 
   logic             wh_trk_q;
   logic             wh_pool_q;
@@ -155,6 +155,7 @@ module ia_slice_pipe_dec
     .inc_part_i    (occ_inc_part),
     .dec_valid_i   (occ_dec_valid),
     .dec_part_i    (occ_dec_part),
+    .drop_i        (occ_drop),
     .occ_o         (occ_o)
   );
 
@@ -399,9 +400,15 @@ module ia_slice_pipe_dec
   // occupancy
   assign occ_inc_valid = do_alloc && miss_alloc;
   assign occ_inc_part  = p2_req_i.part;
-  assign occ_dec_valid = (do_alloc && miss_alloc && (victim_entry.state != StI))
-                         || (p2_valid_i && p2_err_i && p2_unc_counted_i);
-  assign occ_dec_part  = p2_err_i ? p2_unc_part_i : victim_entry.part;
+  assign occ_dec_valid = do_alloc && miss_alloc && (victim_entry.state != StI);
+  assign occ_dec_part  = victim_entry.part;
+
+  // Every damaged entry that held a line leaves its partition.
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      occ_drop[w] = p2_valid_i && p2_err_i && p2_unc_ways_i[w] && (p2_row_i[w].state != StI);
+    end
+  end
 
   // withhold rule
   always_ff @(posedge clk_i or negedge rst_ni) begin

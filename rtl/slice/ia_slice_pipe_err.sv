@@ -13,15 +13,16 @@ module ia_slice_pipe_err
   input  set_t       query_set_i,
   output logic       query_listed_o,
 
-  // tag syndrome of the pass in S2
-  input  logic       ev_valid_i,
-  input  logic       ev_uncorr_i,
-  input  logic       ev_listed_i,   // set already in the table at lookup
-  input  la_t        ev_line_i,
-  input  set_t       ev_set_i,
-  input  way_t       ev_way_i,
-  output err_event_t err_o,
-  output logic       occ_approx_o,
+  // tag errors of the pass in S2, one bit per way
+  input  logic                 ev_valid_i,
+  input  logic [NumWays-1:0]   ev_corr_i,
+  input  logic [NumWays-1:0]   ev_uncorr_i,
+  input  logic                 ev_listed_i,   // set already in the table at lookup
+  input  la_t                  ev_line_i,
+  input  set_t                 ev_set_i,
+  output err_event_t           err_o,
+  output logic                 busy_o,        // events wait, so no new pass may start
+  output logic                 occ_approx_o,
 
   // patrol scrub
   input  logic       scrub_take_i,
@@ -58,7 +59,7 @@ module ia_slice_pipe_err
     end
   end
 
-  assign insert = ev_valid_i && ev_uncorr_i && !ev_listed_i;
+  assign insert = ev_valid_i && (ev_uncorr_i != '0) && !ev_listed_i;
 
   // A clear and an insertion in one cycle leave the new set listed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,37 +78,74 @@ module ia_slice_pipe_err
   end
 
   // EVENTS
-  // A full table is reported in the first cycle without a tag event.
-  err_event_t err_q;
-  logic       full_pending_q;
-  logic       occ_approx_q;
+  // Every damaged entry is one event, so a row can bring sixteen of a kind.
+  // Each group of ErrBatchTag ways is one input, a batch at most. S0 takes
+  // no new pass while events wait, so only the passes already in S1 and S2
+  // add to a backlog.
+  localparam int unsigned Groups = NumWays / ErrBatchTag;
+  localparam int unsigned ErrInputs = 2 * Groups + 1;
+
+  typedef logic [ErrBatchTag-1:0] group_mask_t;
+
+  function automatic err_event_t group_event(logic valid, group_mask_t ways, int unsigned group,
+                                             err_kind_e kind, la_t line, set_t set);
+    err_event_t event_value;
+    logic [ErrMoreBits:0] count;
+    event_value = '0;
+    count       = '0;
+    for (int signed way = ErrBatchTag - 1; way >= 0; way--) begin
+      if (ways[way]) event_value.way = way_t'(group * ErrBatchTag + unsigned'(way));
+    end
+    for (int unsigned way = 0; way < ErrBatchTag; way++) begin
+      count += (ErrMoreBits + 1)'(ways[way]);
+    end
+    event_value.valid = valid && (ways != '0);
+    event_value.kind  = kind;
+    event_value.more  = ErrMoreBits'(count - 1'b1);
+    event_value.line  = line;
+    event_value.set   = set;
+    return event_value;
+  endfunction
+
+  err_event_t [ErrInputs-1:0] err_new;
+  logic                       occ_approx_q;
+
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      err_new[group] = group_event(ev_valid_i, ev_uncorr_i[group*ErrBatchTag+:ErrBatchTag], group,
+                                   ErrTagUncorr, ev_line_i, ev_set_i);
+      err_new[Groups+group] = group_event(ev_valid_i, ev_corr_i[group*ErrBatchTag+:ErrBatchTag],
+                                          group, ErrTagCorr, ev_line_i, ev_set_i);
+    end
+    err_new[2*Groups]       = '0;
+    err_new[2*Groups].valid = insert && !has_free;
+    err_new[2*Groups].kind  = ErrErrsetFull;
+  end
+
+  ia_err_gather #(
+    .Inputs   (ErrInputs),
+    .Kinds    (3),
+    .KindCodes({ErrErrsetFull, ErrTagCorr, ErrTagUncorr}),
+    .MaxBatch (ErrBatchTag),
+    .PendBits (6),
+    .HasLine  (1'b1),
+    .HasPlace (1'b1)
+  ) u_err_gather (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .ev_i  (err_new),
+    .busy_o(busy_o),
+    .err_o (err_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q          <= '0;
-      full_pending_q <= 1'b0;
-      occ_approx_q   <= 1'b0;
-    end else begin
-      if (ev_valid_i && ev_uncorr_i) occ_approx_q <= 1'b1;
-      if (ev_valid_i) begin
-        err_q.valid <= 1'b1;
-        err_q.kind  <= ev_uncorr_i ? ErrTagUncorr : ErrTagCorr;
-        err_q.line  <= ev_line_i;
-        err_q.set   <= ev_set_i;
-        err_q.way   <= ev_way_i;
-        if (insert && !has_free) full_pending_q <= 1'b1;
-      end else if (full_pending_q) begin
-        err_q          <= '0;
-        err_q.valid    <= 1'b1;
-        err_q.kind     <= ErrErrsetFull;
-        full_pending_q <= 1'b0;
-      end else begin
-        err_q <= '0;
-      end
+      occ_approx_q <= 1'b0;
+    end else if (ev_valid_i && (ev_uncorr_i != '0)) begin
+      occ_approx_q <= 1'b1;
     end
   end
 
-  assign err_o        = err_q;
   assign occ_approx_o = occ_approx_q;
 
   // PATROL SCRUB
@@ -142,10 +180,13 @@ module ia_slice_pipe_err
   // ASSERTIONS
   `IA_ASSERT(ScrubOnlyWhenDue, scrub_take_i |-> due_q)
   `IA_ASSERT(ScrubSetInRange, {1'b0, set_q} < (MaxSetBits + 1)'(SetsPerSlice))
-  `IA_ASSERT(ErrorKnown, !$isunknown(err_q.valid))
+  `IA_ASSERT(ErrorKnown, !$isunknown(err_o.valid))
+  `IA_ASSERT(CorrectedOrNot, ev_valid_i |-> (ev_corr_i & ev_uncorr_i) == '0)
   `IA_COVER(CoverTableFull, insert && !has_free)
+  `IA_COVER(SeveralDamagedEntries, ev_valid_i && $countones(ev_uncorr_i) > 1)
 
   `IA_ASSERT_INIT(TableSizePowerOfTwo, (1 << IdxBits) == ErrsetSize)
+  `IA_ASSERT_INIT(WaysInGroups, Groups * ErrBatchTag == NumWays)
 
   logic unused_maint;
   assign unused_maint = cfg_i.maint_start ^ (^cfg_i.maint);

@@ -53,10 +53,8 @@ module ia_slice_pipe_look
   output set_t                                  p2_set_o,
   output tag_row_t                              p2_row_o,
   output logic                                  p2_err_o,
-  output logic                                  p2_unc_o,
-  output way_t                                  p2_err_way_o,
-  output part_t                                 p2_unc_part_o,
-  output logic                                  p2_unc_counted_o,
+  output logic          [NumWays-1:0]           p2_corr_ways_o,
+  output logic          [NumWays-1:0]           p2_unc_ways_o,
   output logic                                  p2_hit_o,
   output way_t                                  p2_hit_way_o,
   output logic                                  p2_pend_o,
@@ -94,10 +92,8 @@ module ia_slice_pipe_look
   set_t                p2_set_q;
   tag_row_t            p2_row_q;
   logic                p2_err_q;
-  logic                p2_unc_q;
-  way_t                p2_err_way_q;
-  part_t               p2_unc_part_q;
-  logic                p2_unc_counted_q;
+  logic [NumWays-1:0]  p2_corr_ways_q;
+  logic [NumWays-1:0]  p2_unc_ways_q;
   logic                p2_hit_q;
   way_t                p2_hit_way_q;
   logic                p2_pend_q;
@@ -116,9 +112,7 @@ module ia_slice_pipe_look
   logic [NumWays-1:0] pend_vec;
   logic [NumWays-1:0] err_vec;
   logic               err_any;
-  logic               unc_any;
   way_t               hit_way;
-  way_t               err_way;
   logic               p1_client;
   logic               d1_line_match;
   logic               d1_set_match;
@@ -128,7 +122,6 @@ module ia_slice_pipe_look
   assign p1_client = p1_valid_i && (p1_src_i == SrcClient);
   assign err_vec   = tag_rd_corr_i | tag_rd_uncorr_i;
   assign err_any   = p1_valid_i && (err_vec != '0);
-  assign unc_any   = (tag_rd_uncorr_i != '0);
 
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
@@ -141,13 +134,11 @@ module ia_slice_pipe_look
     end
   end
 
-  // lowest way of each vector
+  // lowest hit way
   always_comb begin
     hit_way = '0;
-    err_way = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
       if (hit_vec[w]) hit_way = way_t'(unsigned'(w));
-      if (tag_rd_uncorr_i[w] || (!unc_any && tag_rd_corr_i[w])) err_way = way_t'(unsigned'(w));
     end
   end
 
@@ -184,10 +175,8 @@ module ia_slice_pipe_look
       p2_inst_q        <= p1_inst_i;
       p2_set_q         <= p1_set_i;
       p2_row_q         <= err_any ? fixed_row : raw_row;
-      p2_unc_q         <= unc_any;
-      p2_err_way_q     <= err_way;
-      p2_unc_part_q    <= raw_row[err_way].part;
-      p2_unc_counted_q <= unc_any && (raw_row[err_way].state != StI);
+      p2_corr_ways_q   <= tag_rd_corr_i;
+      p2_unc_ways_q    <= tag_rd_uncorr_i;
       p2_hit_q         <= (hit_vec != '0);
       p2_hit_way_q     <= hit_way;
       p2_pend_q        <= (pend_vec != '0);
@@ -239,10 +228,8 @@ module ia_slice_pipe_look
   assign p2_set_o         = p2_set_q;
   assign p2_row_o         = p2_row_q;
   assign p2_err_o         = p2_err_q;
-  assign p2_unc_o         = p2_unc_q;
-  assign p2_err_way_o     = p2_err_way_q;
-  assign p2_unc_part_o    = p2_unc_part_q;
-  assign p2_unc_counted_o = p2_unc_counted_q;
+  assign p2_corr_ways_o   = p2_corr_ways_q;
+  assign p2_unc_ways_o    = p2_unc_ways_q;
   assign p2_hit_o         = p2_hit_q;
   assign p2_hit_way_o     = p2_hit_way_q;
   assign p2_pend_o        = p2_pend_q;

@@ -23,6 +23,7 @@ module ia_slice_pipe_row
   input  way_t                                  p2_hit_way_i,
   input  logic                                  do_read_hit_i,
   input  logic                                  do_alloc_i,
+  input  logic                                  coal_hit_i,  // read joined its line's fill
   input  logic                                  miss_alloc_i,
   input  way_t                                  victim_way_i,
   input  logic          [NumWays-1:0]           age_mask_i,
@@ -184,7 +185,8 @@ module ia_slice_pipe_row
 
   // counter events
 
-  assign stat_hit  = (p2_client && (do_read_hit_i || (do_alloc_i && p2_hit_i))) || host_go_i;
+  assign stat_hit  = (p2_client && (do_read_hit_i || (do_alloc_i && p2_hit_i) || coal_hit_i))
+                     || host_go_i;
   assign stat_miss = do_alloc_i && !p2_hit_i && (p2_client || p2_hreq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

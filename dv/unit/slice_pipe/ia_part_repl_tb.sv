@@ -41,6 +41,7 @@ module ia_part_repl_tb;
     .inc_part_i    (inc_part),
     .dec_valid_i   (dec_valid),
     .dec_part_i    (dec_part),
+    .drop_i        ('0),
     .occ_o         (occ)
   );
 
