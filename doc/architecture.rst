@@ -225,6 +225,20 @@ protected partition, takes the usable ways as its candidates and raises
 ``override_o``. The pipeline counts an override only when the pass
 allocates.
 
+A pass that meets tag errors writes back the corrected row with every
+uncorrectable way disabled. The ways with correctable and uncorrectable
+errors go to S2 as two 16-bit masks. ``ia_part_repl`` takes the lost ways of
+the row as ``drop_i`` and subtracts from each partition the number of them
+that name it, in the same cycle as the other counter updates, so one pass
+can take several lines from several partitions. ``ia_slice_pipe_err`` turns
+the masks into one event per damaged entry, through an ``ia_err_gather`` (see
+Error log) in groups of four ways, and holds S0 while events wait. Only the
+passes already in S1 and S2 can then add to the backlog, which stays below
+64 events.
+
+A read that joins another read's fill through the tracker counts as a hit,
+like a hit in the array.
+
 Stash passes take their tracker kind from ``ia_stash_engine`` in S2. A hit
 becomes a write hit, whose full-line merge overwrites the line, a miss with a
 victim becomes an allocation without a fill, and a miss without one a
@@ -559,10 +573,18 @@ errors in a cycle (lanes A and B and a write entry), the memory interface five
 These units put their events through ``ia_err_gather``, which keeps a
 counter per kind and the set, way and line of the oldest waiting event of
 each kind. Each cycle the kind with the largest count is reported as one
-batch of up to eight events (the ``more`` field of ``err_event_t``). When no
-cycle brings more than eight events, largest first keeps every counter below
-(kinds + 1) x 8, and an assertion checks each counter for overflow. A report
-leaves the gather two cycles after its events.
+batch (the ``more`` field of ``err_event_t``) of up to the source's batch
+size, four for the data array and eight for the memory interface and the
+front end, which is at least what each can meet in a cycle. When no cycle
+brings more than a batch, largest first keeps every counter below
+(kinds + 1) batches, and an assertion checks each counter for overflow. A
+report leaves the gather two cycles after its events. The tag path is
+described under Victim choice.
+
+The log knows which kinds each source reports and its batch size, drops any
+other kind, and stages each kind's count of the cycle in as few bits as that
+bound needs. The stage then holds no more flops than it did when every
+report was a single event.
 
 Event counters
 ~~~~~~~~~~~~~~

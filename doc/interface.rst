@@ -949,13 +949,19 @@ Tag errors
 ~~~~~~~~~~
 
 - A correctable tag error is corrected and written back, and ErrTagCorr is
-  logged. The access in progress completes normally, a little later.
+  logged for the entry. The access in progress completes normally, a little
+  later.
 - An uncorrectable tag error disables the entry's way until reset. The way
   is skipped by lookup and replacement from then on, and the line it held is
   lost. If that line was dirty or host-held, its newest data is lost too.
-  ErrTagUncorr is logged. The occupancy counter of the partition found in the
-  damaged entry is decremented, and the counters-approximate status bit is
-  set until reset, because that partition field may itself be wrong.
+  ErrTagUncorr is logged for the entry. If the entry held a line, the
+  occupancy counter of the partition found in it is decremented, and the
+  counters-approximate status bit is set until reset, because that partition
+  field may itself be wrong.
+- A lookup that finds several damaged entries in one row handles each of
+  them as above, so each is logged and counted once. The events of one row
+  can reach the log over several cycles, and the slice starts no new lookup
+  until they have all been reported.
 - The set then enters the slice's error-set table (4 entries per slice).
   While a set is listed, each miss to it is filled with poison instead of
   memory data, because the lost line may have been dirty. A client read then
@@ -1015,8 +1021,10 @@ The configuration unit keeps the error log. Each slice reports error events
 from four sources, and the host port and the front end each report from one
 source of their own. An event carries a kind, the set, the way and, where it
 is known, the line address. A source may report several events of one kind
-together, up to eight at once, and all of them are counted. The set, way and
-address are then those of the oldest of them.
+together in a batch, and all of them are counted. The set, way and address
+are then those of the oldest of them. The tag path and the data array send
+batches of up to four events, the memory interface and the front end up to
+eight, and the host directory and the host port one event at a time.
 
 .. list-table::
    :header-rows: 1
@@ -1321,8 +1329,9 @@ Error log
 
 Errors are reported by three kinds of unit. Each slice has four sources,
 numbered as follows, and the host port and the front end have one each, so
-up to eighteen reports can arrive in one cycle. A report carries one to eight
-events of one kind (Error log under Errors lists the kinds of each source).
+up to eighteen reports can arrive in one cycle. A report carries a batch of
+one to eight events of one kind (Error log under Errors gives the kinds and
+the batch size of each source).
 
 ====== ====================
 Source Unit within a slice
@@ -1557,6 +1566,9 @@ Kind Name              Event
                        way
 4    QUOTA_OVERRIDE    Host request that took a protected way
 ==== ================= =====================================================
+
+An access that meets its line pending a fill, such as a later beat of a
+FIXED burst or a read that joins another read's fill, counts as a hit.
 
 CNT_LO[k][p] (0x0800 + 0x100k + 8p) and CNT_HI[k][p] (0x0804 + 0x100k + 8p),
 for kind k from 0 to 4 and partition p from 0 to 31

@@ -1118,18 +1118,6 @@ failing as known issues.
   streaming together each gets 0.227 to 0.265 against 0.5. The
   specification does not say what write rate the slices take together, and
   the cause has not been probed.
-- part_counters (seed 42): OCC of every partition and every miss counter
-  equal the model, but each partition counts fewer hits (324 against 355
-  for partition 0). A probe before the merge showed why: a FIXED read of
-  four beats to a missing line counted one miss and no hit, and two reads of
-  one missing line in the same cycle counted one miss. An access that meets
-  its line pending a fill is counted as neither, while the specification
-  makes every line access (each beat of a FIXED burst) a hit or a miss.
-  Without FIXED bursts the same run matched exactly.
-- tag_multi_uncorr (seed 60): two entries of one tag row damaged at once are
-  both disabled, but one ErrTagUncorr is logged and the partition counter
-  falls by one, so the counters no longer match a recount. The only-way
-  setup of the host tests therefore damages one entry at a time.
 - host_hdat_sixteen (seed 62): sixteen data-carrying host messages to slice 0
   (eight DirtyEvicts and eight RspIFwdM), each with its second beat held back
   60 cycles, which the HDAT credits allow. No beat is dropped and nothing is

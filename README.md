@@ -152,12 +152,6 @@ as a known issue without failing the run.
   0.23 to 0.27 lines per cycle. The specification does not yet state what
   write rate the four slices take together, and the cause has not been
   probed.
-- `part_counters`: an access that meets its line pending a fill (a later beat
-  of a FIXED burst, or a read that joins another read's fill) is counted as
-  neither a hit nor a miss, so the hit counters fall short of the model.
-- `tag_multi_uncorr`: when one lookup finds two damaged entries in one tag
-  row, both ways are disabled but only one ErrTagUncorr is logged and the
-  occupancy counter falls by one, so it no longer equals a recount.
 - `host_hdat_sixteen`: sixteen data-carrying host messages to one slice with
   their second beats held back hang. The slice keeps sixteen host data
   entries, one per HDAT credit, but a message is freed only when it is
