@@ -157,6 +157,16 @@ as a known issue without failing the run.
   entries, one per HDAT credit, but a message is freed only when it is
   processed, so a link that spends all sixteen credits on first beats cannot
   send any second beat.
+- Host error events can be undercounted: the host port logs all the drops of
+  one cycle as one ErrHostProto event, and a slice's host directory does not
+  log a lost host data beat when a pass reports an event in the same cycle.
+  Both were found by reading the RTL and no test shows them yet.
+- The flop figures under Measured results were not measured again after the
+  error events were made exact. Unit synthesis of the reduced build
+  (`make synth-unit`) gives 117 more flops in `ia_slice_pipe_err`, 56 more in
+  `ia_data_array`, 21 more in `ia_slice_pipe_look` and 16 more in
+  `ia_mem_if`, 210 more per slice in all, and 3 fewer in `ia_fe` and 1 fewer
+  in `ia_cfg`.
 - The front end, host port and configuration unit together hold 20,193 flops
   against the plan's budget of 20,000 (`make synth`). The largest parts are
   the host port's three inbound stores (952), the queue table and quota
