@@ -167,6 +167,11 @@ as a known issue without failing the run.
   `ia_data_array`, 21 more in `ia_slice_pipe_look` and 16 more in
   `ia_mem_if`, 210 more per slice in all, and 3 fewer in `ia_fe` and 1 fewer
   in `ia_cfg`.
+- Mutants M006 (error log) and M013 (memory interface) left the table with
+  the event merging they changed, which the exact error events replaced, so
+  39 rows remain. `make mutants` was not run again, the mutant figures under
+  Measured results are those of the 41 rows, and no mutant has been drawn in
+  `ia_err_gather` yet.
 - The front end, host port and configuration unit together hold 20,193 flops
   against the plan's budget of 20,000 (`make synth`). The largest parts are
   the host port's three inbound stores (952), the queue table and quota
