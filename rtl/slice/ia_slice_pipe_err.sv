@@ -14,15 +14,15 @@ module ia_slice_pipe_err
   output logic       query_listed_o,
 
   // tag errors of the pass in S2, one bit per way
-  input  logic                 ev_valid_i,
-  input  logic [NumWays-1:0]   ev_corr_i,
-  input  logic [NumWays-1:0]   ev_uncorr_i,
-  input  logic                 ev_listed_i,   // set already in the table at lookup
-  input  la_t                  ev_line_i,
-  input  set_t                 ev_set_i,
-  output err_event_t           err_o,
-  output logic                 busy_o,        // events wait, so no new pass may start
-  output logic                 occ_approx_o,
+  input  logic                     ev_valid_i,
+  input  logic       [NumWays-1:0] ev_corr_i,
+  input  logic       [NumWays-1:0] ev_uncorr_i,
+  input  logic                     ev_listed_i,  // set already in the table at lookup
+  input  la_t                      ev_line_i,
+  input  set_t                     ev_set_i,
+  output err_event_t               err_o,
+  output logic                     busy_o,       // events wait, so no new pass may start
+  output logic                     occ_approx_o,
 
   // patrol scrub
   input  logic       scrub_take_i,
