@@ -669,7 +669,10 @@ The data array unit test flips one or two bits of a write entry's RAM
 between the accept and the load, and expects one ErrBufCorr or ErrBufUncorr
 naming the line when the entry is written. Its burst case reads two damaged
 lines on both lanes in neighbouring cycles and expects all four events
-counted, whether they come as single events or in a batch.
+counted, whether they come as single events or in a batch. The configuration
+unit test draws for each source only the kinds that the specification gives
+it, with a batch of random size up to the source's limit in one report of
+four, and its model counts every event of a batch.
 
 Host coherence tests
 ~~~~~~~~~~~~~~~~~~~~
