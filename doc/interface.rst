@@ -1365,10 +1365,11 @@ Kind Name         Event                                          IRQ at reset
 7    ORPHAN_WB    Host writeback of a line that is not held      Yes
 8    HOST_PROTO   Host message that its state does not expect    Yes
 9    ERRSET_FULL  Error-set table full                           No
-10   BUF_CORR     Correctable error in a line buffer pool or a   No
-                  reorder buffer
-11   BUF_UNCORR   Uncorrectable error in a line buffer pool or a Yes
-                  reorder buffer, beat poisoned
+10   BUF_CORR     Correctable error in a line buffer pool, a     No
+                  data array write entry or a reorder buffer
+11   BUF_UNCORR   Uncorrectable error in a line buffer pool, a   Yes
+                  data array write entry or a reorder buffer,
+                  beat poisoned
 ==== ============ ============================================== =============
 
 An event is logged two cycles after its unit presents it. Every event is
