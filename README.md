@@ -157,6 +157,12 @@ as a known issue without failing the run.
   entries, one per HDAT credit, but a message is freed only when it is
   processed, so a link that spends all sixteen credits on first beats cannot
   send any second beat.
+- HIT + MISS of a partition can exceed its requests (seen on another branch
+  in tests not merged here, with heavy same-line contention and with host
+  requests that wait for a way). A GO read counts as a hit in any pass and a
+  host request that allocates counts as a miss, so a host request that
+  misses and later gets its GO may be counted twice. This has not been
+  probed.
 - Host error events can be undercounted: the host port logs all the drops of
   one cycle as one ErrHostProto event, and a slice's host directory does not
   log a lost host data beat when a pass reports an event in the same cycle.
