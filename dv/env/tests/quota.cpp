@@ -516,6 +516,14 @@ void victim_retire(Tb& tb, VictimReads& state) {
   }
 }
 
+// The full-build run is long, so each phase and every 65,536 cycles of the loaded phase leave a line in the log.
+void victim_progress(const Tb& tb, const char* phase, uint64_t reads, uint64_t hits, uint64_t streamed = 0) {
+  std::printf("victim_partition: cycle %llu, %s, %llu streamed, %llu reads, %llu hits\n",
+              static_cast<unsigned long long>(tb.cycle), phase, static_cast<unsigned long long>(streamed),
+              static_cast<unsigned long long>(reads), static_cast<unsigned long long>(hits));
+  std::fflush(stdout);
+}
+
 void test_victim_partition(Tb& tb) {
   if (!bring_up(tb)) return;
   const int kVictim = 1;
@@ -534,6 +542,7 @@ void test_victim_partition(Tb& tb) {
   stream(tb, working, false, direct(kVictim), nullptr, 2000000);
   tb.drain(100000);
   for (int p = 4; p < kNumPorts; p++) tb.client[p]->completed_reads.clear();
+  victim_progress(tb, "working set read in", 0, 0);
 
   // alone
   VictimReads alone;
@@ -545,6 +554,7 @@ void test_victim_partition(Tb& tb) {
   tb.drain(100000);
   victim_retire(tb, alone);
   double standalone = alone.reads ? static_cast<double>(alone.hits) / static_cast<double>(alone.reads) : 0.0;
+  victim_progress(tb, "standalone reads done", alone.reads, alone.hits);
 
   // with the aggressor
   VictimReads loaded;
@@ -562,6 +572,7 @@ void test_victim_partition(Tb& tb) {
     victim_issue(tb, loaded, working, direct(kVictim));
     tb.step();
     victim_retire(tb, loaded);
+    if ((tb.cycle & 0xFFFF) == 0) victim_progress(tb, "aggressor lines handed over", loaded.reads, loaded.hits, next);
   }
   tb.drain(200000);
   victim_retire(tb, loaded);
