@@ -207,6 +207,8 @@ module ia_slice_pipe
   logic [NumWays-1:0]  age_mask;
   logic [RrpvBits-1:0] age_amount;
   stash_wt_e           stash_wt;
+  logic                stash_consume;
+  logic                stash_handover;
   logic                quota_override;
   logic                credit_ok;
   logic                ack_ok;
@@ -432,6 +434,8 @@ module ia_slice_pipe
     .age_mask_o        (age_mask),
     .age_amount_o      (age_amount),
     .stash_wt_o        (stash_wt),
+    .stash_consume_o   (stash_consume),
+    .stash_handover_o  (stash_handover),
     .quota_override_o  (quota_override),
     .occ_o             (occ_o)
   );
@@ -459,6 +463,8 @@ module ia_slice_pipe
     .age_mask_i      (age_mask),
     .age_amount_i    (age_amount),
     .stash_wt_i      (stash_wt),
+    .stash_consume_i (stash_consume),
+    .stash_handover_i(stash_handover),
     .quota_override_i(quota_override),
     .host_dir_write_i(host_dir_write),
     .host_sharers_i  (host_sharers),

@@ -96,6 +96,8 @@ module ia_slice_pipe_dec
   output logic          [NumWays-1:0]           age_mask_o,
   output logic          [RrpvBits-1:0]          age_amount_o,
   output stash_wt_e                             stash_wt_o,
+  output logic                                  stash_consume_o,
+  output logic                                  stash_handover_o,
   output logic                                  quota_override_o,
 
   // occupancy
@@ -189,6 +191,8 @@ module ia_slice_pipe_dec
   trk_kind_e stash_kind;
   logic      stash_binv;
   stash_wt_e stash_wt;
+  logic      stash_consume;
+  logic      stash_handover;
   logic      quota_override;
 
   ia_stash_engine u_stash (
@@ -202,9 +206,13 @@ module ia_slice_pipe_dec
     .hit_way_i     (p2_hit_way_i),
     .victim_valid_i(victim_valid),
     .at_max_i      (quota_i.at_max[p2_req_i.part]),
+    .read_hit_i    (do_read_hit),
+    .line_protect_i(quota_i.protect[p2_row_i[p2_hit_way_i].part]),
     .kind_o        (stash_kind),
     .binv_o        (stash_binv),
-    .wt_o          (stash_wt)
+    .wt_o          (stash_wt),
+    .consume_o     (stash_consume),
+    .handover_o    (stash_handover)
   );
 
   assign quota_override = do_alloc && miss_alloc && repl_override;
@@ -397,11 +405,13 @@ module ia_slice_pipe_dec
   assign coal_waiter_o.tid  = p2_req_i.tid;
 
   // occupancy
-  assign occ_inc_valid = do_alloc && miss_alloc;
+  // A handover is a read hit, so it never meets an allocation or an error pass.
+  assign occ_inc_valid = (do_alloc && miss_alloc) || stash_handover;
   assign occ_inc_part  = p2_req_i.part;
   assign occ_dec_valid = (do_alloc && miss_alloc && (victim_entry.state != StI))
-                         || (p2_valid_i && p2_err_i && p2_unc_counted_i);
-  assign occ_dec_part  = p2_err_i ? p2_unc_part_i : victim_entry.part;
+                         || (p2_valid_i && p2_err_i && p2_unc_counted_i) || stash_handover;
+  assign occ_dec_part  = p2_err_i ? p2_unc_part_i :
+                         stash_handover ? p2_row_i[p2_hit_way_i].part : victim_entry.part;
 
   // withhold rule
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,6 +442,8 @@ module ia_slice_pipe_dec
   assign age_mask_o       = age_mask;
   assign age_amount_o     = age_amount;
   assign stash_wt_o       = stash_wt;
+  assign stash_consume_o  = stash_consume;
+  assign stash_handover_o = stash_handover;
   assign quota_override_o = quota_override;
 
   wire unused_ok;

@@ -28,6 +28,8 @@ module ia_slice_pipe_row
   input  logic          [NumWays-1:0]           age_mask_i,
   input  logic          [RrpvBits-1:0]          age_amount_i,
   input  stash_wt_e                             stash_wt_i,
+  input  logic                                  stash_consume_i,
+  input  logic                                  stash_handover_i,
   input  logic                                  quota_override_i,
   input  logic                                  host_dir_write_i,
   input  logic          [NumAgents-1:0]         host_sharers_i,
@@ -100,6 +102,7 @@ module ia_slice_pipe_row
     new_entry.state    = StP;
     new_entry.part     = p2_req_i.part;
     new_entry.rrpv     = p2_stash ? RrpvInsertStash : RrpvInsert;
+    new_entry.reserved = p2_stash;
   end
 
   // row write
@@ -116,14 +119,20 @@ module ia_slice_pipe_row
           new_row[p2_inst_i.way].state = p2_inst_i.dirty ? StD : StC;
         end
       end
-      if (do_read_hit_i && (p2_row_i[p2_hit_way_i].rrpv != '0)) begin
+      if (stash_consume_i) begin
+        do_row_write                    = 1'b1;
+        new_row[p2_hit_way_i].rrpv     = RrpvBits'(RrpvMax);
+        new_row[p2_hit_way_i].reserved = 1'b0;
+        if (stash_handover_i) new_row[p2_hit_way_i].part = p2_req_i.part;
+      end else if (do_read_hit_i && (p2_row_i[p2_hit_way_i].rrpv != '0)) begin
         do_row_write                = 1'b1;
         new_row[p2_hit_way_i].rrpv = '0;
       end
       if (do_alloc_i && p2_hit_i) begin
-        do_row_write                 = 1'b1;
-        new_row[p2_hit_way_i].state = StD;
-        new_row[p2_hit_way_i].rrpv  = '0;
+        do_row_write                    = 1'b1;
+        new_row[p2_hit_way_i].state    = StD;
+        new_row[p2_hit_way_i].rrpv     = '0;
+        new_row[p2_hit_way_i].reserved = p2_stash;
       end
       if (do_alloc_i && miss_alloc_i) begin
         do_row_write = 1'b1;

@@ -1,4 +1,4 @@
-// Stash decision of a slice: allocate without a fill, overwrite or write through.
+// Stash decision of a slice and the first read of a stashed line.
 module ia_stash_engine
   import ia_llc_pkg::*;
   import ia_slice_pkg::*;
@@ -16,10 +16,16 @@ module ia_stash_engine
   input  logic         victim_valid_i,
   input  logic         at_max_i,        // partition of the pass at its maximum
 
+  // client read hit in the decision stage
+  input  logic         read_hit_i,
+  input  logic         line_protect_i,  // partition of the hit line is protected
+
   // decision
   output trk_kind_e    kind_o,
   output logic         binv_o,          // host copies of the hit line go first
-  output stash_wt_e    wt_o             // reason of a completed write-through
+  output stash_wt_e    wt_o,            // reason of a completed write-through
+  output logic         consume_o,       // first read of a stashed line
+  output logic         handover_o       // its line passes to the reader's partition
 );
 
   `include "ia_assert.svh"
@@ -71,11 +77,24 @@ module ia_stash_engine
   // BACK-INVALIDATE
   assign binv_o = valid_i && hit_i && (row_i[hit_way_i].sharers != '0);
 
+  // FIRST READ
+  // The spare bit of a tag entry marks a stashed line that no client read has
+  // hit yet. Its first read leaves it at the distant value, since a header is
+  // read once, and the line passes to the reader's partition unless that takes
+  // the reader over its maximum or the stashing partition under its minimum.
+  logic marked;
+
+  assign marked     = row_i[hit_way_i].reserved;
+  assign consume_o  = read_hit_i && marked;
+  assign handover_o = consume_o && (row_i[hit_way_i].part != part_i) && !at_max_i && !line_protect_i;
+
   // ASSERTIONS
   `IA_ASSERT(DecisionKnown, done_i && valid_i |-> !$isunknown({kind_o, wt_o, binv_o}))
   `IA_ASSERT(ReasonOnlyThrough, wt_o != WtNone |-> kind_o == TrkWriteThrough)
   `IA_ASSERT(AtMaxReasonAtMax, wt_o == WtAtMax |-> at_max_i)
   `IA_ASSERT(ThroughHasReason, valid_i && done_i && kind_o == TrkWriteThrough |-> wt_o != WtNone)
   `IA_ASSERT(InvalidateOnlyHit, binv_o |-> hit_i)
+  `IA_ASSERT(ConsumeNotStash, consume_o |-> !valid_i)
+  `IA_ASSERT(HandoverConsumes, handover_o |-> consume_o)
 
 endmodule

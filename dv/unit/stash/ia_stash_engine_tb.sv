@@ -16,9 +16,13 @@ module ia_stash_engine_tb;
   way_t      hit_way;
   logic      victim_valid;
   logic      at_max;
+  logic      read_hit;
+  logic      line_protect;
   trk_kind_e kind;
   logic      binv;
   stash_wt_e wt;
+  logic      consume;
+  logic      handover;
 
   ia_stash_engine dut (
     .clk_i         (clk),
@@ -31,9 +35,13 @@ module ia_stash_engine_tb;
     .hit_way_i     (hit_way),
     .victim_valid_i(victim_valid),
     .at_max_i      (at_max),
+    .read_hit_i    (read_hit),
+    .line_protect_i(line_protect),
     .kind_o        (kind),
     .binv_o        (binv),
-    .wt_o          (wt)
+    .wt_o          (wt),
+    .consume_o     (consume),
+    .handover_o    (handover)
   );
 
   initial clk = 1'b0;
@@ -44,6 +52,9 @@ module ia_stash_engine_tb;
   int seen_reason[3];
   int seen_binv;
   int seen_at_max_own;
+  int seen_consume;
+  int seen_handover;
+  int seen_kept;  // first reads that leave the line in its partition
 
   // MODEL
   // A hit is overwritten, a miss with a victim allocates without a fill, and
@@ -61,6 +72,8 @@ module ia_stash_engine_tb;
     trk_kind_e exp_kind;
     stash_wt_e exp_wt;
     bit        exp_binv;
+    bit        exp_consume;
+    bit        exp_handover;
     if (hit) exp_kind = TrkWriteHit;
     else if (victim_valid) exp_kind = TrkWriteAlloc;
     else exp_kind = TrkWriteThrough;
@@ -69,13 +82,23 @@ module ia_stash_engine_tb;
       exp_wt = (at_max && !model_own_any()) ? WtAtMax : WtNoWay;
     end
     exp_binv = valid && hit && (row[hit_way].sharers != '0);
-    if (kind !== exp_kind || wt !== exp_wt || binv !== exp_binv) begin
+    // The first client read of a marked line consumes it, and the line moves
+    // to the reader's partition unless that is at its maximum or the line's
+    // partition is protected.
+    exp_consume  = read_hit && row[hit_way].reserved;
+    exp_handover = exp_consume && (row[hit_way].part != part) && !at_max && !line_protect;
+    if (kind !== exp_kind || wt !== exp_wt || binv !== exp_binv || consume !== exp_consume
+        || handover !== exp_handover) begin
       errors++;
       if (errors < 20) begin
-        $error("pass %0d: kind %s reason %s back-invalidate %0b, expected %s %s %0b",
-               n, kind.name(), wt.name(), binv, exp_kind.name(), exp_wt.name(), exp_binv);
+        $error("pass %0d: kind %s reason %s back-invalidate %0b consume %0b handover %0b, expected %s %s %0b %0b %0b",
+               n, kind.name(), wt.name(), binv, consume, handover, exp_kind.name(), exp_wt.name(), exp_binv,
+               exp_consume, exp_handover);
       end
     end
+    if (exp_consume) seen_consume++;
+    if (exp_handover) seen_handover++;
+    if (exp_consume && !exp_handover && row[hit_way].part != part) seen_kept++;
     if (valid && done) begin
       case (exp_kind)
         TrkWriteHit:   seen_kind[0]++;
@@ -99,6 +122,7 @@ module ia_stash_engine_tb;
       e.disabled = ($urandom_range(99) < 5);
       e.sharers  = ($urandom_range(99) < 20) ? 8'($urandom_range(255, 1)) : '0;
       e.owner    = (e.sharers != '0) && ($urandom_range(3) == 0);
+      e.reserved = ($urandom_range(2) == 0);
       case ($urandom_range(3))
         0: e.state = StI;
         1: e.state = StP;
@@ -114,6 +138,9 @@ module ia_stash_engine_tb;
     hit_way      = way_t'($urandom_range(NumWays - 1));
     victim_valid = ($urandom_range(1) == 0);
     at_max       = ($urandom_range(1) == 0);
+    // a read hit is never a stash pass
+    read_hit     = !valid && ($urandom_range(1) == 0);
+    line_protect = ($urandom_range(3) == 0);
   endtask
 
   initial begin
@@ -121,6 +148,9 @@ module ia_stash_engine_tb;
     errors = 0;
     seen_binv = 0;
     seen_at_max_own = 0;
+    seen_consume = 0;
+    seen_handover = 0;
+    seen_kept = 0;
     for (int k = 0; k < 3; k++) begin
       seen_kind[k]   = 0;
       seen_reason[k] = 0;
@@ -136,6 +166,8 @@ module ia_stash_engine_tb;
     hit_way      = '0;
     victim_valid = 1'b0;
     at_max       = 1'b0;
+    read_hit     = 1'b0;
+    line_protect = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -149,8 +181,11 @@ module ia_stash_engine_tb;
     $display("overwrite %0d, allocate %0d, write-through %0d (at maximum %0d, no way %0d, at maximum with own lines %0d); back-invalidates %0d",
              seen_kind[0], seen_kind[1], seen_kind[2], seen_reason[int'(WtAtMax)],
              seen_reason[int'(WtNoWay)], seen_at_max_own, seen_binv);
+    $display("first reads of stashed lines %0d, moved to the reader %0d, kept in another partition %0d",
+             seen_consume, seen_handover, seen_kept);
     if (seen_kind[0] == 0 || seen_kind[1] == 0 || seen_reason[int'(WtAtMax)] == 0
-        || seen_reason[int'(WtNoWay)] == 0 || seen_at_max_own == 0 || seen_binv == 0) begin
+        || seen_reason[int'(WtNoWay)] == 0 || seen_at_max_own == 0 || seen_binv == 0
+        || seen_consume == 0 || seen_handover == 0 || seen_kept == 0) begin
       errors++;
       $error("a decision was never exercised");
     end
