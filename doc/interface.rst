@@ -849,6 +849,14 @@ a stashed line at 1, and a hit sets it to 0. When no candidate is at 3, all
 candidates in the set age by the same amount in the same row write, so that
 the oldest reaches 3.
 
+Stashed lines are the exception to the hit rule. A stash that allocates or
+overwrites a line sets the spare bit of its tag entry, and the first client
+read that hits the line clears the bit and sets the re-reference value to 3
+instead of 0. A header is read once by a core, so once read it is the first
+line of its set to go, and the headers still waiting for their read stay.
+Later hits set the value to 0 as for any line. Host requests leave the bit
+alone.
+
 When no way is eligible, a client read is answered from memory without
 allocating and a client write or stash is written through to memory. A host
 request is the exception, because inclusion needs the allocation. It is
@@ -901,6 +909,11 @@ Victim choice follows these rules:
 - A partition can exceed its maximum by at most the guard band through
   allocation. Its lines are then in the second class of every set, so
   replacement takes the excess back first.
+- The first client read of a stashed line (see Replacement) moves the line
+  to the read's partition when the two differ, the read's partition is not at
+  its maximum and the line's partition is not protected. Both counters change
+  in the same cycle. A partition that receives headers for cores therefore
+  holds only the headers that no core has read yet.
 - Writing a quota never evicts a line by itself. After a maximum is lowered,
   the lines already allocated stay, the partition replaces only its own lines
   and its excess goes first when other partitions miss. A minimum raised
@@ -933,6 +946,10 @@ WtNoWay     Any other case in which the set has no eligible way
 
 A stash never writes through for lack of a tracker entry or a buffer. It
 waits in the retry queue instead.
+
+The first client read of a stashed line gives the line the distant
+re-reference value (see Replacement) and can move it to the reader's
+partition (see Partitions and quotas).
 
 Errors
 ------
@@ -1588,8 +1605,8 @@ After the block leaves reset:
 Performance targets
 -------------------
 
-The block must meet the following targets. ``make test`` measures the first
-three and fails when one is missed.
+The block must meet the following targets. ``make test`` measures all but
+the victim partition target and fails when one is missed.
 
 .. list-table::
    :header-rows: 1
@@ -1613,16 +1630,34 @@ three and fails when one is missed.
        stash writes through for lack of resources while its partition is under
        its maximum, and at least 95% of the core reads hit. Measured with the
        header partition's maximum at 2 MiB
+   * - Full-line write rate
+     - 0.5 lines per cycle for each port alone, 1.9 lines per cycle for the
+       eight ports together
+     - Single-line full writes (64-byte aligned, AxLEN 1, AxSIZE 5) to random
+       resident lines, BREADY high, first on one port at a time and then on
+       all eight
    * - Victim partition protection
      - At least 98% of its standalone hit rate
      - Victim partition with a 1 MiB minimum and a 512 KiB working set, while
        an aggressor partition streams write misses over four times the
        capacity
 
-The stash target is measured with a 2 MiB maximum because a partition at its
-maximum keeps its number of lines in each set, so a stash to a set that holds
-none of its lines writes through. At a 2 MiB maximum (about four lines per
-set) such write-throughs stay near 2%.
+The stash target is measured with a 2 MiB maximum on the header partition.
+A partition at its maximum keeps its number of lines in each set, so a stash
+to a set that holds none of its lines writes through. The cores read the
+headers with their own partitions, and each first read moves its header out
+of the header partition, which then holds only the unread headers (about
+1,000 at the target rate) and stays under its maximum.
+
+A port writes a line every two cycles, the rate of its W channel, when the
+slices have room. Each slice writes at most one full line into its data
+array every two cycles, because the stage that moves write data from the
+pool to the data array holds three lines. The four slices therefore take at
+most 2.0 full-line writes per cycle together, and eight ports cannot all
+write at 0.5. The slice of each line follows from its address, so a port
+whose next line goes to a busy slice waits while another slice can be idle,
+and eight ports writing random lines get at least 1.9 lines per cycle
+together.
 
 The victim partition target needs the full build and a long run, so it is
 measured by ``make victim-partition`` outside CI.
