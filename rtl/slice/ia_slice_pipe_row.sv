@@ -129,9 +129,9 @@ module ia_slice_pipe_row
         new_row[p2_hit_way_i].rrpv = '0;
       end
       if (do_alloc_i && p2_hit_i) begin
-        do_row_write                    = 1'b1;
-        new_row[p2_hit_way_i].state    = StD;
-        new_row[p2_hit_way_i].rrpv     = '0;
+        do_row_write                 = 1'b1;
+        new_row[p2_hit_way_i].state = StD;
+        new_row[p2_hit_way_i].rrpv  = '0;
         new_row[p2_hit_way_i].reserved = p2_stash;
       end
       if (do_alloc_i && miss_alloc_i) begin
