@@ -50,9 +50,19 @@ PartModel::Result PartModel::access(uint64_t line, int part, Kind kind) {
   Result result;
   uint64_t la = key(line);
   auto& ways = sets_[set_key(line)];
-  for (const Way& w : ways) {
+  for (Way& w : ways) {
     if (w.line == la) {
       hits[part]++;
+      if (kind == Kind::kRead && w.stashed) {
+        w.stashed = false;
+        if (w.part != part && !at_max(part) && !protect(w.part)) {
+          total_[w.part]--;
+          total_[part]++;
+          w.part = part;
+        }
+      } else if (kind != Kind::kRead) {
+        w.stashed = kind == Kind::kStash;
+      }
       return result;
     }
   }
@@ -93,7 +103,7 @@ PartModel::Result PartModel::access(uint64_t line, int part, Kind kind) {
     total_[ways[pick].part]--;
     ways.erase(ways.begin() + static_cast<std::ptrdiff_t>(pick));
   }
-  ways.push_back({la, part});
+  ways.push_back({la, part, kind == Kind::kStash});
   total_[part]++;
   return result;
 }

@@ -17,7 +17,8 @@ namespace ia {
 // the partition of the line. A FIXED burst makes one access per beat. The model is exact only while accesses to
 // one line do not overlap, because it places them in the order the test hands them over. Tests arrange that.
 //
-// Occupancy counts every resident way for the partition that allocated it. Victims follow the class order of the
+// Occupancy counts every resident way for the partition that allocated it, or for the partition of the first read
+// that moved a stashed line to itself. Victims follow the class order of the
 // specification (invalid ways while below the maximum, ways of partitions over their maximum, the rest). Within a
 // class the re-reference value and way number decide, which the model does not track, so a choice between
 // partitions within one class makes the victim ambiguous and is recorded as such.
@@ -60,6 +61,7 @@ class PartModel {
   struct Way {
     uint64_t line;
     int part;
+    bool stashed;  // stashed and not yet read
   };
   uint64_t key(uint64_t line) const;
   uint64_t set_key(uint64_t line) const;
