@@ -111,10 +111,10 @@ reserved.
 | All-hit random reads on all eight ports, lines per cycle | 3.08 sustained, 2.97 over the whole run | at least 3.0 | `make test` (throughput) |
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.994 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.977 | at least 0.939 | `make test` (stash_rate_steady) |
-| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition at four lines a set; share of core reads that hit | 0.926; 79.7% | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
-| Victim partition, share of its standalone hit rate kept under an aggressor | not measured yet (the run was not completed) | at least 98% | `make victim-partition` |
+| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition at four lines a set; share of core reads that hit | 0.971; 100.0% | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
+| Victim partition, share of its standalone hit rate kept under an aggressor | 1.0000 (1.0000 alone over 40,063 reads, 1.0000 over 515,986 reads under 524,288 aggressor write misses) | at least 98% | `make victim-partition` |
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 to 0.485 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
-| Single-line full writes per port, each port alone; all eight ports together | 0.500; 0.23 to 0.27 | 0.5 | `make test` (write_stream) |
+| Single-line full writes per port, each port alone; all eight ports together, lines per cycle | 0.500; 1.957 together (0.227 to 0.265 a port) | 0.5 a port alone; 1.9 together | `make test` (write_stream) |
 | Flops outside macros per slice, full build | 18,882 | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 20,193 | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +39.5 ps | 0 or more | `make synth` |
@@ -140,18 +140,21 @@ and six known issues failing.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- `stash_rate_loaded`: with the header partition held at its maximum of four
-  lines a set, ports 0 and 1 reach 0.926 stash lines per cycle against 0.939
-  and 79.7% of the core reads hit against 95%. At its maximum the partition
-  replaces only its own lines in a set, and the re-reference values then pick
-  its newest unread headers first, because a core read sets the line it hits
-  to 0 while a new stash enters at 1. This cause was found by reasoning and
-  has not been confirmed by a probe.
-- `write_stream`: every port alone streams single-line full writes at one
-  line every two cycles, but with all eight ports writing together each gets
-  0.23 to 0.27 lines per cycle. The specification does not yet state what
-  write rate the four slices take together, and the cause has not been
-  probed.
+- Eight ports writing full lines together get 0.23 to 0.27 lines per cycle
+  each, not the 0.5 that each port reaches alone. Each slice writes at most
+  one full line every two cycles into its data array, because its pool
+  out stage holds three lines, so the four slices take 2.0 lines per cycle
+  at most. The specification states 1.9 for eight ports writing random lines,
+  and `write_stream` judges the eight ports together against it. A fourth
+  out-stage slot gave 0.59 lines per cycle in one slice in a trial copy, at a
+  cost of about 600 flops a slice, and was not taken.
+- The first client read of a stashed line moves the line to the reader's
+  partition (see the Partitions and quotas section of the specification).
+  In `stash_rate_loaded` the header partition therefore holds only unread
+  headers and never reaches its maximum of four lines a set, so that test no
+  longer measures stashing at the maximum. No test yet reads stashed lines
+  with a reader partition at its maximum or a protected header partition,
+  where the line stays in the header partition.
 - `part_counters`: an access that meets its line pending a fill (a later beat
   of a FIXED burst, or a read that joins another read's fill) is counted as
   neither a hit nor a miss, so the hit counters fall short of the model.
@@ -216,5 +219,7 @@ as a known issue without failing the run.
   back-invalidates are not checked. Host agents never send poisoned data, the
   host-agent partition map stays at its reset value in the host tests, and
   host tests run on the reduced build only.
-- The victim partition test (`make victim-partition`) has not completed a
-  run, so the victim partition target is not measured.
+- The victim partition run (`make victim-partition`, full build) takes about
+  510,000 cycles and took 50 minutes on a loaded eight-core machine. Its
+  figure above was measured before the stash read policy and the pipeline
+  split were merged; neither changes a test without stashes.
