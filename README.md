@@ -146,15 +146,17 @@ as a known issue without failing the run.
   out stage holds three lines, so the four slices take 2.0 lines per cycle
   at most. The specification states 1.9 for eight ports writing random lines,
   and `write_stream` judges the eight ports together against it. A fourth
-  out-stage slot gave 0.59 lines per cycle in one slice in a trial copy, at a
-  cost of about 600 flops a slice, and was not taken.
+  out-stage slot gave 0.59 lines per cycle in one slice in a trial copy. It
+  would add a line of data and strobes in flops to each slice, was not
+  synthesized and was not taken.
 - The first client read of a stashed line moves the line to the reader's
   partition (see the Partitions and quotas section of the specification).
   In `stash_rate_loaded` the header partition therefore holds only unread
-  headers and never reaches its maximum of four lines a set, so that test no
-  longer measures stashing at the maximum. No test yet reads stashed lines
-  with a reader partition at its maximum or a protected header partition,
-  where the line stays in the header partition.
+  headers (each was read 959 packets after its arrival on average), far
+  fewer than its maximum of 4,096 lines, so that test no longer exercises
+  stashing at the maximum. No test yet reads stashed lines with a reader
+  partition at its maximum or a protected header partition, where the line
+  stays in the header partition.
 - `part_counters`: an access that meets its line pending a fill (a later beat
   of a FIXED burst, or a read that joins another read's fill) is counted as
   neither a hit nor a miss, so the hit counters fall short of the model.
@@ -222,4 +224,5 @@ as a known issue without failing the run.
 - The victim partition run (`make victim-partition`, full build) takes about
   510,000 cycles and took 50 minutes on a loaded eight-core machine. Its
   figure above was measured before the stash read policy and the pipeline
-  split were merged; neither changes a test without stashes.
+  split were merged. The test makes no stash, and the split was made with
+  no change of behaviour.
