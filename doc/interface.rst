@@ -854,8 +854,8 @@ overwrites a line sets the spare bit of its tag entry, and the first client
 read that hits the line clears the bit and sets the re-reference value to 3
 instead of 0. A header is read once by a core, so once read it is the first
 line of its set to go, and the headers still waiting for their read stay.
-Later hits set the value to 0 as for any line. Host requests leave the bit
-alone.
+Later hits set the value to 0 as for any line. A client write that hits
+the line also clears the bit, and host requests leave it alone.
 
 When no way is eligible, a client read is answered from memory without
 allocating and a client write or stash is written through to memory. A host
