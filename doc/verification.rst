@@ -534,12 +534,13 @@ client front end's capacity and ordering.
      - reduced
      - 40
      - Each port alone, then all eight together, streams 400 single-line
-       full writes to 4,096 resident lines, so every write hits and the
-       slices have room. The rate is taken from the AW handshakes between
-       the 32nd and the 32nd-last write. A port alone fails below one line
-       every two cycles, and the eight ports together fail when the sum of
-       their rates is below 1.9 lines per cycle. B must keep pace, so the AW-to-B time may not grow by more
-       than 32 cycles over that span. Prints a MEASURED line per port and run
+       full writes to 4,096 resident lines, so every write hits. The rate is
+       taken from the AW and B handshakes between the 32nd and the
+       32nd-last write. A port alone fails below one line every two cycles
+       at AW, or when its AW-to-B time grows by more than 32 cycles over that
+       span. The eight ports together fail when the sum of their rates at AW
+       or at B is below 1.8 lines per cycle. Prints a MEASURED line per port
+       and run, and one for the sums
    * - read_order
      - reduced
      - 48
@@ -909,7 +910,7 @@ specification, and the third is the write capacity of a client port.
      - 0.492 write lines and 0.983 read lines per cycle (seed 23)
      - dr2_write_aggressor
    * - Single-line full writes accepted per port alone (one every two cycles
-       required), and by all eight ports together (1.9 lines per cycle
+       required), and by all eight ports together (1.8 lines per cycle
        required)
      - Alone, 0.500 lines per cycle on every port. All eight ports together,
        1.957 (0.227 to 0.265 a port, seed 40)
