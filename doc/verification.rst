@@ -887,7 +887,7 @@ misses, far past the time a CI test may take, so ``make victim-partition``
 runs it outside CI from its own list, ``dv/top/tests_victim.list``. Seed 60
 kept 1.0000 of the standalone hit share (1.0000 over 40,063 reads alone and
 over 515,986 reads under 524,288 aggressor write misses) in 510,023 cycles,
-about 50 minutes on a loaded machine.
+about 56 minutes on a loaded machine.
 
 More figures are printed by their tests. The first two are not targets of the interface
 specification, and the third is the write capacity of a client port.

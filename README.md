@@ -225,7 +225,5 @@ as a known issue without failing the run.
   host-agent partition map stays at its reset value in the host tests, and
   host tests run on the reduced build only.
 - The victim partition run (`make victim-partition`, full build) takes about
-  510,000 cycles and took 50 minutes on a loaded eight-core machine. Its
-  figure above was measured before the stash read policy and the pipeline
-  split were merged. The test makes no stash, and the split was made with
-  no change of behaviour.
+  510,000 cycles, which took 50 to 56 minutes on a loaded eight-core machine,
+  so it stays outside CI.
