@@ -95,6 +95,8 @@ module ia_slice_pipe_dec
   output logic          [NumWays-1:0]           age_mask_o,
   output logic          [RrpvBits-1:0]          age_amount_o,
   output stash_wt_e                             stash_wt_o,
+  output logic                                  stash_consume_o,
+  output logic                                  stash_handover_o,
   output logic                                  quota_override_o,
 
   // occupancy
@@ -189,6 +191,8 @@ module ia_slice_pipe_dec
   // stash decision and quota events
   trk_kind_e stash_kind;
   stash_wt_e stash_wt;
+  logic      stash_consume;
+  logic      stash_handover;
   logic      quota_override;
 
   ia_stash_engine u_stash (
@@ -199,10 +203,15 @@ module ia_slice_pipe_dec
     .part_i        (p2_req_i.part),
     .row_i         (p2_row_i),
     .hit_i         (p2_hit_i),
+    .hit_way_i     (p2_hit_way_i),
     .victim_valid_i(victim_valid),
     .at_max_i      (quota_i.at_max[p2_req_i.part]),
+    .read_hit_i    (do_read_hit),
+    .line_protect_i(quota_i.protect[p2_row_i[p2_hit_way_i].part]),
     .kind_o        (stash_kind),
-    .wt_o          (stash_wt)
+    .wt_o          (stash_wt),
+    .consume_o     (stash_consume),
+    .handover_o    (stash_handover)
   );
 
   assign quota_override = do_alloc && miss_alloc && repl_override;
@@ -395,10 +404,11 @@ module ia_slice_pipe_dec
   assign coal_waiter_o.tid  = p2_req_i.tid;
 
   // occupancy
-  assign occ_inc_valid = do_alloc && miss_alloc;
+  // A handover is a read hit, so it never meets an allocation or an error pass.
+  assign occ_inc_valid = (do_alloc && miss_alloc) || stash_handover;
   assign occ_inc_part  = p2_req_i.part;
-  assign occ_dec_valid = do_alloc && miss_alloc && (victim_entry.state != StI);
-  assign occ_dec_part  = victim_entry.part;
+  assign occ_dec_valid = (do_alloc && miss_alloc && (victim_entry.state != StI)) || stash_handover;
+  assign occ_dec_part  = stash_handover ? p2_row_i[p2_hit_way_i].part : victim_entry.part;
 
   // Every damaged entry that held a line leaves its partition.
   always_comb begin
@@ -436,6 +446,8 @@ module ia_slice_pipe_dec
   assign age_mask_o       = age_mask;
   assign age_amount_o     = age_amount;
   assign stash_wt_o       = stash_wt;
+  assign stash_consume_o  = stash_consume;
+  assign stash_handover_o = stash_handover;
   assign quota_override_o = quota_override;
 
   // ===========================================================================
