@@ -272,6 +272,68 @@ follows:
   the set of the pass in S1), because the default run of ``pipe.m`` assumes
   it.
 
+Maintenance walker
+~~~~~~~~~~~~~~~~~~
+
+Each slice has its own walker (``ia_maint_walk``). The start pulse from the
+configuration unit sends it through the sets of the slice in order, one pass
+per set, and the operation's scope stays on the configuration inputs until
+the slice reports done. Walker passes enter S0 below client requests and
+above the patrol scrubber. A walker pass that has waited 62 cycles takes the
+next slot unless the scrubber's own share is due in that cycle, so it gets a
+slot at least once every 64 cycles. Its share triggers one cycle before the
+scrubber's, so both shares hold when they are due together.
+
+A walker pass carries no line address. In S1 the line address of every way is
+rebuilt from its tag, the set and the slice number and compared with FIRST and
+LAST, or the way's partition is compared with PART, and the scope vector is
+registered into S2. There ``ia_slice_pipe_maint`` picks one piece of work for
+the pass from the ways in scope that are resident and not held:
+
+=================  ==========================================================
+Work               Ways
+=================  ==========================================================
+Invalidate         clean ways with no host sharer, all of one partition in a
+                   single row write (INVAL and CLEAN_INV)
+Write back         the lowest dirty way (for INVAL and CLEAN_INV only one with
+                   no host sharer), which is then marked clean (CLEAN) or
+                   invalid
+Snoop              the lowest owned way (CLEAN, directory engine client-read
+                   pass, BISnpData) or the lowest host-held way (INVAL and
+                   CLEAN_INV, client-write pass, BISnpInv to every sharer)
+=================  ==========================================================
+
+A write-back takes a tracker entry of kind ``TrkMaintWb``, which uses the
+eviction's victim path: the line is read on data port B into a pool entry and
+written to memory, and the entry keeps the line and its way locked until the
+write response. INVAL writes dirty data back in the same way as CLEAN_INV.
+
+Host-held lines are snooped in place rather than evicted into a held victim.
+The line stays resident and its way stays held by the host hold until every
+answer is in, and returned data merges into the line as for a client access.
+The walker sees that way as held, waits for it, and writes the line back or
+drops it on a later visit. Held victims would leave the set, so the walker
+could not wait for their answers.
+
+The walker visits a set again while any way in scope is pending (state P),
+held by a tracker entry, a host hold or the pass ahead, or still has work that
+the pass did not finish. Such a way may carry a write ordered before the
+start. Pass outcomes are registered before they steer the walker, and a
+revisit sends the walk back to that set. Passes for the following sets that
+are already in flight are repeated, which is harmless.
+
+When the last outcome is in, the walker takes a snapshot of the busy tracker
+entries and pulses done once each of them has been released. Tracker entries
+cover every write-back up to its write response, including evictions made
+just ahead of the walker (DR8). Walker passes are not counted as hits or
+misses. An invalidated way leaves its partition's occupancy in the cycle of
+the row write, so one partition leaves per pass, by a count given to
+``ia_part_repl``.
+
+The slice unit test measured 262 cycles for an operation that finds nothing
+to do in the reduced build (256 sets), against the bound of 576 cycles
+(``slice`` line of the unit suite).
+
 Quota unit
 ----------
 

@@ -149,8 +149,11 @@ passes except ``stash_rate_loaded`` (DR5).
        while memory is still stale.
      - When the walk ends the slice takes a snapshot of its busy tracker and
        write-back entries and reports done only after they have drained.
-     - Not yet written. It waits for the maintenance walker, which is not
-       built.
+     - Unit test ``slice`` (case ``maint_drain``): a dirty line of partition 5
+       is evicted while write responses are held back, a clean of partition 5
+       starts, and done must not come until the responses are released and
+       the line is in memory. The walker's assertion ``DoneAfterDrain`` checks
+       the rule in every run.
    * - DR9
      - high
      - Every unlocked way of a set belongs to a partition at or below its

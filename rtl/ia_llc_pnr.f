@@ -35,8 +35,10 @@ rtl/slice/ia_dir_hdat.sv
 rtl/slice/ia_slice_pipe_host.sv
 rtl/slice/ia_slice_pipe_arb.sv
 rtl/slice/ia_slice_pipe_look.sv
+rtl/slice/ia_slice_pipe_maint.sv
 rtl/slice/ia_slice_pipe_dec.sv
 rtl/slice/ia_slice_pipe_row.sv
+rtl/slice/ia_maint_walk.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv
 rtl/top/ia_llc_pnr_top.sv

@@ -40,7 +40,8 @@ package ia_slice_pkg;
     SrcScrub  = 3'd2,
     SrcHreq   = 3'd3,
     SrcHwb    = 3'd4,
-    SrcHrsp   = 3'd5
+    SrcHrsp   = 3'd5,
+    SrcMaint  = 3'd6
   } pipe_src_e;
 
   // TRACKER
@@ -51,7 +52,8 @@ package ia_slice_pkg;
     TrkWriteAlloc   = 3'd3,  // full line or stash, install dirty without fill
     TrkWriteHit     = 3'd4,  // merge client data into the resident line
     TrkWriteThrough = 3'd5,  // client data to memory, no allocation
-    TrkHostFill     = 3'd6   // fill and install clean for a host request, nobody answered
+    TrkHostFill     = 3'd6,  // fill and install clean for a host request, nobody answered
+    TrkMaintWb      = 3'd7   // resident line to memory for the walker, through the victim path
   } trk_kind_e;
 
   typedef struct packed {
@@ -93,6 +95,7 @@ package ia_slice_pkg;
     trk_idx_t           idx;
     logic               coalesce;   // matching entry still takes read waiters
     logic [NumWays-1:0] busy_ways;  // ways of the looked-up set held by any entry
+    logic [NumWays-1:0] wb_ways;    // of those, ways held only by a walker write-back
   } trk_cam_rsp_t;
 
 endpackage

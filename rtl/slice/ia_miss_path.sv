@@ -21,6 +21,7 @@ module ia_miss_path #(
 
   // allocation and coalescing
   output logic [ia_llc_pkg::TrackerBits:0]       trk_free_o,
+  output logic [ia_llc_pkg::TrackerEntries-1:0]  trk_busy_o,
   output logic                                   trk_host_free_o,
   input  logic                                   alloc_host_i,
   input  logic                                   alloc_valid_i,
@@ -169,6 +170,7 @@ module ia_miss_path #(
     .cam_set_i          (cam_set_i),
     .cam_rsp_o          (cam_rsp_o),
     .trk_free_o         (trk_free_o),
+    .busy_o             (trk_busy_o),
     .host_free_o        (trk_host_free_o),
     .alloc_host_i       (alloc_host_i),
     .alloc_valid_i      (alloc_valid_i),

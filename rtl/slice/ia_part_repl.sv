@@ -22,6 +22,7 @@ module ia_part_repl
   input  part_t                        inc_part_i,
   input  logic                         dec_valid_i,
   input  part_t                        dec_part_i,
+  input  logic         [WayBits:0]     dec_count_i,    // lines leaving, one but for a walker pass
   output occ_count_t   [NumParts-1:0]  occ_o
 );
 
@@ -157,7 +158,9 @@ module ia_part_repl
         if (inc_valid_i && (inc_part_i == part_t'(p)) && !(dec_valid_i && (dec_part_i == part_t'(p)))) begin
           occ_q[p] <= occ_q[p] + 1'b1;
         end else if (dec_valid_i && (dec_part_i == part_t'(p)) && !(inc_valid_i && (inc_part_i == part_t'(p)))) begin
-          occ_q[p] <= occ_q[p] - 1'b1;
+          occ_q[p] <= occ_q[p] - occ_count_t'(dec_count_i);
+        end else if (dec_valid_i && (dec_part_i == part_t'(p))) begin
+          occ_q[p] <= occ_q[p] + 1'b1 - occ_count_t'(dec_count_i);
         end
       end
     end
@@ -181,7 +184,9 @@ module ia_part_repl
   `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max |-> (pick & invalid) == '0)
 `endif
   `IA_ASSERT(NoCounterUnderflow,
-             dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i) |-> occ_q[dec_part_i] != '0)
+             dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i)
+             |-> occ_q[dec_part_i] >= occ_count_t'(dec_count_i))
+  `IA_ASSERT(DecrementCounted, dec_valid_i |-> dec_count_i != '0)
   `IA_ASSERT(NoCounterOverflow,
              inc_valid_i && !(dec_valid_i && inc_part_i == dec_part_i) |-> occ_q[inc_part_i] != '1)
   `IA_ASSERT_KNOWN(IncKnown, inc_valid_i)

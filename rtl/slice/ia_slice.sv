@@ -166,6 +166,7 @@ module ia_slice
   set_t                 cam_set;
   trk_cam_rsp_t         cam_rsp;
   logic [TrackerBits:0] trk_free;
+  logic [TrackerEntries-1:0] trk_busy;
   logic                 trk_host_free;
   logic                 alloc_host;
   logic [PoolFreePorts-1:0]           pool_free;
@@ -221,6 +222,7 @@ module ia_slice
     .cam_set_i        (cam_set),
     .cam_rsp_o        (cam_rsp),
     .trk_free_o       (trk_free),
+    .trk_busy_o       (trk_busy),
     .trk_host_free_o  (trk_host_free),
     .alloc_host_i     (alloc_host),
     .alloc_valid_i    (alloc_valid),
@@ -341,6 +343,7 @@ module ia_slice
     .cam_set_o        (cam_set),
     .cam_rsp_i        (cam_rsp),
     .trk_free_i       (trk_free),
+    .trk_busy_i       (trk_busy),
     .trk_host_free_i  (trk_host_free),
     .alloc_host_o     (alloc_host),
     .alloc_valid_o    (alloc_valid),
@@ -377,12 +380,12 @@ module ia_slice
     .occ_o            (occ_o),
     .occ_approx_o     (occ_approx_o),
     .stat_o           (stat_o),
+    .maint_done_o     (maint_done_o),
     .err_o            (err_o[ErrTag]),
     .err_host_o       (err_o[ErrHost])
   );
 
   assign init_done_o = tag_init_done;
-  assign maint_done_o = 1'b0;
 
 
   // ASSERTIONS

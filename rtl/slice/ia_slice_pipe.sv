@@ -110,6 +110,7 @@ module ia_slice_pipe
   input  logic                                  miss_rsp_valid_i,
   output logic                                  miss_rsp_ready_o,
   input  slice_rsp_t                            miss_rsp_i,
+  input  logic          [TrackerEntries-1:0]    trk_busy_i,
 
   // configuration and status
   input  slice_cfg_t                            cfg_i,
@@ -117,6 +118,7 @@ module ia_slice_pipe
   output occ_count_t    [NumParts-1:0]          occ_o,
   output logic                                  occ_approx_o,
   output slice_stat_t                           stat_o,
+  output logic                                  maint_done_o,
   output err_event_t                            err_o,
   output err_event_t                            err_host_o
 );
@@ -194,15 +196,15 @@ module ia_slice_pipe
   logic                p2_order;
   logic [SlotBits-1:0] p2_behind;
   logic                p2_poison;
+  logic [NumWays-1:0]  p2_scope;
+  logic [NumWays-1:0]  p2_held;
 
   // decision
   logic                do_read_hit;
   logic                do_alloc;
   logic                miss_alloc;
-  trk_kind_e           kind;
   way_t                victim_way;
   tag_entry_t          victim_entry;
-  logic                victim_dirty;
   la_t                 victim_line;
   logic [NumWays-1:0]  age_mask;
   logic [RrpvBits-1:0] age_amount;
@@ -211,9 +213,25 @@ module ia_slice_pipe
   logic                credit_ok;
   logic                ack_ok;
 
+  // walker
+  logic               maint_want;
+  set_t               maint_set;
+  logic               maint_take;
+  logic               maint_result_valid;
+  logic               maint_result_again;
+  logic               maint_alloc;
+  logic [NumWays-1:0] maint_clear;
+  logic [NumWays-1:0] maint_clean;
+  logic               maint_active;
+
   // host side
   logic                    host_valid;
   dir_pass_e               host_pass;
+  la_t                     host_line;
+  logic                    host_resident;
+  way_t                    host_way;
+  tag_entry_t              host_entry;
+  logic                    host_lock;
   logic                    host_can_alloc;
   logic                    host_data_trk_ok;
   logic                    host_nap;
@@ -269,6 +287,9 @@ module ia_slice_pipe
     .scrub_due_i    (scrub_due),
     .scrub_set_i    (scrub_set),
     .scrub_take_o   (scrub_take),
+    .maint_want_i   (maint_want),
+    .maint_set_i    (maint_set),
+    .maint_take_o   (maint_take),
     .rq_free_valid_i(rq_free_valid),
     .rq_free_slot_i (rq_free_slot),
     .rq_alloc_o     (rq_alloc),
@@ -298,7 +319,9 @@ module ia_slice_pipe
   );
 
   ia_slice_pipe_look #(
-    .SetsPerSlice(SetsPerSlice)
+    .SliceId     (SliceId),
+    .SetsPerSlice(SetsPerSlice),
+    .PaWidth     (PaWidth)
   ) u_look (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -320,12 +343,11 @@ module ia_slice_pipe
     .rq_query_match_i (rq_query_match),
     .rq_query_behind_i(rq_query_behind),
     .errset_hit_i     (errset_hit),
+    .maint_i          (cfg_i.maint),
     .do_alloc_i       (do_alloc),
     .miss_alloc_i     (miss_alloc),
-    .victim_dirty_i   (victim_dirty),
-    .kind_i           (kind),
-    .victim_line_i    (victim_line),
-    .victim_way_i     (victim_way),
+    .maint_alloc_i    (maint_alloc),
+    .alloc_i          (alloc_o),
     .alloc_idx_i      (alloc_idx_i),
     .p2_valid_o       (p2_valid),
     .p2_src_o         (p2_src),
@@ -350,90 +372,103 @@ module ia_slice_pipe
     .p2_excl_o        (p2_excl),
     .p2_order_o       (p2_order),
     .p2_behind_o      (p2_behind),
-    .p2_poison_o      (p2_poison)
+    .p2_poison_o      (p2_poison),
+    .p2_scope_o       (p2_scope),
+    .p2_held_o        (p2_held)
   );
 
   ia_slice_pipe_dec #(
     .SliceId     (SliceId),
     .SetsPerSlice(SetsPerSlice)
   ) u_dec (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .p2_valid_i        (p2_valid),
-    .p2_src_i          (p2_src),
-    .p2_req_i          (p2_req),
-    .p2_slot_i         (p2_slot),
-    .p2_set_i          (p2_set),
-    .p2_row_i          (p2_row),
-    .p2_err_i          (p2_err),
-    .p2_unc_part_i     (p2_unc_part),
-    .p2_unc_counted_i  (p2_unc_counted),
-    .p2_hit_i          (p2_hit),
-    .p2_hit_way_i      (p2_hit_way),
-    .p2_pend_i         (p2_pend),
-    .p2_lock_i         (p2_lock),
-    .p2_coal_ok_i      (p2_coal_ok),
-    .p2_coal_idx_i     (p2_coal_idx),
-    .p2_excl_i         (p2_excl),
-    .p2_order_i        (p2_order),
-    .p2_behind_i       (p2_behind),
-    .p2_poison_i       (p2_poison),
-    .trk_free_i        (trk_free_i),
-    .trk_host_free_i   (trk_host_free_i),
-    .pool_cand_valid_i (pool_cand_valid_i),
-    .pool_cand_i       (pool_cand_i),
-    .dat_a_ready_i     (dat_a_ready_i),
-    .credit_ok_i       (credit_ok),
-    .ack_ok_i          (ack_ok),
-    .coal_accept_i     (coal_accept_i),
-    .quota_i           (quota_i),
-    .rq_oldest_valid_i (rq_oldest_valid),
-    .rq_oldest_slot_i  (rq_oldest_slot),
-    .rq_done_valid_o   (rq_done_valid),
-    .rq_done_retry_o   (rq_done_retry),
-    .rq_wake_now_o     (rq_wake_now),
-    .rq_wake_line_o    (rq_wake_line),
-    .rq_wake_release_o (rq_wake_release),
-    .rq_wake_pool_o    (rq_wake_pool),
-    .rq_wake_set_o     (rq_wake_set),
-    .rq_wake_slot_o    (rq_wake_slot),
-    .rq_wake_behind_o  (rq_wake_behind),
-    .host_valid_o      (host_valid),
-    .host_pass_o       (host_pass),
-    .host_can_alloc_o  (host_can_alloc),
-    .host_data_trk_ok_o(host_data_trk_ok),
-    .host_nap_o        (host_nap),
-    .evict_valid_o     (evict_valid),
-    .host_held_i       (host_held),
-    .host_free_i       (host_free),
-    .host_done_i       (host_done),
-    .host_alloc_i      (host_alloc),
-    .host_data_alloc_i (host_data_alloc),
-    .host_data_line_i  (host_data_line),
-    .host_data_entry_i (host_data_entry),
-    .hreq_ready_o      (hreq_ready_o),
-    .hwb_ready_o       (hwb_ready_o),
-    .hrsp_ready_o      (hrsp_ready_o),
-    .alloc_valid_o     (alloc_valid_o),
-    .alloc_host_o      (alloc_host_o),
-    .alloc_o           (alloc_o),
-    .pool_take_o       (pool_take_o),
-    .coal_valid_o      (coal_valid_o),
-    .coal_idx_o        (coal_idx_o),
-    .coal_waiter_o     (coal_waiter_o),
-    .do_read_hit_o     (do_read_hit),
-    .do_alloc_o        (do_alloc),
-    .miss_alloc_o      (miss_alloc),
-    .kind_o            (kind),
-    .victim_way_o      (victim_way),
-    .victim_entry_o    (victim_entry),
-    .victim_dirty_o    (victim_dirty),
-    .victim_line_o     (victim_line),
-    .age_mask_o        (age_mask),
-    .age_amount_o      (age_amount),
-    .stash_wt_o        (stash_wt),
-    .quota_override_o  (quota_override),
-    .occ_o             (occ_o)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .p2_valid_i          (p2_valid),
+    .p2_src_i            (p2_src),
+    .p2_req_i            (p2_req),
+    .p2_slot_i           (p2_slot),
+    .p2_set_i            (p2_set),
+    .p2_row_i            (p2_row),
+    .p2_err_i            (p2_err),
+    .p2_unc_part_i       (p2_unc_part),
+    .p2_unc_counted_i    (p2_unc_counted),
+    .p2_hit_i            (p2_hit),
+    .p2_hit_way_i        (p2_hit_way),
+    .p2_pend_i           (p2_pend),
+    .p2_lock_i           (p2_lock),
+    .p2_coal_ok_i        (p2_coal_ok),
+    .p2_coal_idx_i       (p2_coal_idx),
+    .p2_excl_i           (p2_excl),
+    .p2_order_i          (p2_order),
+    .p2_behind_i         (p2_behind),
+    .p2_poison_i         (p2_poison),
+    .p2_scope_i          (p2_scope),
+    .p2_held_i           (p2_held),
+    .trk_free_i          (trk_free_i),
+    .trk_host_free_i     (trk_host_free_i),
+    .pool_cand_valid_i   (pool_cand_valid_i),
+    .pool_cand_i         (pool_cand_i),
+    .dat_a_ready_i       (dat_a_ready_i),
+    .credit_ok_i         (credit_ok),
+    .ack_ok_i            (ack_ok),
+    .coal_accept_i       (coal_accept_i),
+    .quota_i             (quota_i),
+    .rq_oldest_valid_i   (rq_oldest_valid),
+    .rq_oldest_slot_i    (rq_oldest_slot),
+    .rq_done_valid_o     (rq_done_valid),
+    .rq_done_retry_o     (rq_done_retry),
+    .rq_wake_now_o       (rq_wake_now),
+    .rq_wake_line_o      (rq_wake_line),
+    .rq_wake_release_o   (rq_wake_release),
+    .rq_wake_pool_o      (rq_wake_pool),
+    .rq_wake_set_o       (rq_wake_set),
+    .rq_wake_slot_o      (rq_wake_slot),
+    .rq_wake_behind_o    (rq_wake_behind),
+    .maint_op_i          (cfg_i.maint.op),
+    .maint_result_valid_o(maint_result_valid),
+    .maint_result_again_o(maint_result_again),
+    .maint_alloc_o       (maint_alloc),
+    .maint_clear_o       (maint_clear),
+    .maint_clean_o       (maint_clean),
+    .host_valid_o        (host_valid),
+    .host_pass_o         (host_pass),
+    .host_line_o         (host_line),
+    .host_resident_o     (host_resident),
+    .host_way_o          (host_way),
+    .host_entry_o        (host_entry),
+    .host_lock_o         (host_lock),
+    .host_can_alloc_o    (host_can_alloc),
+    .host_data_trk_ok_o  (host_data_trk_ok),
+    .host_nap_o          (host_nap),
+    .evict_valid_o       (evict_valid),
+    .host_held_i         (host_held),
+    .host_free_i         (host_free),
+    .host_done_i         (host_done),
+    .host_alloc_i        (host_alloc),
+    .host_data_alloc_i   (host_data_alloc),
+    .host_data_line_i    (host_data_line),
+    .host_data_entry_i   (host_data_entry),
+    .hreq_ready_o        (hreq_ready_o),
+    .hwb_ready_o         (hwb_ready_o),
+    .hrsp_ready_o        (hrsp_ready_o),
+    .alloc_valid_o       (alloc_valid_o),
+    .alloc_host_o        (alloc_host_o),
+    .alloc_o             (alloc_o),
+    .pool_take_o         (pool_take_o),
+    .coal_valid_o        (coal_valid_o),
+    .coal_idx_o          (coal_idx_o),
+    .coal_waiter_o       (coal_waiter_o),
+    .do_read_hit_o       (do_read_hit),
+    .do_alloc_o          (do_alloc),
+    .miss_alloc_o        (miss_alloc),
+    .victim_way_o        (victim_way),
+    .victim_entry_o      (victim_entry),
+    .victim_line_o       (victim_line),
+    .age_mask_o          (age_mask),
+    .age_amount_o        (age_amount),
+    .stash_wt_o          (stash_wt),
+    .quota_override_o    (quota_override),
+    .occ_o               (occ_o)
   );
 
   ia_slice_pipe_row #(
@@ -465,6 +500,8 @@ module ia_slice_pipe
     .host_owner_i    (host_owner),
     .host_go_i       (host_go),
     .host_go_idx_i   (host_go_idx),
+    .maint_clear_i   (maint_clear),
+    .maint_clean_i   (maint_clean),
     .tag_wr_valid_o  (tag_wr_valid_o),
     .tag_wr_set_o    (tag_wr_set_o),
     .tag_wr_row_o    (tag_wr_row_o),
@@ -593,11 +630,11 @@ module ia_slice_pipe
     .pass_i       (host_pass),
     .agent_i      (p2_agent),
     .op_i         (p2_hop),
-    .line_i       (p2_req.line),
-    .resident_i   (p2_hit),
-    .way_i        (p2_hit_way),
-    .entry_i      (p2_row[p2_hit_way]),
-    .client_lock_i(p2_lock || p2_pend),
+    .line_i       (host_line),
+    .resident_i   (host_resident),
+    .way_i        (host_way),
+    .entry_i      (host_entry),
+    .client_lock_i(host_lock),
     .can_alloc_i  (host_can_alloc),
     .go_res_ok_i  (dat_a_ready_i && credit_ok),
     .data_trk_ok_i(host_data_trk_ok),
@@ -655,9 +692,29 @@ module ia_slice_pipe
   assign rq_release_line = release_i ? release_line_i : hold_rel_line;
   assign host_wake       = release_i || hold_rel_valid || inst_done_o || pool_freed_i;
 
+  // ===========================================================================
+  // MAINTENANCE WALKER
+  // ===========================================================================
+  ia_maint_walk #(
+    .SetsPerSlice(SetsPerSlice)
+  ) u_walk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (cfg_i.maint_start),
+    .want_o        (maint_want),
+    .set_o         (maint_set),
+    .take_i        (maint_take),
+    .result_valid_i(maint_result_valid),
+    .result_set_i  (p2_set),
+    .result_again_i(maint_result_again),
+    .trk_busy_i    (trk_busy_i),
+    .active_o      (maint_active),
+    .done_o        (maint_done_o)
+  );
+
   // Fields carried for other units or kept for debug only.
   wire unused_ok;
 
-  assign unused_ok = ^{rq_count, go_head_tag};
+  assign unused_ok = ^{rq_count, go_head_tag, maint_active};
 
 endmodule

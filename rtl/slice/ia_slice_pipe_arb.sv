@@ -31,6 +31,9 @@ module ia_slice_pipe_arb
   input  logic                                  scrub_due_i,
   input  set_t                                  scrub_set_i,
   output logic                                  scrub_take_o,
+  input  logic                                  maint_want_i,
+  input  set_t                                  maint_set_i,
+  output logic                                  maint_take_o,
 
   // retry queue
   input  logic                                  rq_free_valid_i,
@@ -73,6 +76,7 @@ module ia_slice_pipe_arb
   localparam la_t         LineMask      = la_t'((64'(1) << LineBitsUsed) - 1);
   localparam int unsigned ScrubWaitMax  = 63;
   localparam int unsigned ClientWaitMax = 3;
+  localparam int unsigned MaintWaitMax  = 62;
   localparam int unsigned HostNapCycles = 15;
 
   logic                p1_valid_q;
@@ -86,6 +90,7 @@ module ia_slice_pipe_arb
   slice_req_t          req_masked;
 
   logic [5:0] scrub_wait_q;
+  logic [5:0] maint_wait_q;
   logic [1:0] client_wait_q;
 
   set_t       req_set;
@@ -123,6 +128,11 @@ module ia_slice_pipe_arb
   logic       sel_retry;
   logic       sel_inst;
   logic       sel_scrub;
+  logic       want_maint;
+  logic       maint_boost;
+  logic       maint_first;
+  logic       boost_first;
+  logic       sel_maint;
   logic       s0_any;
 
   always_comb begin
@@ -153,6 +163,7 @@ module ia_slice_pipe_arb
   assign want_inst    = inst_valid_i && s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set));
   assign want_retry   = rq_head_valid_i && s0_ok && !(p1_valid_q && (p1_set_q == head_set));
   assign want_scrub   = scrub_due_i && s0_ok && !(p1_valid_q && (p1_set_q == scrub_set_i));
+  assign want_maint   = maint_want_i && s0_ok && !(p1_valid_q && (p1_set_q == maint_set_i));
   assign want_hreq    = hreq_valid_i && s0_ok && !hreq_flight && (hreq_nap_q == '0)
                         && !(p1_valid_q && (p1_set_q == hreq_set));
   assign want_hwb     = hwb_valid_i && s0_ok && !hwb_flight && (hwb_nap_q == '0)
@@ -162,38 +173,48 @@ module ia_slice_pipe_arb
   assign want_higher  = want_hrsp || want_hwb || want_inst || want_retry || want_hreq;
   assign scrub_boost  = (scrub_wait_q == 6'(ScrubWaitMax));
   assign client_boost = (client_wait_q == 2'(ClientWaitMax));
+  assign maint_boost  = (maint_wait_q == 6'(MaintWaitMax));
 
+  // The walker's share triggers one cycle before the scrubber's, so when
+  // both are due together the walker still gets its slot within 64 cycles.
   assign scrub_first  = scrub_boost && want_scrub;
-  assign client_first = client_boost && can_client && req_valid_i && !scrub_first;
+  assign maint_first  = maint_boost && want_maint && !scrub_first;
+  assign boost_first  = scrub_first || maint_first;
+  assign client_first = client_boost && can_client && req_valid_i && !boost_first;
   // host responses, host writebacks, installs, retries, host requests,
-  // client requests, scrub
+  // client requests, walker, scrub
   assign sel_client   = client_first
-                        || (!scrub_first && !want_higher && can_client && req_valid_i);
-  assign sel_hrsp     = !scrub_first && !client_first && want_hrsp;
-  assign sel_hwb      = !scrub_first && !client_first && !want_hrsp && want_hwb;
-  assign sel_inst     = !scrub_first && !client_first && !want_hrsp && !want_hwb && want_inst;
-  assign sel_retry    = !scrub_first && !client_first && !want_hrsp && !want_hwb && !want_inst
+                        || (!boost_first && !want_higher && can_client && req_valid_i);
+  assign sel_hrsp     = !boost_first && !client_first && want_hrsp;
+  assign sel_hwb      = !boost_first && !client_first && !want_hrsp && want_hwb;
+  assign sel_inst     = !boost_first && !client_first && !want_hrsp && !want_hwb && want_inst;
+  assign sel_retry    = !boost_first && !client_first && !want_hrsp && !want_hwb && !want_inst
                         && want_retry;
-  assign sel_hreq     = !scrub_first && !client_first && !want_hrsp && !want_hwb && !want_inst
+  assign sel_hreq     = !boost_first && !client_first && !want_hrsp && !want_hwb && !want_inst
                         && !want_retry && want_hreq;
   assign sel_host     = sel_hreq || sel_hwb || sel_hrsp;
+  assign sel_maint    = maint_first
+                        || (!scrub_first && !client_first && !want_higher
+                            && !(can_client && req_valid_i) && want_maint);
   assign sel_scrub    = scrub_first
-                        || (!client_first && !want_higher && !(can_client && req_valid_i)
-                            && want_scrub);
-  assign s0_any       = sel_client || sel_retry || sel_inst || sel_scrub || sel_host;
+                        || (!maint_first && !client_first && !want_higher
+                            && !(can_client && req_valid_i) && !want_maint && want_scrub);
+  assign s0_any       = sel_client || sel_retry || sel_inst || sel_scrub || sel_host || sel_maint;
 
-  assign req_ready_o  = can_client && !scrub_first && (client_boost || !want_higher);
-  assign inst_ready_o = s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set)) && !scrub_first
+  assign req_ready_o  = can_client && !boost_first && (client_boost || !want_higher);
+  assign inst_ready_o = s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set)) && !boost_first
                         && !(client_boost && can_client && req_valid_i) && !want_hrsp && !want_hwb;
 
   assign rq_alloc_o     = sel_client;
   assign rq_head_take_o = sel_retry;
+  assign maint_take_o   = sel_maint;
 
   // tag read and tracker lookup
   set_t       s0_set;
   slice_req_t s0_req;
 
   slice_req_t host_req;
+  slice_req_t maint_req;
   agent_t     s0_agent;
   logic [2:0] s0_hop;
   la_t        host_line;
@@ -217,14 +238,25 @@ module ia_slice_pipe_arb
     host_req.part = agent_part_i[s0_agent];
   end
 
+  // A walker pass carries a line of the next slice, which no host hold or
+  // host data entry of this slice can match.
+  always_comb begin
+    maint_req      = '0;
+    maint_req.op   = OpRead;
+    maint_req.line = la_of('0, maint_set_i, slice_t'(SliceId + 1), SetBits);
+  end
+
   always_comb begin
     s0_req = sel_retry ? rq_head_req_i : (sel_host ? host_req : req_masked);
+    if (sel_maint) s0_req = maint_req;
     if (sel_host) begin
       s0_set = set_of(host_line, SetBits);
     end else if (sel_inst) begin
       s0_set = inst_i.set;
     end else if (sel_scrub) begin
       s0_set = scrub_set_i;
+    end else if (sel_maint) begin
+      s0_set = maint_set_i;
     end else if (sel_retry) begin
       s0_set = head_set;
     end else begin
@@ -234,7 +266,7 @@ module ia_slice_pipe_arb
 
   assign tag_rd_valid_o = s0_any;
   assign tag_rd_set_o   = s0_set;
-  assign cam_valid_o    = sel_client || sel_retry || sel_host;
+  assign cam_valid_o    = sel_client || sel_retry || sel_host || sel_maint;
   assign cam_line_o     = s0_req.line;
   assign cam_set_o      = s0_set;
 
@@ -243,6 +275,7 @@ module ia_slice_pipe_arb
     if (!rst_ni) begin
       client_wait_q <= '0;
       scrub_wait_q  <= '0;
+      maint_wait_q  <= '0;
     end else begin
       if (sel_client) begin
         client_wait_q <= '0;
@@ -253,6 +286,11 @@ module ia_slice_pipe_arb
         scrub_wait_q <= '0;
       end else if (want_scrub && !scrub_boost) begin
         scrub_wait_q <= scrub_wait_q + 1'b1;
+      end
+      if (sel_maint) begin
+        maint_wait_q <= '0;
+      end else if (want_maint && !maint_boost) begin
+        maint_wait_q <= maint_wait_q + 1'b1;
       end
     end
   end
@@ -273,7 +311,7 @@ module ia_slice_pipe_arb
         end else if (sel_hrsp) begin
           p1_src_q <= SrcHrsp;
         end else begin
-          p1_src_q <= sel_inst ? SrcInst : (sel_scrub ? SrcScrub : SrcClient);
+          p1_src_q <= sel_inst ? SrcInst : (sel_scrub ? SrcScrub : (sel_maint ? SrcMaint : SrcClient));
         end
         p1_set_q <= s0_set;
       end
@@ -336,7 +374,9 @@ module ia_slice_pipe_arb
   // ===========================================================================
   // ASSERTIONS
   // ===========================================================================
-  `IA_ASSERT(OneSource, $onehot0({sel_client, sel_retry, sel_inst, sel_scrub}))
+  `IA_ASSERT(OneSource, $onehot0({sel_client, sel_retry, sel_inst, sel_scrub, sel_maint, sel_host}))
+  `IA_ASSERT(MaintShare, maint_wait_q <= 6'(MaintWaitMax))
+  `IA_ASSERT(MaintTakenWhenBoosted, maint_boost && want_maint && !scrub_first |-> sel_maint)
   `IA_ASSERT(NoReadBeforeInit, tag_rd_valid_o |-> tag_init_done_i && !tag_rd_stall_i)
   `IA_ASSERT(NoAdjacentSameSet, tag_rd_valid_o && p1_valid_q |-> tag_rd_set_o != p1_set_q)
   `IA_ASSERT(RequestInSlice, req_valid_i && req_ready_o |-> slice_of(req_masked.line) == slice_t'(SliceId))

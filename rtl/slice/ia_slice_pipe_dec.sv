@@ -32,6 +32,8 @@ module ia_slice_pipe_dec
   input  logic                                  p2_order_i,
   input  logic          [SlotBits-1:0]          p2_behind_i,
   input  logic                                  p2_poison_i,
+  input  logic          [NumWays-1:0]           p2_scope_i,
+  input  logic          [NumWays-1:0]           p2_held_i,
 
   // resources
   input  logic          [TrackerBits:0]         trk_free_i,
@@ -57,9 +59,22 @@ module ia_slice_pipe_dec
   output logic                                  rq_wake_slot_o,
   output logic          [SlotBits-1:0]          rq_wake_behind_o,
 
+  // walker
+  input  maint_op_e                             maint_op_i,
+  output logic                                  maint_result_valid_o,
+  output logic                                  maint_result_again_o,
+  output logic                                  maint_alloc_o,
+  output logic          [NumWays-1:0]           maint_clear_o,  // ways that leave the cache
+  output logic          [NumWays-1:0]           maint_clean_o,  // ways written back and kept
+
   // host side
   output logic                                  host_valid_o,
   output dir_pass_e                             host_pass_o,
+  output la_t                                   host_line_o,
+  output logic                                  host_resident_o,
+  output way_t                                  host_way_o,
+  output tag_entry_t                            host_entry_o,
+  output logic                                  host_lock_o,
   output logic                                  host_can_alloc_o,
   output logic                                  host_data_trk_ok_o,
   output logic                                  host_nap_o,
@@ -88,10 +103,8 @@ module ia_slice_pipe_dec
   output logic                                  do_read_hit_o,
   output logic                                  do_alloc_o,
   output logic                                  miss_alloc_o,
-  output trk_kind_e                             kind_o,
   output way_t                                  victim_way_o,
   output tag_entry_t                            victim_entry_o,
-  output logic                                  victim_dirty_o,
   output la_t                                   victim_line_o,
   output logic          [NumWays-1:0]           age_mask_o,
   output logic          [RrpvBits-1:0]          age_amount_o,
@@ -120,6 +133,7 @@ module ia_slice_pipe_dec
   part_t            occ_inc_part;
   logic             occ_dec_valid;
   part_t            occ_dec_part;
+  logic [WayBits:0] occ_dec_count;
 
   logic             wh_trk_q;
   logic             wh_pool_q;
@@ -131,6 +145,21 @@ module ia_slice_pipe_dec
   logic             p2_host;
   logic             victim_shared;
   logic             client_dir_ok;
+
+  // walker pass
+  logic             p2_maint;
+  logic             maint_inv;
+  logic [NumWays-1:0] maint_inv_ways;
+  part_t            maint_inv_part;
+  logic [WayBits:0] maint_inv_count;
+  logic             maint_wb;
+  logic             maint_wb_keep;
+  logic             maint_snoop;
+  dir_pass_e        maint_snoop_pass;
+  way_t             maint_way;
+  la_t              maint_line;
+  tag_entry_t       maint_entry;
+  logic             maint_again;
 
   assign p2_client = p2_valid_i && (p2_src_i == SrcClient);
   assign p2_read   = (p2_req_i.op == OpRead);
@@ -155,6 +184,7 @@ module ia_slice_pipe_dec
     .inc_part_i    (occ_inc_part),
     .dec_valid_i   (occ_dec_valid),
     .dec_part_i    (occ_dec_part),
+    .dec_count_i   (occ_dec_count),
     .occ_o         (occ_o)
   );
 
@@ -209,13 +239,71 @@ module ia_slice_pipe_dec
 
   assign quota_override = do_alloc && miss_alloc && repl_override;
 
+  // ===========================================================================
+  // WALKER PASS
+  // ===========================================================================
+  assign p2_maint = p2_valid_i && (p2_src_i == SrcMaint);
+
+  ia_slice_pipe_maint #(
+    .SliceId     (SliceId),
+    .SetsPerSlice(SetsPerSlice)
+  ) u_maint (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .valid_i     (p2_maint && !p2_err_i),
+    .op_i        (maint_op_i),
+    .set_i       (p2_set_i),
+    .row_i       (p2_row_i),
+    .scope_i     (p2_scope_i),
+    .excl_i      (p2_held_i),
+    .inv_o       (maint_inv),
+    .inv_ways_o  (maint_inv_ways),
+    .inv_part_o  (maint_inv_part),
+    .inv_count_o (maint_inv_count),
+    .wb_o        (maint_wb),
+    .wb_keep_o   (maint_wb_keep),
+    .wb_started_i(do_alloc),
+    .snoop_o     (maint_snoop),
+    .snoop_pass_o(maint_snoop_pass),
+    .way_o       (maint_way),
+    .line_o      (maint_line),
+    .entry_o     (maint_entry),
+    .again_o     (maint_again)
+  );
+
+  // A tag error sends the walker back to the set once the corrected row is
+  // written.
+  assign maint_result_valid_o = p2_maint;
+  assign maint_result_again_o = p2_err_i || maint_again;
+  assign maint_alloc_o        = p2_maint && do_alloc;
+
+  always_comb begin
+    maint_clear_o = '0;
+    maint_clean_o = '0;
+    if (maint_inv) maint_clear_o = maint_inv_ways;
+    if (maint_wb && do_alloc) begin
+      if (maint_wb_keep) begin
+        maint_clean_o[maint_way] = 1'b1;
+      end else begin
+        maint_clear_o[maint_way] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // DECISION
+  // ===========================================================================
   always_comb begin
     kind        = TrkReadMiss;
     need_trk    = 1'b0;
     need_fill   = 1'b0;
     need_victim = 1'b0;
     miss_alloc  = 1'b0;
-    if (p2_host && (p2_src_i != SrcHreq)) begin
+    if (p2_maint) begin
+      kind        = TrkMaintWb;
+      need_trk    = maint_wb;
+      need_victim = maint_wb;
+    end else if (p2_host && (p2_src_i != SrcHreq)) begin
       // host data into the resident line, or through to memory
       kind     = host_data_line_i ? TrkWriteHit : TrkWriteThrough;
       need_trk = 1'b1;
@@ -247,7 +335,7 @@ module ia_slice_pipe_dec
         kind = TrkWriteThrough;
       end
     end
-    if (p2_stash) begin
+    if (p2_stash && !p2_maint) begin
       kind      = stash_kind;
       need_fill = 1'b0;
     end
@@ -329,6 +417,8 @@ module ia_slice_pipe_dec
       end
     end else if (host_alloc_i || host_data_alloc_i) begin
       do_alloc = 1'b1;
+    end else if (maint_wb) begin
+      do_alloc = trk_ok && pool_have && pool_ok;
     end
   end
 
@@ -342,7 +432,7 @@ module ia_slice_pipe_dec
   assign client_dir_pass    = p2_client && !p2_err_i && !p2_order_i && !p2_lock_i && !p2_pend_i
                               && !host_held_i && p2_hit_i;
   assign client_dir_ok      = host_done_i;
-  assign host_valid_o       = (p2_host && !p2_err_i) || client_dir_pass;
+  assign host_valid_o       = (p2_host && !p2_err_i) || client_dir_pass || maint_snoop;
   assign host_can_alloc_o   = victim_valid && trk_ok && pool_have && pool_ok
                               && (!victim_shared || host_free_i);
   assign evict_valid_o      = do_alloc && miss_alloc && victim_shared;
@@ -351,12 +441,20 @@ module ia_slice_pipe_dec
 
   always_comb begin
     unique case (p2_src_i)
-      SrcHreq: host_pass_o = DirHostReq;
-      SrcHwb:  host_pass_o = DirHostWb;
-      SrcHrsp: host_pass_o = DirHostRsp;
-      default: host_pass_o = p2_read ? DirClientRd : DirClientWr;
+      SrcHreq:  host_pass_o = DirHostReq;
+      SrcHwb:   host_pass_o = DirHostWb;
+      SrcHrsp:  host_pass_o = DirHostRsp;
+      SrcMaint: host_pass_o = maint_snoop_pass;
+      default:  host_pass_o = p2_read ? DirClientRd : DirClientWr;
     endcase
   end
+
+  // A walker snoop acts on the way it chose rather than on the looked-up line.
+  assign host_line_o     = p2_maint ? maint_line : p2_req_i.line;
+  assign host_resident_o = p2_maint || p2_hit_i;
+  assign host_way_o      = p2_maint ? maint_way : p2_hit_way_i;
+  assign host_entry_o    = p2_maint ? maint_entry : p2_row_i[p2_hit_way_i];
+  assign host_lock_o     = !p2_maint && (p2_lock_i || p2_pend_i);
 
   assign hreq_ready_o = p2_valid_i && (p2_src_i == SrcHreq) && host_done_i;
   assign hwb_ready_o  = p2_valid_i && (p2_src_i == SrcHwb) && host_done_i;
@@ -370,13 +468,13 @@ module ia_slice_pipe_dec
   always_comb begin
     alloc_o              = '0;
     alloc_o.kind         = kind;
-    alloc_o.line         = p2_req_i.line;
+    alloc_o.line         = p2_maint ? maint_line : p2_req_i.line;
     alloc_o.set          = p2_set_i;
-    alloc_o.way          = p2_hit_i ? p2_hit_way_i : victim_way;
-    alloc_o.part         = p2_req_i.part;
-    alloc_o.victim_valid = miss_alloc && victim_dirty;
-    alloc_o.victim_line  = victim_line;
-    alloc_o.victim_way   = victim_way;
+    alloc_o.way          = p2_maint ? maint_way : (p2_hit_i ? p2_hit_way_i : victim_way);
+    alloc_o.part         = p2_maint ? maint_entry.part : p2_req_i.part;
+    alloc_o.victim_valid = p2_maint || (miss_alloc && victim_dirty);
+    alloc_o.victim_line  = p2_maint ? maint_line : victim_line;
+    alloc_o.victim_way   = p2_maint ? maint_way : victim_way;
     alloc_o.fill_pool    = need_fill ? fill_pool : '0;
     alloc_o.victim_pool  = need_victim ? victim_pool : '0;
     alloc_o.data_pool    = host_data_alloc_i ? host_data_entry_i : p2_req_i.pool;
@@ -399,9 +497,14 @@ module ia_slice_pipe_dec
   // occupancy
   assign occ_inc_valid = do_alloc && miss_alloc;
   assign occ_inc_part  = p2_req_i.part;
+  // A walker pass has no miss and no tag error, so it has the decrement to
+  // itself.
   assign occ_dec_valid = (do_alloc && miss_alloc && (victim_entry.state != StI))
-                         || (p2_valid_i && p2_err_i && p2_unc_counted_i);
-  assign occ_dec_part  = p2_err_i ? p2_unc_part_i : victim_entry.part;
+                         || (p2_valid_i && p2_err_i && p2_unc_counted_i)
+                         || (maint_clear_o != '0);
+  assign occ_dec_part  = p2_err_i ? p2_unc_part_i : (maint_inv ? maint_inv_part
+                         : (maint_wb ? maint_entry.part : victim_entry.part));
+  assign occ_dec_count = maint_inv ? maint_inv_count : (WayBits + 1)'(1);
 
   // withhold rule
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,10 +527,8 @@ module ia_slice_pipe_dec
   assign do_read_hit_o    = do_read_hit;
   assign do_alloc_o       = do_alloc;
   assign miss_alloc_o     = miss_alloc;
-  assign kind_o           = kind;
   assign victim_way_o     = victim_way;
   assign victim_entry_o   = victim_entry;
-  assign victim_dirty_o   = victim_dirty;
   assign victim_line_o    = victim_line;
   assign age_mask_o       = age_mask;
   assign age_amount_o     = age_amount;
@@ -445,6 +546,10 @@ module ia_slice_pipe_dec
              alloc_valid_o |-> (trk_free_i != '0) || (alloc_host_o && trk_host_free_i))
   `IA_ASSERT(TakeOnlyOffered, ((pool_take_o & ~pool_cand_valid_i) == '0))
   `IA_ASSERT(MissWayNotBusy, alloc_valid_o && miss_alloc |-> !p2_excl_i[victim_way])
+  `IA_ASSERT(WalkerAllocOnlyWriteBack, maint_alloc_o |-> maint_wb && kind == TrkMaintWb)
+  `IA_ASSERT(WalkerNeverMisses, p2_maint |-> !miss_alloc && !do_read_hit && !do_coal)
+  `IA_ASSERT(WalkerNoHostData, p2_maint |-> !host_alloc_i && !host_data_alloc_i)
+  `IA_ASSERT(WalkerClearsWhatItChose, (maint_clear_o & maint_clean_o) == '0)
   `IA_ASSERT_KNOWN(AllocKnown, alloc_valid_o)
   `IA_ASSERT(AllocPayloadKnown, alloc_valid_o |-> !$isunknown(alloc_o))
   `IA_ASSERT(CoalesceKnown, coal_valid_o |-> !$isunknown({coal_idx_o, coal_waiter_o}))

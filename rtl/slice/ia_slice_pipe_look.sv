@@ -4,7 +4,9 @@ module ia_slice_pipe_look
   import ia_slice_pkg::*;
   import ia_host_pkg::*;
 #(
+  parameter int unsigned SliceId      = 0,
   parameter int unsigned SetsPerSlice = FullSetsPerSlice,
+  parameter int unsigned PaWidth      = FullPaWidth,
   localparam int unsigned SetBits     = $clog2(SetsPerSlice),
   localparam int unsigned SlotBits    = $clog2(RetryEntries)
 ) (
@@ -32,14 +34,13 @@ module ia_slice_pipe_look
   input  logic                                  rq_query_match_i,
   input  logic          [SlotBits-1:0]          rq_query_behind_i,
   input  logic                                  errset_hit_i,
+  input  maint_cmd_t                            maint_i,
 
   // allocation decided in S2
   input  logic                                  do_alloc_i,
   input  logic                                  miss_alloc_i,
-  input  logic                                  victim_dirty_i,
-  input  trk_kind_e                             kind_i,
-  input  la_t                                   victim_line_i,
-  input  way_t                                  victim_way_i,
+  input  logic                                  maint_alloc_i,
+  input  trk_alloc_t                            alloc_i,
   input  trk_idx_t                              alloc_idx_i,
 
   // pass in S2
@@ -66,10 +67,15 @@ module ia_slice_pipe_look
   output logic          [NumWays-1:0]           p2_excl_o,
   output logic                                  p2_order_o,
   output logic          [SlotBits-1:0]          p2_behind_o,
-  output logic                                  p2_poison_o
+  output logic                                  p2_poison_o,
+  output logic          [NumWays-1:0]           p2_scope_o,
+  output logic          [NumWays-1:0]           p2_held_o
 );
 
   `include "ia_assert.svh"
+
+  localparam int unsigned LineBitsUsed = PaWidth - LineOffsetBits;
+  localparam la_t         LineMask     = la_t'((64'(1) << LineBitsUsed) - 1);
 
   // Pass decided in the previous cycle. Its tracker entry is not yet visible
   // to a lookup made in the cycle it allocated, so the pass two behind it
@@ -108,6 +114,8 @@ module ia_slice_pipe_look
   logic                p2_order_q;
   logic [SlotBits-1:0] p2_behind_q;
   logic                p2_poison_q;
+  logic [NumWays-1:0]  p2_scope_q;
+  logic [NumWays-1:0]  p2_held_q;
 
   tag_t               p1_tag;
   tag_row_t           raw_row;
@@ -120,12 +128,17 @@ module ia_slice_pipe_look
   way_t               hit_way;
   way_t               err_way;
   logic               p1_client;
+  logic               p1_maint;
   logic               d1_line_match;
   logic               d1_set_match;
   logic [NumWays-1:0] excl;
+  logic [NumWays-1:0] scope;
+  la_t                scope_first;
+  la_t                scope_last;
 
   assign p1_tag    = tag_of(p1_req_i.line, SetBits);
   assign p1_client = p1_valid_i && (p1_src_i == SrcClient);
+  assign p1_maint  = (p1_src_i == SrcMaint);
   assign err_vec   = tag_rd_corr_i | tag_rd_uncorr_i;
   assign err_any   = p1_valid_i && (err_vec != '0);
   assign unc_any   = (tag_rd_uncorr_i != '0);
@@ -135,9 +148,10 @@ module ia_slice_pipe_look
       raw_row[w]   = tag_rd_row_i[w].entry;
       fixed_row[w] = tag_rd_fixed_i[w];
       if (tag_rd_uncorr_i[w]) fixed_row[w].disabled = 1'b1;
-      hit_vec[w]  = (raw_row[w].tag == p1_tag) && !raw_row[w].disabled
+      hit_vec[w]  = (raw_row[w].tag == p1_tag) && !raw_row[w].disabled && !p1_maint
                     && ((raw_row[w].state == StC) || (raw_row[w].state == StD));
-      pend_vec[w] = (raw_row[w].tag == p1_tag) && !raw_row[w].disabled && (raw_row[w].state == StP);
+      pend_vec[w] = (raw_row[w].tag == p1_tag) && !raw_row[w].disabled && !p1_maint
+                    && (raw_row[w].state == StP);
     end
   end
 
@@ -158,6 +172,23 @@ module ia_slice_pipe_look
   always_comb begin
     excl = cam_rsp_i.busy_ways | hold_busy_i;
     if (d1_set_match) excl[d1_way_q] = 1'b1;
+  end
+
+  // Scope of a walker pass, per way. The line address of a way is rebuilt
+  // from its tag, the set and the slice number.
+  assign scope_first = maint_i.first & LineMask;
+  assign scope_last  = maint_i.last & LineMask;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      la_t way_line;
+      way_line = la_of(raw_row[w].tag, p1_set_i, slice_t'(SliceId), SetBits);
+      if (maint_i.by_part) begin
+        scope[w] = (raw_row[w].part == maint_i.part);
+      end else begin
+        scope[w] = (way_line >= scope_first) && (way_line <= scope_last);
+      end
+    end
   end
 
   // S1 to S2
@@ -199,6 +230,8 @@ module ia_slice_pipe_look
       p2_order_q       <= rq_query_match_i;
       p2_behind_q      <= rq_query_behind_i;
       p2_poison_q      <= errset_hit_i;
+      p2_scope_q       <= scope;
+      p2_held_q        <= excl & ~cam_rsp_i.wb_ways;
     end
   end
 
@@ -211,18 +244,18 @@ module ia_slice_pipe_look
       d1_coal_q         <= 1'b0;
     end else begin
       d1_lock_q         <= do_alloc_i;
-      d1_victim_valid_q <= do_alloc_i && miss_alloc_i && victim_dirty_i;
-      d1_way_valid_q    <= do_alloc_i && (p2_hit_q || miss_alloc_i);
-      d1_coal_q         <= do_alloc_i && (kind_i == TrkReadMiss);
+      d1_victim_valid_q <= do_alloc_i && alloc_i.victim_valid;
+      d1_way_valid_q    <= do_alloc_i && (p2_hit_q || miss_alloc_i || maint_alloc_i);
+      d1_coal_q         <= do_alloc_i && (alloc_i.kind == TrkReadMiss);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (do_alloc_i) begin
-      d1_line_q        <= p2_req_q.line;
-      d1_victim_line_q <= victim_line_i;
+      d1_line_q        <= alloc_i.line;
+      d1_victim_line_q <= alloc_i.victim_line;
       d1_set_q         <= p2_set_q;
-      d1_way_q         <= p2_hit_q ? p2_hit_way_q : victim_way_i;
+      d1_way_q         <= alloc_i.way;
       d1_idx_q         <= alloc_idx_i;
     end
   end
@@ -253,6 +286,14 @@ module ia_slice_pipe_look
   assign p2_order_o       = p2_order_q;
   assign p2_behind_o      = p2_behind_q;
   assign p2_poison_o      = p2_poison_q;
+  assign p2_scope_o       = p2_scope_q;
+  assign p2_held_o        = p2_held_q;
+
+  wire unused_ok;
+
+  assign unused_ok = ^{maint_i.op, alloc_i.set, alloc_i.part, alloc_i.victim_way, alloc_i.fill_pool, alloc_i.victim_pool,
+                       alloc_i.data_pool, alloc_i.data_full, alloc_i.port, alloc_i.tid,
+                       alloc_i.poison_fill};
 
   // ===========================================================================
   // ASSERTIONS

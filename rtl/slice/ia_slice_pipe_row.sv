@@ -34,6 +34,8 @@ module ia_slice_pipe_row
   input  logic                                  host_owner_i,
   input  logic                                  host_go_i,
   input  logic          [HoldBits-1:0]          host_go_idx_i,
+  input  logic          [NumWays-1:0]           maint_clear_i,
+  input  logic          [NumWays-1:0]           maint_clean_i,
 
   // tag row write
   output logic                                  tag_wr_valid_o,
@@ -140,6 +142,18 @@ module ia_slice_pipe_row
       if (host_go_i) begin
         new_row[p2_hit_way_i].rrpv = '0;
       end
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        if (maint_clear_i[w]) begin
+          do_row_write       = 1'b1;
+          new_row[w].state   = StI;
+          new_row[w].sharers = '0;
+          new_row[w].owner   = 1'b0;
+        end
+        if (maint_clean_i[w]) begin
+          do_row_write     = 1'b1;
+          new_row[w].state = StC;
+        end
+      end
     end
   end
 
@@ -218,5 +232,7 @@ module ia_slice_pipe_row
   `IA_ASSERT(RowWriteKnown, tag_wr_valid_o |-> !$isunknown({tag_wr_set_o, tag_wr_row_o}))
   `IA_ASSERT(HitReadKnown, dat_a_valid_o |-> !$isunknown(dat_a_req_o))
   `IA_ASSERT_KNOWN(InstDoneKnown, inst_done_o)
+  `IA_ASSERT(WalkerRowOnlyInOwnPass, (maint_clear_i | maint_clean_i) != '0
+             |-> p2_valid_i && (p2_src_i == SrcMaint) && !p2_err_i)
 
 endmodule

@@ -14,6 +14,7 @@ module ia_tracker #(
 
   // allocation and coalescing
   output logic [ia_llc_pkg::TrackerBits:0]            trk_free_o,
+  output logic [ia_llc_pkg::TrackerEntries-1:0]       busy_o,        // entries in use
   output logic                                        host_free_o,   // reserved entry is free
   input  logic                                        alloc_host_i,  // host data may take it
   input  logic                                        alloc_valid_i,
@@ -130,7 +131,7 @@ module ia_tracker #(
   endfunction
 
   function automatic logic kind_holds_way(trk_kind_e kind);
-    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkHostFill};
+    return kind inside {TrkReadMiss, TrkWriteMiss, TrkWriteAlloc, TrkWriteHit, TrkHostFill, TrkMaintWb};
   endfunction
 
   // ENTRY STATE
@@ -216,6 +217,7 @@ module ia_tracker #(
 
   assign alloc_fire  = alloc_valid_i && alloc_found;
   assign trk_free_o  = free_count_q;
+  assign busy_o      = valid_q;
   assign host_free_o = !valid_q[HostEntry];
 
   // COALESCING
@@ -264,6 +266,7 @@ module ia_tracker #(
     for (int unsigned e = 0; e < Entries; e++) begin
       if (valid_q[e] && ((info_q[e].set & SetMask) == (cam_set_i & SetMask))) begin
         if (kind_holds_way(info_q[e].kind)) cam_rsp_d.busy_ways[info_q[e].way] = 1'b1;
+        if (info_q[e].kind == TrkMaintWb) cam_rsp_d.wb_ways[info_q[e].way] = 1'b1;
         if (info_q[e].victim_valid) cam_rsp_d.busy_ways[info_q[e].victim_way] = 1'b1;
       end
     end
@@ -692,6 +695,9 @@ module ia_tracker #(
   end
 
   `IA_ASSERT(FreeCountMatches, free_count_q == free_recount)
+  `IA_ASSERT(WalkerWriteBackHasVictim, alloc_valid_i && (alloc_i.kind == TrkMaintWb) |->
+             alloc_i.victim_valid && (alloc_i.victim_line == alloc_i.line) &&
+             (alloc_i.victim_way == alloc_i.way))
   `IA_ASSERT(AllocOnlyWhenFree, alloc_valid_i |->
              ((free_count_q != '0) || (alloc_host_i && host_free_o)) && alloc_found)
   `IA_ASSERT(HostEntryOnlyForHost, alloc_fire && (alloc_idx_o == trk_idx_t'(HostEntry)) |->

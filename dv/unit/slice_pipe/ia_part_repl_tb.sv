@@ -41,6 +41,7 @@ module ia_part_repl_tb;
     .inc_part_i    (inc_part),
     .dec_valid_i   (dec_valid),
     .dec_part_i    (dec_part),
+    .dec_count_i   (5'd1),
     .occ_o         (occ)
   );
 

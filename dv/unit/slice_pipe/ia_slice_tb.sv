@@ -52,6 +52,8 @@ module ia_slice_tb;
   quota_flags_t                        quota;
   occ_count_t   [NumParts-1:0]         occ;
   logic                                occ_approx;
+  slice_stat_t                         stat;
+  logic                                maint_done;
   err_event_t   [SliceErrSources-1:0]  err;
   logic                                hreq_valid;
   logic                                hreq_ready;
@@ -135,8 +137,8 @@ module ia_slice_tb;
     .quota_i       (quota),
     .occ_o         (occ),
     .occ_approx_o  (occ_approx),
-    .stat_o        (),
-    .maint_done_o  (),
+    .stat_o        (stat),
+    .maint_done_o  (maint_done),
     .err_o         (err)
   );
 
@@ -226,6 +228,7 @@ module ia_slice_tb;
   mem_ax_t aw_queue[$];
   mem_b_t  b_queue[$];
   int      w_beat;
+  bit      mem_b_hold;  // write responses held back
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,7 +272,7 @@ module ia_slice_tb;
       if (mem_b_valid && mem_b_ready) void'(b_queue.pop_front());
       mem_aw_ready <= (aw_queue.size() < 7);
       mem_w_ready  <= (aw_queue.size() != 0);
-      mem_b_valid  <= (b_queue.size() != 0);
+      mem_b_valid  <= (b_queue.size() != 0) && !mem_b_hold;
       mem_b        <= (b_queue.size() != 0) ? b_queue[0] : '0;
     end
   end
@@ -492,7 +495,8 @@ module ia_slice_tb;
 
   // One read, checked against the golden line; returns its latency in cycles
   // from the request handshake to the response.
-  task automatic do_read(la_t line, string what, output int latency, input port_t port = 3'd4);
+  task automatic do_read(la_t line, string what, output int latency, input port_t port = 3'd4,
+                         input part_t part = '0);
     tid_t   tid;
     int     k;
     int     prior;
@@ -500,7 +504,7 @@ module ia_slice_tb;
     tid    = new_tid();
     k      = key(port, tid);
     prior = rsp_count.exists(k) ? rsp_count[k] : 0;
-    send_req(OpRead, line, port, tid, '0, 1'b0);
+    send_req(OpRead, line, port, tid, '0, 1'b0, part);
     start = cycle;
     wait_rsp(port, tid, prior + 1, what);
     latency = int'(rsp_cycle[k] - start);
@@ -511,7 +515,7 @@ module ia_slice_tb;
   endtask
 
   task automatic do_write(la_t line, line_data_t data, line_strb_t strb, string what, client_op_e op = OpWrite,
-                          input port_t port = 3'd1);
+                          input port_t port = 3'd1, input part_t part = '0);
     tid_t      tid;
     pool_idx_t entry;
     int        k;
@@ -520,7 +524,7 @@ module ia_slice_tb;
     k      = key(port, tid);
     prior = ack_count.exists(k) ? ack_count[k] : 0;
     send_data(0, data, strb, entry);
-    send_req(op, line, port, tid, entry, strb == '1);
+    send_req(op, line, port, tid, entry, strb == '1, part);
     golden[line] = merge(golden_read(line), data, strb);
     wait_ack(port, tid, prior + 1, what);
   endtask
@@ -1668,6 +1672,365 @@ module ia_slice_tb;
       fail("host traffic missed a GO, back-invalidate, WbCmp, host fill or host-held victim");
   endtask
 
+
+  // ===========================================================================
+  // MAINTENANCE
+  // ===========================================================================
+  int     maint_done_count;
+  int     maint_stat_count;
+  bit     maint_running;
+  longint maint_start_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && maint_done) begin
+      maint_done_count++;
+      if (!maint_running) fail("maintenance done with no operation running");
+    end
+    if (rst_n && maint_running && (stat.hit || stat.miss)) maint_stat_count++;
+  end
+
+  function automatic la_t line_floor(int unsigned tag);
+    return la_t'(tag) << (2 + SetBits);
+  endfunction
+
+  function automatic la_t line_ceiling(int unsigned tag);
+    return (la_t'(tag + 1) << (2 + SetBits)) - la_t'(1);
+  endfunction
+
+  // Starts one operation through the configuration inputs and waits for
+  // the slice's done pulse; returns the cycles from start to done.
+  task automatic run_maint(maint_op_e op, bit by_part, part_t part, la_t first, la_t last, string what,
+                           output int cycles, input int limit = 200000);
+    int done_before;
+    int waited;
+    done_before = maint_done_count;
+    @(posedge clk);
+    cfg.maint.op      <= op;
+    cfg.maint.by_part <= by_part;
+    cfg.maint.part    <= part;
+    cfg.maint.first   <= first;
+    cfg.maint.last    <= last;
+    cfg.maint_start   <= 1'b1;
+    maint_running     = 1'b1;
+    maint_start_cycle = cycle;
+    @(posedge clk);
+    cfg.maint_start <= 1'b0;
+    waited = 0;
+    while (maint_done_count == done_before && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles = int'(cycle - maint_start_cycle);
+    maint_running = 1'b0;
+    if (maint_done_count == done_before) fail($sformatf("%s: no done after %0d cycles", what, limit));
+    if (maint_done_count > done_before + 1) fail($sformatf("%s: more than one done", what));
+    // the scope is held until done, and changes freely afterwards
+    cfg.maint <= '0;
+  endtask
+
+  // Tag row as stored in the RAM, read through the backdoor once the write
+  // buffers have drained.
+  function automatic tag_row_t tag_row_model(int unsigned set);
+    tag_code_row_t code;
+    tag_row_t      row;
+    code = '0;
+    case (set % NumBanks)
+      0: code = dut.u_tag_array.gen_bank[0].u_ram.backdoor_read(set / NumBanks);
+      1: code = dut.u_tag_array.gen_bank[1].u_ram.backdoor_read(set / NumBanks);
+      2: code = dut.u_tag_array.gen_bank[2].u_ram.backdoor_read(set / NumBanks);
+      3: code = dut.u_tag_array.gen_bank[3].u_ram.backdoor_read(set / NumBanks);
+      4: code = dut.u_tag_array.gen_bank[4].u_ram.backdoor_read(set / NumBanks);
+      5: code = dut.u_tag_array.gen_bank[5].u_ram.backdoor_read(set / NumBanks);
+      6: code = dut.u_tag_array.gen_bank[6].u_ram.backdoor_read(set / NumBanks);
+      7: code = dut.u_tag_array.gen_bank[7].u_ram.backdoor_read(set / NumBanks);
+      default: code = '0;
+    endcase
+    for (int w = 0; w < NumWays; w++) row[w] = code[w].entry;
+    return row;
+  endfunction
+
+  // Occupancy recount from the tag RAMs: every valid way in state C, D or P
+  // counts for its partition.
+  task automatic check_occupancy(string what);
+    int unsigned recount[NumParts];
+    foreach (recount[p]) recount[p] = 0;
+    for (int unsigned set = 0; set < SetsPerSlice; set++) begin
+      tag_row_t row;
+      row = tag_row_model(set);
+      for (int w = 0; w < NumWays; w++) begin
+        if (!row[w].disabled && row[w].state != StI) recount[row[w].part]++;
+      end
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      if (occ[p] != occ_count_t'(recount[p]))
+        fail($sformatf("%s: partition %0d occupancy %0d, recount %0d", what, p, occ[p], recount[p]));
+    end
+  endtask
+
+  function automatic bit memory_holds(la_t line);
+    return mem_read(line) === golden_read(line);
+  endfunction
+
+  int unsigned ar_count;
+
+  always @(posedge clk) if (rst_n && mem_ar_valid && mem_ar_ready) ar_count++;
+
+  // CLEAN by range: dirty lines in the range reach memory and stay
+  // resident, lines out_range are left alone.
+  task automatic case_maint_clean_range();
+    la_t         in_range[$];
+    la_t         out_range[$];
+    int          cycles;
+    int unsigned reads;
+    $display("case: clean by address range");
+    for (int t = 0; t < 6; t++) begin
+      for (int set = 40; set < 44; set++) begin
+        la_t l;
+        l = make_line(500 + t, set);
+        do_write(l, random_line(), random_strb(), "dirty line for clean");
+        if (t >= 1 && t <= 4) in_range.push_back(l);
+        else out_range.push_back(l);
+      end
+    end
+    settle(100);
+    foreach (out_range[i]) mem_writes.delete(out_range[i]);
+    maint_stat_count = 0;
+    run_maint(MaintClean, 1'b0, '0, line_floor(501), line_ceiling(504), "clean by range", cycles);
+    $display("  clean by range done after %0d cycles", cycles);
+    foreach (in_range[i]) begin
+      if (!memory_holds(in_range[i])) fail($sformatf("clean: line %h not in memory", in_range[i]));
+    end
+    foreach (out_range[i]) begin
+      if (mem_writes.exists(out_range[i])) fail($sformatf("clean: line %h out_range the range written", out_range[i]));
+    end
+    if (maint_stat_count != 0) fail("walker passes counted as hits or misses");
+    check_occupancy("after clean");
+    reads = ar_count;
+    foreach (in_range[i]) do_read(in_range[i], "read after clean", lat);
+    if (ar_count != reads) fail("clean took lines out of the cache");
+    // a second clean finds nothing dirty
+    foreach (in_range[i]) mem_writes.delete(in_range[i]);
+    run_maint(MaintClean, 1'b0, '0, line_floor(501), line_ceiling(504), "second clean", cycles);
+    foreach (in_range[i]) begin
+      if (mem_writes.exists(in_range[i])) fail($sformatf("clean: clean line %h written again", in_range[i]));
+    end
+  endtask
+
+  // INVAL by partition: the partition's lines leave the cache with their
+  // dirty data written back, and its occupancy falls to zero.
+  task automatic case_maint_inval_part();
+    la_t         mine[$];
+    la_t         others[$];
+    int          cycles;
+    int unsigned reads;
+    occ_count_t  others_before;
+    $display("case: invalidate by partition");
+    for (int t = 0; t < 5; t++) begin
+      for (int set = 60; set < 63; set++) begin
+        la_t l;
+        l = make_line(700 + t, set);
+        if (t % 2 == 0) begin
+          do_write(l, random_line(), random_strb(), "dirty line of partition 3", OpWrite, 3'd1, 5'd3);
+        end else begin
+          do_read(l, "clean line of partition 3", lat, 3'd4, 5'd3);
+        end
+        mine.push_back(l);
+        l = make_line(800 + t, set);
+        do_write(l, random_line(), '1, "line of partition 4", OpWrite, 3'd1, 5'd4);
+        others.push_back(l);
+      end
+    end
+    settle(100);
+    check_occupancy("done_before invalidate");
+    others_before = occ[4];
+    run_maint(MaintInval, 1'b1, 5'd3, '0, '0, "invalidate partition 3", cycles);
+    $display("  invalidate by partition done after %0d cycles", cycles);
+    if (occ[3] != '0) fail($sformatf("partition 3 still counts %0d lines", occ[3]));
+    if (occ[4] != others_before) fail("partition 4 lost lines");
+    check_occupancy("after invalidate");
+    foreach (mine[i]) begin
+      if (!memory_holds(mine[i])) fail($sformatf("invalidate: dirty data of line %h lost", mine[i]));
+    end
+    reads = ar_count;
+    foreach (mine[i]) do_read(mine[i], "read after invalidate", lat, 3'd4, 5'd3);
+    if (ar_count - reads != mine.size()) fail("invalidated lines were still resident");
+    reads = ar_count;
+    foreach (others[i]) do_read(others[i], "read of the other partition", lat, 3'd4, 5'd4);
+    if (ar_count != reads) fail("lines of another partition were invalidated");
+  endtask
+
+  // DR8: a dirty line evicted just done_before the walk still waits for its
+  // write response, so done must wait for it.
+  task automatic case_maint_drain();
+    la_t d;
+    int  cycles;
+    int  done_before;
+    $display("case: done waits for a write-back in flight");
+    d = make_line(900, 70);
+    do_write(d, random_line(), '1, "dirty line to evict", OpWrite, 3'd1, 5'd5);
+    settle(50);
+    mem_b_hold = 1'b1;
+    for (int t = 0; t < 20; t++) do_read(make_line(950 + t, 70), "set filler", lat, 3'd4, 5'd6);
+    settle(20);
+    done_before = maint_done_count;
+    fork
+      run_maint(MaintClean, 1'b1, 5'd5, '0, '0, "clean with a write-back in flight", cycles);
+      begin
+        settle(4 * SetsPerSlice + 200);
+        if (maint_done_count != done_before) fail("done done_before the write-back in flight completed");
+        mem_b_hold = 1'b0;
+      end
+    join
+    $display("  done %0d cycles after the start, with write responses held for %0d", cycles,
+             4 * SetsPerSlice + 200);
+    if (!memory_holds(d)) fail("evicted dirty line not in memory at done");
+  endtask
+
+  // CLEAN_INV over everything empties the cache; operations that then find
+  // nothing to do finish within the stated bound.
+  task automatic case_maint_flush();
+    int cycles;
+    $display("case: clean and invalidate everything, then the idle bound");
+    run_maint(MaintCleanInv, 1'b0, '0, '0, '1, "flush", cycles);
+    $display("  flush done after %0d cycles", cycles);
+    foreach (golden[l]) begin
+      if (!memory_holds(l)) fail($sformatf("flush: line %h not in memory", l));
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      if (occ[p] != '0) fail($sformatf("flush: partition %0d still counts %0d lines", p, occ[p]));
+    end
+    check_occupancy("after flush");
+    settle(20);
+    run_maint(MaintInval, 1'b0, '0, '0, '1, "invalidate on an empty cache", cycles);
+    $display("MEASURED idle invalidate over the whole range: %0d cycles (bound %0d)", cycles,
+             2 * SetsPerSlice + 64);
+    if (cycles > 2 * SetsPerSlice + 64) fail("idle operation beyond its bound");
+    for (int t = 0; t < 32; t++) do_read(make_line(1100 + t, t), "clean line", lat);
+    settle(50);
+    run_maint(MaintClean, 1'b1, '0, '0, '0, "clean of clean lines", cycles);
+    $display("MEASURED idle clean by partition with 32 clean lines: %0d cycles (bound %0d)", cycles,
+             2 * SetsPerSlice + 64);
+    if (cycles > 2 * SetsPerSlice + 64) fail("idle operation beyond its bound");
+    run_maint(MaintInval, 1'b1, '0, '0, '0, "invalidate of clean lines", cycles);
+    $display("MEASURED invalidate by partition of 32 clean lines: %0d cycles (bound %0d)", cycles,
+             2 * SetsPerSlice + 64);
+    if (cycles > 2 * SetsPerSlice + 64) fail("idle operation beyond its bound");
+    if (occ[0] != '0) fail("clean lines of partition 0 not invalidated");
+  endtask
+
+  // The walker gets its share while client hits take every slot they can.
+  task automatic case_maint_loaded();
+    int cycles;
+    bit stop;
+    $display("case: walk under a stream of client reads");
+    for (int t = 0; t < 8; t++) do_write(make_line(1200 + t, 90), random_line(), '1, "line to clean");
+    for (int t = 0; t < 8; t++) do_read(make_line(1300 + t, 91), "hot line", lat);
+    stop = 1'b0;
+    fork
+      run_maint(MaintClean, 1'b0, '0, '0, '1, "clean under load", cycles, 80 * SetsPerSlice);
+      begin
+        while (!stop) begin
+          int unsigned ids[$];
+          for (int n = 0; n < 8; n++) begin
+            ids.push_back(queue_req(OpRead, make_line(1300 + n, 91), 3'd6, new_tid(), '0, 1'b0, '0));
+          end
+          while (!req_taken.exists(ids[$])) @(posedge clk);
+          stop = maint_done_count != 0 && !maint_running;
+        end
+      end
+    join
+    settle(200);
+    $display("MEASURED clean over the whole range under client reads: %0d cycles", cycles);
+    for (int t = 0; t < 8; t++) begin
+      if (!memory_holds(make_line(1200 + t, 90))) fail("clean under load missed a dirty line");
+    end
+  endtask
+
+  // One request granted and acknowledged; the agent ends in E or S.
+  task automatic host_grant(int a, la_t l, hreq_op_e op);
+    hreq_msg_t  rq;
+    hrsp_msg_t  ack;
+    host_line_t e;
+    int         waited;
+    rq.agent  = agent_t'(a);
+    rq.op     = op;
+    rq.line   = l;
+    e         = hget(a, l);
+    e.req_out = 1'b1;
+    hl[a][l]  = e;
+    hreq_q.push_back(rq);
+    waited = 0;
+    while (!hget(a, l).go_seen && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hget(a, l).go_seen) fail($sformatf("request of agent %0d for line %h not granted", a, l));
+    e         = hget(a, l);
+    e.go_seen = 1'b0;
+    hl[a][l]  = e;
+    ack.agent = agent_t'(a);
+    ack.op    = HrspGoAck;
+    ack.line  = l;
+    hrsp_q.push_back(ack);
+    settle(10);
+  endtask
+
+  // CLEAN downgrades owners and writes their data to memory; CLEAN_INV then
+  // takes every copy away.
+  task automatic case_maint_host();
+    la_t lines[$];
+    int  cycles;
+    $display("case: clean and invalidate lines that host agents hold");
+    for (int t = 0; t < 5; t++) lines.push_back(make_line(4000 + t, 130));
+    host_on = 1'b1;
+    // modified in an agent
+    host_grant(1, lines[0], HreqRdOwn);
+    begin
+      host_line_t e;
+      e        = hget(1, lines[0]);
+      e.st     = HostM;
+      e.val    = random_line();
+      hl[1][lines[0]] = e;
+      note_value(lines[0], e.val);
+    end
+    // shared by two agents
+    host_grant(2, lines[1], HreqRdShared);
+    host_grant(3, lines[1], HreqRdShared);
+    // exclusive and clean
+    host_grant(4, lines[2], HreqRdOwn);
+    // dirty in the cache and shared
+    do_write(lines[3], random_line(), random_strb(), "dirty line shared later");
+    host_grant(5, lines[3], HreqRdShared);
+    // dirty in the cache only
+    do_write(lines[4], random_line(), '1, "dirty line");
+    settle(50);
+    host_bi_count = 0;
+    run_maint(MaintClean, 1'b0, '0, line_floor(4000), line_ceiling(4004), "clean of host-held lines", cycles);
+    $display("  clean done after %0d cycles, %0d back-invalidates", cycles, host_bi_count);
+    foreach (lines[i]) begin
+      if (!memory_holds(lines[i])) fail($sformatf("clean: line %h not in memory", lines[i]));
+      for (int a = 0; a < NumAgents; a++) begin
+        if (hget(a, lines[i]).st inside {HostE, HostM})
+          fail($sformatf("clean: agent %0d still owns line %h", a, lines[i]));
+      end
+    end
+    if (host_bi_count < 2) fail("clean sent fewer back-invalidates than there were owners");
+    run_maint(MaintCleanInv, 1'b0, '0, line_floor(4000), line_ceiling(4004), "clean and invalidate", cycles);
+    $display("  clean and invalidate done after %0d cycles", cycles);
+    foreach (lines[i]) begin
+      if (!memory_holds(lines[i])) fail($sformatf("clean and invalidate: line %h not in memory", lines[i]));
+      for (int a = 0; a < NumAgents; a++) begin
+        if (hget(a, lines[i]).st != HostI)
+          fail($sformatf("clean and invalidate: agent %0d still holds line %h", a, lines[i]));
+      end
+    end
+    host_on = 1'b0;
+    settle(100);
+    if (!host_quiet()) fail("host traffic of the maintenance case did not drain");
+    check_occupancy("after host-held lines left");
+    foreach (lines[i]) do_read(lines[i], "read after clean and invalidate", lat);
+  endtask
+
   // ===========================================================================
   // MAIN
   // ===========================================================================
@@ -1695,7 +2058,15 @@ module ia_slice_tb;
       $display("tag array initialized after %0d cycles", waited);
     end
 
-    if ($test$plusargs("host_only")) begin
+    if ($test$plusargs("maint_only")) begin
+      case_maint_clean_range();
+      case_maint_inval_part();
+      case_maint_drain();
+      case_maint_flush();
+      case_maint_loaded();
+      case_maint_host();
+      settle(200);
+    end else if ($test$plusargs("host_only")) begin
       case_host_tag_error();
       case_host(20000, 24);
       settle(200);
@@ -1717,6 +2088,13 @@ module ia_slice_tb;
     case_shared(240, 24, 60, 3);
     settle(200);
     case_miss_throughput();
+    settle(200);
+    case_maint_clean_range();
+    case_maint_inval_part();
+    case_maint_drain();
+    case_maint_flush();
+    case_maint_loaded();
+    case_maint_host();
     settle(200);
     case_host_tag_error();
     case_host(20000, 24);
@@ -1768,7 +2146,7 @@ module ia_slice_tb;
         $display("%0d S2 src %0d hit %0b lock %0b order %0b pend %0b err %0b success %0b alloc %0b kind %0d coal %0b wake now/line/rel/pool %0b%0b%0b%0b",
                  cycle, dut.u_pipe.p2_src, dut.u_pipe.p2_hit, dut.u_pipe.p2_lock, dut.u_pipe.p2_order,
                  dut.u_pipe.p2_pend, dut.u_pipe.p2_err, dut.u_pipe.u_dec.success, dut.u_pipe.do_alloc,
-                 dut.u_pipe.kind, dut.u_pipe.u_dec.do_coal, dut.u_pipe.rq_wake_now, dut.u_pipe.rq_wake_line,
+                 dut.u_pipe.u_dec.kind, dut.u_pipe.u_dec.do_coal, dut.u_pipe.rq_wake_now, dut.u_pipe.rq_wake_line,
                  dut.u_pipe.rq_wake_release, dut.u_pipe.rq_wake_pool);
       if (mem_ar_valid) $display("%0d AR %h id %0d ready %0b", cycle, mem_ar.addr, mem_ar.id, mem_ar_ready);
       if (hreq_valid && hreq_ready) $display("%0d HREQ agent %0d op %0d line %h", cycle, hreq.agent, hreq.op, hreq.line);
