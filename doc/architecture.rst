@@ -279,10 +279,11 @@ Each slice has its own walker (``ia_maint_walk``). The start pulse from the
 configuration unit sends it through the sets of the slice in order, one pass
 per set, and the operation's scope stays on the configuration inputs until
 the slice reports done. Walker passes enter S0 below client requests and
-above the patrol scrubber. A walker pass that has waited 62 cycles takes the
-next slot unless the scrubber's own share is due in that cycle, so it gets a
-slot at least once every 64 cycles. Its share triggers one cycle before the
-scrubber's, so both shares hold when they are due together.
+above the patrol scrubber. A walker pass that has waited 60 cycles takes the
+next slot it can enter, ahead of everything but a scrubber share due in the
+same cycle. A scrubber share and the set gate (no pass to the set of the pass
+in S1) can each delay it by a cycle, so it gets a slot at least once every 64
+cycles, which an assertion in ``ia_slice_pipe_arb`` checks.
 
 A walker pass carries no line address. In S1 the line address of every way is
 rebuilt from its tag, the set and the slice number and compared with FIRST and
@@ -330,7 +331,7 @@ misses. An invalidated way leaves its partition's occupancy in the cycle of
 the row write, so one partition leaves per pass, by a count given to
 ``ia_part_repl``.
 
-The slice unit test measured 262 cycles for an operation that finds nothing
+The slice unit test measured 263 cycles for an operation that finds nothing
 to do in the reduced build (256 sets), against the bound of 576 cycles
 (``slice`` line of the unit suite).
 

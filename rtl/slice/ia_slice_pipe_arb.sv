@@ -76,7 +76,7 @@ module ia_slice_pipe_arb
   localparam la_t         LineMask      = la_t'((64'(1) << LineBitsUsed) - 1);
   localparam int unsigned ScrubWaitMax  = 63;
   localparam int unsigned ClientWaitMax = 3;
-  localparam int unsigned MaintWaitMax  = 62;
+  localparam int unsigned MaintWaitMax  = 60;
   localparam int unsigned HostNapCycles = 15;
 
   logic                p1_valid_q;
@@ -175,8 +175,9 @@ module ia_slice_pipe_arb
   assign client_boost = (client_wait_q == 2'(ClientWaitMax));
   assign maint_boost  = (maint_wait_q == 6'(MaintWaitMax));
 
-  // The walker's share triggers one cycle before the scrubber's, so when
-  // both are due together the walker still gets its slot within 64 cycles.
+  // The walker's share triggers four cycles early. A scrubber share due in
+  // the same cycle and the set gate can each cost it a cycle, and it still
+  // gets its slot within 64 cycles.
   assign scrub_first  = scrub_boost && want_scrub;
   assign maint_first  = maint_boost && want_maint && !scrub_first;
   assign boost_first  = scrub_first || maint_first;
@@ -289,7 +290,7 @@ module ia_slice_pipe_arb
       end
       if (sel_maint) begin
         maint_wait_q <= '0;
-      end else if (want_maint && !maint_boost) begin
+      end else if (maint_want_i && !maint_boost) begin
         maint_wait_q <= maint_wait_q + 1'b1;
       end
     end
@@ -376,6 +377,21 @@ module ia_slice_pipe_arb
   // ===========================================================================
   `IA_ASSERT(OneSource, $onehot0({sel_client, sel_retry, sel_inst, sel_scrub, sel_maint, sel_host}))
   `IA_ASSERT(MaintShare, maint_wait_q <= 6'(MaintWaitMax))
+`ifndef SYNTHESIS
+  int unsigned maint_waited;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_waited <= 0;
+    end else if (!maint_want_i || sel_maint || !s0_ok) begin
+      maint_waited <= 0;
+    end else begin
+      maint_waited <= maint_waited + 1;
+    end
+  end
+
+  `IA_ASSERT(MaintSlotWithin64, maint_waited < 64)
+`endif
   `IA_ASSERT(MaintTakenWhenBoosted, maint_boost && want_maint && !scrub_first |-> sel_maint)
   `IA_ASSERT(NoReadBeforeInit, tag_rd_valid_o |-> tag_init_done_i && !tag_rd_stall_i)
   `IA_ASSERT(NoAdjacentSameSet, tag_rd_valid_o && p1_valid_q |-> tag_rd_set_o != p1_set_q)

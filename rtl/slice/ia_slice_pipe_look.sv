@@ -174,19 +174,29 @@ module ia_slice_pipe_look
     if (d1_set_match) excl[d1_way_q] = 1'b1;
   end
 
-  // Scope of a walker pass, per way. The line address of a way is rebuilt
-  // from its tag, the set and the slice number.
+  // Scope of a walker pass, per way. The line address of a way is its tag
+  // and set above two bits rebuilt from the slice number. The upper part is
+  // compared while the two bits are folded, and the two bits only break a
+  // tie, which keeps the fold off the long compare.
   assign scope_first = maint_i.first & LineMask;
   assign scope_last  = maint_i.last & LineMask;
 
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
-      la_t way_line;
-      way_line = la_of(raw_row[w].tag, p1_set_i, slice_t'(SliceId), SetBits);
+      la_t    way_upper;
+      slice_t way_low;
+      logic   from_first;
+      logic   to_last;
+      way_upper  = (la_t'(raw_row[w].tag) << SetBits) | la_t'(set_of(la_t'(p1_set_i) << 2, SetBits));
+      way_low    = slice_t'(SliceId) ^ fold_slice(way_upper << 2);
+      from_first = (way_upper > (scope_first >> 2))
+                   || ((way_upper == (scope_first >> 2)) && (way_low >= scope_first[1:0]));
+      to_last    = (way_upper < (scope_last >> 2))
+                   || ((way_upper == (scope_last >> 2)) && (way_low <= scope_last[1:0]));
       if (maint_i.by_part) begin
         scope[w] = (raw_row[w].part == maint_i.part);
       end else begin
-        scope[w] = (way_line >= scope_first) && (way_line <= scope_last);
+        scope[w] = from_first && to_last;
       end
     end
   end
