@@ -335,6 +335,11 @@ The slice unit test measured 263 cycles for an operation that finds nothing
 to do in the reduced build (256 sets), against the bound of 576 cycles
 (``slice`` line of the unit suite).
 
+``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counts 19,339 flops in the
+slice, of which 64 are in the walker, against 19,221 for the slice before the
+walker in the same kind of run. The operation is captured at the start pulse,
+so the decision at S2 does not depend on the configuration inputs.
+
 Quota unit
 ----------
 

@@ -8,6 +8,8 @@ module ia_maint_walk
   input  logic                      clk_i,
   input  logic                      rst_ni,
   input  logic                      start_i,
+  input  maint_op_e                 op_i,
+  output maint_op_e                 op_o,      // operation of the walk, held from its start
 
   // pass offered to the pipeline
   output logic                      want_o,
@@ -44,6 +46,7 @@ module ia_maint_walk
   logic                      res_again_q;
   logic [TrackerEntries-1:0] snap_q;
   logic                      done_q;
+  maint_op_e                 op_q;
 
   logic                  rewind;
   logic                  last_set;
@@ -79,6 +82,7 @@ module ia_maint_walk
       flight_q <= '0;
       snap_q   <= '0;
       done_q   <= 1'b0;
+      op_q     <= MaintNone;
     end else begin
       flight_q <= flight_d;
       done_q   <= 1'b0;
@@ -87,6 +91,7 @@ module ia_maint_walk
           if (start_i) begin
             state_q <= WalkSets;
             next_q  <= '0;
+            op_q    <= op_i;
           end
         end
         WalkSets: begin
@@ -124,6 +129,7 @@ module ia_maint_walk
   assign set_o    = set_t'(next_q);
   assign active_o = (state_q != WalkIdle);
   assign done_o   = done_q;
+  assign op_o     = op_q;
 
   wire unused_ok;
 
@@ -134,6 +140,7 @@ module ia_maint_walk
   // ===========================================================================
   `IA_ASSERT(StartOnlyWhenIdle, start_i |-> state_q == WalkIdle)
   `IA_ASSERT(TakeOnlyOffered, take_i |-> want_o)
+  `IA_ASSERT(CommandHeld, (state_q != WalkIdle) && !start_i |-> op_i == op_q)
   `IA_ASSERT(OfferHeldUntilTaken, want_o && !take_i && !rewind |=> want_o && $stable(set_o))
   `IA_ASSERT(OutcomeOfTakenPass, res_valid_q |-> flight_q != '0)
   `IA_ASSERT(FlightBounded, flight_q < FlightBits'(5))

@@ -223,6 +223,7 @@ module ia_slice_pipe
   logic [NumWays-1:0] maint_clear;
   logic [NumWays-1:0] maint_clean;
   logic               maint_active;
+  maint_op_e          maint_op;
 
   // host side
   logic                    host_valid;
@@ -424,7 +425,7 @@ module ia_slice_pipe
     .rq_wake_set_o       (rq_wake_set),
     .rq_wake_slot_o      (rq_wake_slot),
     .rq_wake_behind_o    (rq_wake_behind),
-    .maint_op_i          (cfg_i.maint.op),
+    .maint_op_i          (maint_op),
     .maint_result_valid_o(maint_result_valid),
     .maint_result_again_o(maint_result_again),
     .maint_alloc_o       (maint_alloc),
@@ -701,6 +702,8 @@ module ia_slice_pipe
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .start_i       (cfg_i.maint_start),
+    .op_i          (cfg_i.maint.op),
+    .op_o          (maint_op),
     .want_o        (maint_want),
     .set_o         (maint_set),
     .take_i        (maint_take),

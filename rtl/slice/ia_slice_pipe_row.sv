@@ -109,6 +109,20 @@ module ia_slice_pipe_row
     new_row      = p2_row_i;
     do_row_write = 1'b0;
     if (p2_valid_i) begin
+      // A walker pass makes no other change to the row, so its changes come
+      // first, which keeps them off the path from the victim choice.
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        if (maint_clear_i[w]) begin
+          do_row_write       = 1'b1;
+          new_row[w].state   = StI;
+          new_row[w].sharers = '0;
+          new_row[w].owner   = 1'b0;
+        end
+        if (maint_clean_i[w]) begin
+          do_row_write     = 1'b1;
+          new_row[w].state = StC;
+        end
+      end
       if (p2_err_i) begin
         do_row_write = 1'b1;
       end
@@ -141,18 +155,6 @@ module ia_slice_pipe_row
       end
       if (host_go_i) begin
         new_row[p2_hit_way_i].rrpv = '0;
-      end
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        if (maint_clear_i[w]) begin
-          do_row_write       = 1'b1;
-          new_row[w].state   = StI;
-          new_row[w].sharers = '0;
-          new_row[w].owner   = 1'b0;
-        end
-        if (maint_clean_i[w]) begin
-          do_row_write     = 1'b1;
-          new_row[w].state = StC;
-        end
       end
     end
   end
