@@ -23,6 +23,7 @@ module ia_part_repl
   input  logic                         dec_valid_i,
   input  part_t                        dec_part_i,
   input  logic         [NumWays-1:0]   drop_i,         // ways of row_i lost to tag errors
+  input  logic         [WayBits:0]     dec_count_i,    // lines leaving, one but for a walker pass
   output occ_count_t   [NumParts-1:0]  occ_o
 );
 
@@ -175,7 +176,9 @@ module ia_part_repl
         if (inc_valid_i && (inc_part_i == part_t'(p)) && !(dec_valid_i && (dec_part_i == part_t'(p)))) begin
           occ_q[p] <= occ_q[p] + 1'b1 - occ_count_t'(drop_count[p]);
         end else if (dec_valid_i && (dec_part_i == part_t'(p)) && !(inc_valid_i && (inc_part_i == part_t'(p)))) begin
-          occ_q[p] <= occ_q[p] - 1'b1 - occ_count_t'(drop_count[p]);
+          occ_q[p] <= occ_q[p] - occ_count_t'(dec_count_i) - occ_count_t'(drop_count[p]);
+        end else if (dec_valid_i && (dec_part_i == part_t'(p))) begin
+          occ_q[p] <= occ_q[p] + 1'b1 - occ_count_t'(dec_count_i) - occ_count_t'(drop_count[p]);
         end else begin
           occ_q[p] <= occ_q[p] - occ_count_t'(drop_count[p]);
         end
@@ -202,7 +205,9 @@ module ia_part_repl
   `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max |-> (pick & invalid) == '0)
 `endif
   `IA_ASSERT(NoCounterUnderflow,
-             dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i) |-> occ_q[dec_part_i] != '0)
+             dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i)
+             |-> occ_q[dec_part_i] >= occ_count_t'(dec_count_i))
+  `IA_ASSERT(DecrementCounted, dec_valid_i |-> dec_count_i != '0)
   `IA_ASSERT(NoCounterOverflow,
              inc_valid_i && !(dec_valid_i && inc_part_i == dec_part_i) |-> occ_q[inc_part_i] != '1)
   `IA_ASSERT_KNOWN(IncKnown, inc_valid_i)

@@ -42,6 +42,7 @@ module ia_part_repl_tb;
     .dec_valid_i   (dec_valid),
     .dec_part_i    (dec_part),
     .drop_i        ('0),
+    .dec_count_i   (5'd1),
     .occ_o         (occ)
   );
 
