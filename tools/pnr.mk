@@ -2,8 +2,8 @@
 # through the ORFS flow on ASAP7, with every stage run by laypnr.
 PNR_DIR     ?= $(BUILD)/pnr
 PNR_STAGE   ?= finish
-PNR_THREADS ?= 3
-PNR_STEPS   ?= synth layout report eqcheck
+PNR_THREADS ?= 2
+PNR_STEPS   ?= synth layout report eqcheck gatesim
 
 .PHONY: pnr
 

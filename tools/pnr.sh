@@ -15,8 +15,8 @@ macro_list=rtl/macros/macros.f
 config=syn/pnr/config.mk
 sdc=syn/ia_llc.sdc
 effort=medium
-threads=3
-steps="synth layout report eqcheck"
+threads=2
+steps="synth layout report eqcheck gatesim"
 
 while [[ $# -gt 0 ]]; do
   case $1 in
@@ -33,7 +33,7 @@ while [[ $# -gt 0 ]]; do
     *) fail "unknown option $1" ;;
   esac
 done
-[[ -n $out ]] || fail "usage: $0 --out DIR [--stage route|finish] [--steps 'synth layout report eqcheck'] [--threads N]"
+[[ -n $out ]] || fail "usage: $0 --out DIR [--stage route|finish] [--steps 'synth layout report eqcheck gatesim'] [--threads N]"
 [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set, so the flow and the ASAP7 platform cannot be found"
 for file in "$rtl_list" "$macro_list" "$config" "$sdc"; do
   [[ -f $file ]] || fail "$file not found"
@@ -285,8 +285,57 @@ run_eqcheck() {
   [[ $failed -eq 0 ]] || fail "an equivalence check did not pass"
 }
 
-# The report and the equivalence check both run when either fails, and the
-# script fails after them.
+# GATE-LEVEL RESET
+# Poppy runs syn/gate/ia_gate_reset_tb.sv on each netlist with the kit's cell
+# models, timing off, from unknown flops and macro contents. Only exit 0 with
+# the testbench's pass line passes.
+gate_tb=syn/gate/ia_gate_reset_tb.sv
+
+run_gate_job() {
+  local name=$1 netlist_file=$2 dir=$out/gate/$1
+  local cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+  local models=("$cell_dir"/asap7sc7p5t_*_RVT_TT_*.v "$cell_dir/empty.v")
+  local macro_models=() model
+  while read -r model; do
+    [[ -z $model || $model == \#* ]] && continue
+    macro_models+=("$repo/$model")
+  done < "$macro_list"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local start status
+  start=$(date +%s)
+  set +e
+  (cd "$dir" && timeout 1800 poppy sim -nospecify "$repo/rtl/pkg/ia_llc_pkg.sv" "${models[@]}" \
+     "${macro_models[@]}" "$netlist_file" "$repo/$gate_tb" --top ia_gate_reset_tb > sim.log 2>&1)
+  status=$?
+  set -e
+  local verdict=FAIL
+  [[ $status -eq 0 ]] && grep -q '^GATE RESET: PASS' "$dir/sim.log" && verdict=PASS
+  printf '%-40s %s, exit %s after %s s (%s)\n' "reset from X, $name netlist" "$verdict" "$status" \
+    "$(( $(date +%s) - start ))" "$dir/sim.log" | tee -a "$out/gate/result.txt"
+  [[ $verdict == PASS ]]
+}
+
+run_gatesim() {
+  command -v poppy > /dev/null || fail "poppy is not on PATH"
+  [[ -f $gate_tb ]] || fail "$gate_tb not found"
+  [[ -s $netlist ]] || fail "no netlist $netlist; run the synth step first"
+  local flow_netlist=$flow_dir/results/asap7/ia_llc_pnr/base/6_final.v
+  mkdir -p "$out/gate"
+  rm -f "$out/gate/result.txt"
+  local failed=0
+  run_gate_job synthesized "$netlist" || failed=1
+  if [[ -s $flow_netlist ]]; then
+    run_gate_job routed "$flow_netlist" || failed=1
+  else
+    echo "reset from X, routed netlist: no $flow_netlist, so the routed netlist is not simulated" | tee -a "$out/gate/result.txt"
+    failed=1
+  fi
+  [[ $failed -eq 0 ]] || fail "a gate-level reset run did not pass"
+}
+
+# The report, the equivalence check and the gate-level run all go ahead when
+# another fails, and the script fails after them.
 failed_steps=()
 for step in $steps; do
   case $step in
@@ -294,6 +343,7 @@ for step in $steps; do
     layout) run_layout ;;
     report) ( run_report ) || failed_steps+=(report) ;;
     eqcheck) ( run_eqcheck ) || failed_steps+=(eqcheck) ;;
+    gatesim) ( run_gatesim ) || failed_steps+=(gatesim) ;;
     *) fail "unknown step $step" ;;
   esac
 done
