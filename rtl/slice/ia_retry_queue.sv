@@ -135,8 +135,18 @@ module ia_retry_queue
   end
 
   assign head_valid_o   = (head_vec != '0);
-  assign head_req_o     = req_q[head_slot_o];
   assign oldest_valid_o = (oldest_vec != '0);
+
+  // The head request is picked straight from the one-hot vector rather than
+  // through the encoded slot, because it starts the longest path of the
+  // slice (into the pipeline's S0 and the tracker's lookup). It reads zero
+  // when no entry is ready.
+  always_comb begin
+    head_req_o = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      head_req_o |= req_q[e] & {$bits(slice_req_t){head_vec[e]}};
+    end
+  end
 
   always_comb begin
     count_o = '0;
