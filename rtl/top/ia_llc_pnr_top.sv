@@ -85,6 +85,28 @@ module ia_llc_pnr_top
 
   assign init_done_o = init_done;
 
+  // CONFIGURATION REGISTERS
+  // In the full block the queue table and slice settings leave the
+  // configuration unit from registers, and the quota flags leave the quota
+  // unit from its only register stage. The trial block keeps those launching
+  // registers, so their paths into the front end and the slice are timed
+  // from a flop as in the chip, not from a port given a quarter period.
+  logic         [NumQueues-1:0][PartBits-1:0] part_table_q;
+  slice_cfg_t                                 slice_cfg_q;
+  quota_flags_t                               quota_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      part_table_q <= '0;
+      slice_cfg_q  <= '0;
+      quota_q      <= '0;
+    end else begin
+      part_table_q <= part_table_i;
+      slice_cfg_q  <= slice_cfg_i;
+      quota_q      <= quota_i;
+    end
+  end
+
   // CLIENT FRONT END
   err_event_t fe_err;
 
@@ -95,7 +117,7 @@ module ia_llc_pnr_top
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
     .init_done_i   (init_done),
-    .part_table_i  (part_table_i),
+    .part_table_i  (part_table_q),
     .cl_aw_valid_i (cl_aw_valid_i),
     .cl_aw_ready_o (cl_aw_ready_o),
     .cl_aw_i       (cl_aw_i),
@@ -186,8 +208,8 @@ module ia_llc_pnr_top
     .mem_r_valid_i (mem_r_valid_i),
     .mem_r_ready_o (mem_r_ready_o),
     .mem_r_i       (mem_r_i),
-    .cfg_i         (slice_cfg_i),
-    .quota_i       (quota_i),
+    .cfg_i         (slice_cfg_q),
+    .quota_i       (quota_q),
     .occ_o         (occ_o),
     .occ_approx_o  (occ_approx_o),
     .stat_o        (),
