@@ -22,22 +22,29 @@ set_clock_latency -source $io_clock_latency [get_clocks clk_io]
 set_clock_latency $io_clock_latency [get_clocks clk_i]
 
 # PORT BUDGETS
-# Every port outside the clock and the reset is given a quarter of the period
-# for logic beyond the block boundary. The minimum delays model a neighbour that
+# Every port but the clock is given a quarter of the period for logic beyond
+# the block boundary. The minimum delays model a neighbour that
 # launches from a flop 30 ps after the edge and captures with a 30 ps hold.
 set port_max_delay [expr {0.25 * $clock_period}]
 set input_min_delay 30
 set output_min_delay -30
 
-# rst_ni gets no input delay, so no path from it is timed. It reaches only the
-# asynchronous clear pins of the reset synchronizer, and ports are timed to
-# data pins alone because reset nets are unbuffered before placement.
 set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk_i rst_ni}]]
 
 set_input_delay -max $port_max_delay -clock clk_io $data_inputs
 set_input_delay -min $input_min_delay -clock clk_io $data_inputs
+
 set_output_delay -max $port_max_delay -clock clk_io [all_outputs]
 set_output_delay -min $output_min_delay -clock clk_io [all_outputs]
+
+# RESET INPUT
+# rst_ni carries the same budgets as the other ports, but no path from it is
+# timed. It reaches only the asynchronous clear pins of the reset
+# synchronizer, whose release is asynchronous by design: the first stage may
+# go metastable and the second hands a clean release to the block.
+set_input_delay -max $port_max_delay -clock clk_io [get_ports rst_ni]
+set_input_delay -min $input_min_delay -clock clk_io [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni]
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
