@@ -114,11 +114,17 @@ run_layout() {
   local flow_args=(-f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$repo/$config" "WORK_HOME=$flow_dir"
                    "OPENROAD_EXE=$(command -v laypnr)" "SYNTH_NETLIST_FILES=$netlist"
                    "NUM_CORES=$threads")
+  # The flow's own synthesis stage writes 1_synth.odb anew on every call,
+  # which would restart the layout from the floorplan, so it runs only when
+  # the netlist or the constraints are newer than that database.
+  local redo_synth=0
+  [[ -s $results/1_synth.odb && $results/1_synth.odb -nt $netlist && $results/1_synth.odb -nt $sdc ]] ||
+    redo_synth=1
   local start status
   start=$(date +%s)
   echo "layout of $top to stage $stage in $flow_dir"
   set +e
-  (cd "$flow_dir" && make "${flow_args[@]}" synth && \
+  (cd "$flow_dir" && { [[ $redo_synth -eq 0 ]] || make "${flow_args[@]}" synth; } && \
     make "${flow_args[@]}" -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$stage") \
     > "$flow_dir/flow.log" 2>&1
   status=$?
