@@ -32,3 +32,17 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
 	@bash tools/synth.sh --unit --top $(UNIT) --out $(SYNTH_DIR)/$(UNIT)-$(UNIT_SIZE) $(SYNTH_COMMON) \
 	  $(foreach p,$(PARAMS_$(UNIT_SIZE)),--param $(p)) $(foreach m,$(UNIT_KEEP),--keep $(m))
+
+# One top-level test on the reduced build's netlist, with the kit's cell
+# models. Run make synth SYNTH_SIZE=reduced first.
+GATE_TEST ?= smoke
+GATE_SEED ?= 1
+GATE_JOBS ?= 2
+
+.PHONY: synth-gate-test
+
+synth-gate-test:
+	@bash tools/gate_top.sh --netlist $(SYNTH_DIR)/$(TOP)-reduced/netlist.v --out $(BUILD)/gate_top \
+	  --test $(GATE_TEST) --seed $(GATE_SEED) --jobs $(GATE_JOBS) \
+	  --sets $(word 2,$(subst =, ,$(filter SetsPerSlice=%,$(PARAMS_reduced)))) \
+	  --pa $(word 2,$(subst =, ,$(filter PaWidth=%,$(PARAMS_reduced))))
