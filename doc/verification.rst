@@ -934,8 +934,15 @@ counted outside the RAM macros.
      - 0 ps
      - +39.5 ps, synthesis estimate
 
-Layout (``make pnr``) was not rerun on the merged tree, so there is no
-post-route timing or area for it.
+The layout of the trial block (``make pnr``) was rerun on the merged tree
+but stopped after the clock-tree stage, so there is still no post-route
+timing, area or DRC count. Its gate-level step runs
+``syn/gate/ia_gate_reset_tb.sv`` on the trial block's netlists: every valid,
+ready, occupancy count, error valid and the init flag must be known in reset
+and in every cycle after it, and init_done must rise within 2,000 cycles.
+The synthesized netlist passes. A copy of that netlist with the reset of one
+tag-clear counter bit cut was run as a deliberate test bug and failed, so the
+check can fail.
 
 Front-end unit testbench
 ------------------------

@@ -118,7 +118,10 @@ reserved.
 | Flops outside macros per slice, full build | 18,882 | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 20,193 | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +39.5 ps | 0 or more | `make synth` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not rerun since the changes below; see Known issues | all routed, no DRC violation, no negative slack | `make pnr` steps |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | stopped after the clock-tree stage, not routed: slow-corner setup -37.2 ps after repair (243 endpoints), hold +22.7 ps after 29,085 hold buffers, 380,417 instances and 249,002 um2 of cells after placement; see Known issues | all routed, no DRC violation, no negative slack | `make pnr` (layout step) |
+| Trial block netlists proved equal to the RTL | synthesized netlist not proved: the checker stopped undecided (exit 2) after 2,384 s, because the reset synchronizer's second flop has no partner of its own in the reference; routed netlist not checked | proved | `make pnr` (eqcheck step) |
+| Trial block's synthesized netlist started from unknown state | every control output known in reset and after it, init_done 34 cycles after reset | every control output known | `make pnr` (gatesim step) |
+| One top-level test on a synthesized netlist | not run | passes | |
 | Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved | | `make model` |
 | Mutants: 41 drawn (25 in control logic), caught or proved equivalent | 34 killed, 6 proved equivalent, 1 survivor listed, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
@@ -192,14 +195,37 @@ as a known issue without failing the run.
   estimate, and a few picoseconds in the front end's R data and write-data
   offer paths and in the memory interface's host-beat path when those units
   are synthesized alone.
-- The layout was not rerun after the front end, data array and pool changes
-  that were made to fix the paths it found failing (data array read row to
-  error hold register, front-end write address register to a pool macro,
-  pool output to the front-end read cursor), nor after the port constraints
-  were changed to a virtual clock with the routed clock's insertion delay.
-  The last layout missed timing at both corners and its netlist was not
-  proved equal to the RTL. The synthesized netlist has not been simulated
-  from X.
+- The layout trial (`make pnr`) was rerun on the RTL as it stood before
+  the two timing changes below, with two threads on a shared machine, and
+  did not get past the clock-tree stage in the time available. After the
+  repairs of that stage the slow corner missed setup by 37.2 ps at 243
+  endpoints (-2,043 ps in all), all at the tag array's write data, which the
+  synthesis estimate traces to the quota flags entering at a port with a
+  quarter period of budget. Hold was met (+22.7 ps) after 29,085 hold
+  buffers. There is no routed area, router DRC count or fast-corner figure,
+  so none of the layout requirements is shown to be met.
+- The trial block now keeps the launching registers of the queue table,
+  slice settings and quota flags, as the full block has them in the
+  configuration and quota units, and the retry queue picks its head request
+  from the one-hot vector. With these, the synthesis estimate of the trial
+  block went from -58.1 ps to +65.0 ps (`make synth-unit
+  UNIT=ia_llc_pnr_top` with the units kept). The layout has not been run on
+  this version.
+- The thinnest register-to-register path of the trial block runs in one
+  cycle from a front-end write register through the write-lane grant of the
+  crossbar and the memory interface into the data array's bank address and
+  enable: 65 cells, -640 ps before repair and +65 ps by the estimate after
+  it. It was handed to the owners of those units.
+- The equivalence check of the trial block's synthesized netlist stopped
+  undecided (exit 2) after 2,384 s: the reset synchronizer's second flop has
+  no partner of its own in the reference, which breaks the checker's control
+  rule. The routed netlist was not checked, because the layout was not
+  routed.
+- The trial block's synthesized netlist, started from unknown flops and
+  macro contents, leaves reset with every control output known (`make pnr`,
+  gatesim step); the routed netlist was not simulated. No top-level test has
+  run on a synthesized netlist: `make synth-gate-test` is written but has not
+  been run, because the reduced build was not synthesized.
 - Line and branch coverage (`make coverage`, outside CI) was last measured
   before this version's units were added (90.0% of lines, 94.4% of
   branches). The cover point of reads reordered across IDs was taken off the
