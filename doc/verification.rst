@@ -932,10 +932,10 @@ counted outside the RAM macros.
      - 20,193, missed by 193
    * - Worst setup slack at 360 MHz
      - 0 ps
-     - +39.5 ps, synthesis estimate
+     - +22.4 ps, synthesis estimate
 
 The layout of the trial block (``make pnr``) was rerun on the merged tree
-but stopped after the clock-tree stage, so there is still no post-route
+but was stopped in global routing, so there is still no post-route
 timing, area or DRC count. Its gate-level step runs
 ``syn/gate/ia_gate_reset_tb.sv`` on the trial block's netlists: every valid,
 ready, occupancy count, error valid and the init flag must be known in reset

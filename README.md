@@ -117,8 +117,8 @@ reserved.
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 0.23 to 0.27 | 0.5 | `make test` (write_stream) |
 | Flops outside macros per slice, full build | 18,882 | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 20,193 | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +39.5 ps | 0 or more | `make synth` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | stopped after the clock-tree stage, not routed: slow-corner setup -37.2 ps after repair (243 endpoints), hold +22.7 ps after 29,085 hold buffers, 380,417 instances and 249,002 um2 of cells after placement; see Known issues | all routed, no DRC violation, no negative slack | `make pnr` (layout step) |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +22.4 ps | 0 or more | `make synth` |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | stopped in global routing; at the clock-tree stage (placement parasitics) setup -37.2 ps slow and +733 ps fast, hold +12.9 ps slow and +22.7 ps fast, 29,085 hold buffers, 357,763 standard cells and 218 macros on a 640 x 640 um die; see Known issues | all routed, no DRC violation, no negative slack | `make pnr` (layout step), with `syn/pnr/report.tcl` run by hand on the clock-tree stage |
 | Trial block netlists proved equal to the RTL | synthesized netlist not proved: the checker stopped undecided (exit 2) after 2,384 s, because the reset synchronizer's second flop has no partner of its own in the reference; routed netlist not checked | proved | `make pnr` (eqcheck step) |
 | Trial block's synthesized netlist started from unknown state | every control output known in reset and after it, init_done 34 cycles after reset | every control output known | `make pnr` (gatesim step) |
 | One top-level test on a synthesized netlist | not run | passes | |
@@ -191,19 +191,28 @@ as a known issue without failing the run.
   point of 600 lines of logic, and the stash engine's back-invalidate output
   has no reader, because the directory engine decides stash hits on shared
   lines itself.
-- The timing margins are thin: +39.5 ps for the whole block by the synthesis
-  estimate, and a few picoseconds in the front end's R data and write-data
-  offer paths and in the memory interface's host-beat path when those units
-  are synthesized alone.
+- The timing margins are thin: +22.4 ps for the whole block by the synthesis
+  estimate (`make synth`), on a path from the slice pipeline's P2 request
+  register to the tag array's write data. The retry queue path to the
+  tracker, which was the worst at +39.5 ps before the retry queue took its
+  head request from the one-hot vector, is no longer among the paths the
+  estimate lists.
+  The P2 path stood at about +67 ps in the run before, so the estimate
+  moves by tens of picoseconds from run to run. A few picoseconds remain in
+  the front end's R data and write-data offer paths and in the memory
+  interface's host-beat path when those units are synthesized alone.
 - The layout trial (`make pnr`) was rerun on the RTL as it stood before
   the two timing changes below, with two threads on a shared machine, and
-  did not get past the clock-tree stage in the time available. After the
-  repairs of that stage the slow corner missed setup by 37.2 ps at 243
-  endpoints (-2,043 ps in all), all at the tag array's write data, which the
-  synthesis estimate traces to the quota flags entering at a port with a
-  quarter period of budget. Hold was met (+22.7 ps) after 29,085 hold
-  buffers. There is no routed area, router DRC count or fast-corner figure,
-  so none of the layout requirements is shown to be met.
+  was stopped in global routing for lack of time (4,944 tracks of overflow
+  in its fourteenth extra iteration). The layout's summary script, run by
+  hand on the clock-tree stage with placement parasitics, gives setup
+  -37.2 ps at the slow corner, all on paths from the quota flag inputs
+  (`quota_i`, a port with a quarter period of budget) to the tag array's
+  write data; register-to-register paths meet by 11.8 ps and outputs by
+  3.0 ps. Hold is met at both corners (+12.9 ps slow, +22.7 ps fast) after
+  29,085 hold buffers, and setup at the fast corner by 733 ps. There is no
+  routed area, router DRC count or routed timing, so none of the layout
+  requirements is shown to be met.
 - The trial block now keeps the launching registers of the queue table,
   slice settings and quota flags, as the full block has them in the
   configuration and quota units, and the retry queue picks its head request
