@@ -196,9 +196,9 @@ as a known issue without failing the run.
   register to the tag array's write data. The retry queue path to the
   tracker, which was the worst at +39.5 ps before the retry queue took its
   head request from the one-hot vector, is no longer among the paths the
-  estimate lists.
-  The P2 path stood at about +67 ps in the run before, so the estimate
-  moves by tens of picoseconds from run to run. A few picoseconds remain in
+  estimate lists. The P2 path stood at about +67 ps in the run before, so
+  the estimate moves by tens of picoseconds from run to run. A few
+  picoseconds remain in
   the front end's R data and write-data offer paths and in the memory
   interface's host-beat path when those units are synthesized alone.
 - The layout trial (`make pnr`) was rerun on the RTL as it stood before
@@ -217,9 +217,9 @@ as a known issue without failing the run.
   slice settings and quota flags, as the full block has them in the
   configuration and quota units, and the retry queue picks its head request
   from the one-hot vector. With these, the synthesis estimate of the trial
-  block went from -58.1 ps to +65.0 ps (`make synth-unit
-  UNIT=ia_llc_pnr_top` with the units kept). The layout has not been run on
-  this version.
+  block went from -58.1 ps (the synth step of `make pnr`, flattened) to
+  +65.0 ps (`make synth-unit UNIT=ia_llc_pnr_top` with the units kept). The
+  layout has not been run on this version.
 - The thinnest register-to-register path of the trial block runs in one
   cycle from a front-end write register through the write-lane grant of the
   crossbar and the memory interface into the data array's bank address and
