@@ -52,6 +52,7 @@ void AxiClient::cover_burst(const AxiBurst& b) {
 
 // QUEUES
 void AxiClient::push(const AxiBurst& burst) {
+  if (on_push) on_push(port_, burst);
   auto b = std::make_shared<AxiBurst>(burst);
   b->serial = next_serial_++;
   if (b->write) {

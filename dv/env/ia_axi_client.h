@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <vector>
@@ -81,6 +82,7 @@ class AxiClient {
   bool record_reads = false;   // keep the address, AR cycle and last R cycle of every completed read
   bool record_handshakes = false;  // keep the cycle of every AW and B handshake
   bool record_beats = false;       // keep every R beat with its address and response
+  std::function<void(int port, const AxiBurst&)> on_push;  // sees every burst handed to the port
 
   void push(const AxiBurst& burst);
   void sample(const ClientPinsIn& in, uint64_t cycle);

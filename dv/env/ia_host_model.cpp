@@ -349,6 +349,7 @@ void HostModel::finish_go(int agent, uint64_t line, uint64_t cycle) {
   golden_.host_hold(line << 6, agent, exclusive, cycle);
   hrsp_q_.push_back({{agent, kGoAck, line}, {}, true});
   requests_done++;
+  if (on_grant) on_grant(agent, line);
   cover_.hit(exclusive ? "host.go_e" : "host.go_s");
 }
 

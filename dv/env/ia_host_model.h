@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <vector>
 
@@ -128,6 +129,7 @@ class HostModel {
   void describe(FILE* out) const;
 
   uint64_t requests_done = 0;
+  std::function<void(int agent, uint64_t line)> on_grant;  // sees every completed host request
   uint64_t writebacks_done = 0;
   uint64_t snoops_answered = 0;
   uint64_t wrong_answers_sent = 0;

@@ -47,6 +47,7 @@ void MemModel::commit(uint64_t line, const std::array<uint8_t, kLineBytes>& data
     if ((strb >> (32 * half)) & 0xFFFFFFFFULL) stored.poison[half] = poison[half];
   }
   stored.read_error = false;
+  if (store_.on_commit) store_.on_commit(line, stored);
 }
 
 void MemModel::apply_beat(Write& w, const WBeat& beat, uint64_t cycle) {

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <unordered_map>
 #include <vector>
 
@@ -19,6 +20,7 @@ class MemStore {
   const std::unordered_map<uint64_t, Golden::BaseLine>& lines() const { return lines_; }
   void clear() { lines_.clear(); }
   uint64_t mask(uint64_t addr) const { return addr & cfg_.pa_mask(); }
+  std::function<void(uint64_t line_addr, const Golden::BaseLine&)> on_commit;  // sees every write that lands
 
  private:
   const BuildCfg& cfg_;

@@ -264,7 +264,7 @@ void Tb::step() {
 
   // versions stay while a read that may still return them is in flight
   if ((cycle & 15) == 0) {
-    uint64_t horizon = cycle;
+    uint64_t horizon = std::min(cycle, golden_hold);
     for (const auto& c : client) horizon = std::min(horizon, c->oldest_read(cycle));
     horizon = std::min(horizon, host.oldest_pending(cycle));
     golden.prune(horizon);

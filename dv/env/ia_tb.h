@@ -76,6 +76,8 @@ class Tb {
   bool irq_seen = false;
   uint64_t stall_limit = 20000;
   uint64_t max_cycles = 400000;
+  // golden versions a read with its AR at this cycle may return are kept
+  uint64_t golden_hold = UINT64_MAX;
   uint64_t reset_release = 0;
   // the host link level rises this many cycles after the block's reset release, earlier when negative
   int64_t link_offset = 0;
