@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "ia_count_model.h"
 #include "ia_part_model.h"
 #include "ia_part_regs.h"
 #include "ia_test_util.h"
@@ -214,10 +215,45 @@ void test_part_counters(Tb& tb) {
   compare_recount(tb, "after the random run");
 }
 
+// RANDOM TESTS WITH THE COUNTERS
+// Runs a registered random test and then compares the event counters and OCC with the requests it made. The
+// plain tests stay in the list as they are, so a counter fault does not hide their data checks.
+void with_counters(Tb& tb, const char* base, const char* name) {
+  auto& tests = TestRegistry::get().tests;
+  auto it = tests.find(base);
+  if (it == tests.end()) {
+    Log::get().error("%s: test %s is not registered", name, base);
+    return;
+  }
+  CountTally tally(tb);
+  it->second(tb);
+  if (!tb.stop) tb.drain(50000);
+  tb.steps(100);
+  if (tb.stop) return;
+  tally.check(name, true);
+}
+
+void test_rand_rw_counters(Tb& tb) { with_counters(tb, "rand_rw", "rand_rw_counters"); }
+void test_rand_hot_counters(Tb& tb) { with_counters(tb, "rand_hot", "rand_hot_counters"); }
+void test_rand_bp_counters(Tb& tb) { with_counters(tb, "rand_bp", "rand_bp_counters"); }
+void test_stash_counters(Tb& tb) { with_counters(tb, "stash", "stash_counters"); }
+void test_host_rand_mix_counters(Tb& tb) { with_counters(tb, "host_rand_mix", "host_rand_mix_counters"); }
+void test_host_rand_bp_counters(Tb& tb) { with_counters(tb, "host_rand_bp", "host_rand_bp_counters"); }
+void test_host_rand_hot_counters(Tb& tb) { with_counters(tb, "host_rand_hot", "host_rand_hot_counters"); }
+void test_host_rand_evict_counters(Tb& tb) { with_counters(tb, "host_rand_evict", "host_rand_evict_counters"); }
+
 }  // namespace
 
 const TestTable kCounterTests = {
     {"part_counters", test_part_counters},
+    {"rand_rw_counters", test_rand_rw_counters},
+    {"rand_hot_counters", test_rand_hot_counters},
+    {"rand_bp_counters", test_rand_bp_counters},
+    {"stash_counters", test_stash_counters},
+    {"host_rand_mix_counters", test_host_rand_mix_counters},
+    {"host_rand_bp_counters", test_host_rand_bp_counters},
+    {"host_rand_hot_counters", test_host_rand_hot_counters},
+    {"host_rand_evict_counters", test_host_rand_evict_counters},
 };
 
 }  // namespace ia
