@@ -149,8 +149,8 @@ passes except ``stash_rate_loaded`` (DR5).
        while memory is still stale.
      - When the walk ends the slice takes a snapshot of its busy tracker and
        write-back entries and reports done only after they have drained.
-     - Not yet written. It waits for the maintenance walker, which is not
-       built.
+     - Top-level tests ``maint_drain_aw`` (write-back held before AW and W)
+       and ``maint_drain_b`` (held before B).
    * - DR9
      - high
      - Every unlocked way of a set belongs to a partition at or below its

@@ -216,10 +216,12 @@ Tests
 -----
 
 The tests are in ``dv/env/tests``, one file per area (basic, errors,
-perf, stash and host), and each file registers its tests in a table at
-start-up. The helpers they share (bring-up, backpressure, random traffic,
-line reads and writes, the error log and occupancy registers) are in
-``ia_test_util``, and ``ia_main.cpp`` holds only the entry point.
+perf, stash, host, counters and maintenance), and each file registers its
+tests in a table at start-up. The helpers they share (bring-up,
+backpressure, random traffic, line reads and writes, the error log and
+occupancy registers) are in ``ia_test_util``, the request tally of the
+counter tests is in ``ia_count_model.h``, and ``ia_main.cpp`` holds only the
+entry point.
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
 (build, test and seed on each line). Tests listed in
@@ -811,6 +813,159 @@ stand for a block that misbehaves at its pins.
      - The copy check in host_rand_mix and host_rand_hot, and the directory
        check in host_set_all_bi
 
+Maintenance tests
+~~~~~~~~~~~~~~~~~
+
+The maintenance tests are in their own file of the test folder. They drive
+the MAINT registers over APB and poll MAINT_STATUS with back-to-back reads,
+so DONE is located to within two cycles. The register offsets and fields are
+taken from the Maintenance subsection of the specification.
+
+The model of an operation works from the start cycle, the last cycle before
+the setup phase of the starting write. When DONE is seen it reads memory by
+backdoor, line by line over the scope, and each byte must hold a value that a
+client read with its AR at the start cycle and its data at DONE could return
+under the golden memory. That accepts the last write ordered before the
+start and any write that overlaps the operation, and nothing older. The
+golden memory keeps its versions from the start cycle onwards until the
+check is done. For INVAL a byte may also hold what memory held at the start,
+or any value written to memory while the operation ran, because the block
+may drop dirty data. After CLEAN and CLEAN_INV in the host test, and after
+an operation on an idle block, memory must equal the last write.
+
+Sixty-four cycles after DONE, when the tag write buffer has drained, the tag
+backdoor and the host model are read for the lines that no burst or host
+request touched since the start (the test tracks the lines of every burst in
+flight). After CLEAN such a line is clean or absent and no agent holds it in
+E or M. After INVAL and CLEAN_INV it is absent from every slice and no agent
+holds it. After INVAL the golden memory of those lines is rebased to the
+memory contents by a write of the testbench, and reads after every
+operation are checked against the golden memory as usual.
+
+Traffic of the random maintenance tests goes to two regions, each with its
+own direct partition (5 and 6), so the partition scope is known line by
+line. Clients run at full rate, memory takes AR, AW and W 60% of the cycles.
+INVAL may drop writes ordered after its start, so before an INVAL the
+traffic leaves the region of the scope and the in-flight bursts there
+complete. Each test also fails if the scope held no dirty line at the start
+or if every line of it was touched during the operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - What it shows
+   * - maint_clean_range
+     - 70
+     - CLEAN over 600 to 1,200 lines of a 2,048-line region under random
+       traffic with memory backpressure. Memory, line states, read-back and
+       OCC against a recount
+   * - maint_inval_range
+     - 71
+     - INVAL over such a range, with the traffic moved to the other region
+   * - maint_clean_inv_range
+     - 72
+     - CLEAN_INV over such a range under random traffic
+   * - maint_clean_part, maint_inval_part, maint_clean_inv_part
+     - 73 to 75
+     - The same three operations by partition, with MAINT_LAST below
+       MAINT_FIRST to show that a partition operation ignores the range
+   * - maint_stash_flush
+     - 76
+     - CLEAN_INV of partition 7 while ports 0 and 1 stash into it and ports
+       4 to 7 read it
+   * - maint_host
+     - 77
+     - Four rounds of agent and client traffic over 256 lines, then CLEAN by
+       range, CLEAN_INV by the agents' partition, INVAL by range and CLEAN by
+       partition with the agents holding S, E and M copies. CLEAN must
+       downgrade owners and put their data in memory, and the other two must
+       leave no copy
+   * - maint_drain_aw
+     - 78
+     - DR8: a dirty line is evicted with its write-back held before AW and W,
+       then CLEAN_INV of that one line starts. DONE must wait until 2,000
+       cycles later, when memory takes the write, and memory must then hold
+       the data
+   * - maint_drain_b
+     - 79
+     - DR8 with the write-back held before B (the memory model commits the
+       data with B, 3,000 cycles after the last W beat)
+   * - maint_refuse
+     - 80
+     - BAD_OP, BAD_RANGE and BAD_PART (partitions 32 and 255), the order of
+       the checks, REASON kept after REFUSED is cleared, and nothing changed
+       in the cache or memory after the refusals. BUSY while a CLEAN waits for
+       memory, with an INVAL of everything refused and the CLEAN finishing on
+       its own scope. A refusal leaves DONE set
+   * - maint_status_irq
+     - 81
+     - Reset values, field masks and START reading 0. ``irq_o`` for DONE and
+       REFUSED with each enable alone, both and none, lowered by clearing the
+       bit or the enable. BUSY in the first read after the start
+   * - maint_idle_bound
+     - 82, and 87 on the full build
+     - On an idle block with 512 clean lines: CLEAN of the whole address
+       space, CLEAN_INV of a range not cached and INVAL of the lines'
+       partition, each within 2 x SetsPerSlice + 64 cycles. HIT and MISS of
+       every partition are unchanged by the walks, and OCC drops to zero
+   * - maint_saturated
+     - 83
+     - CLEAN of the whole address space while all eight ports read resident
+       lines at full rate. The bound used is 64 cycles a set over the idle
+       bound, 64 x SetsPerSlice + 2 x SetsPerSlice + 64 cycles
+   * - maint_reset_mid
+     - 84
+     - A reset while a CLEAN_INV by partition is held busy by memory. Every
+       MAINT register reads zero after it, ``irq_o`` is low, and a second
+       operation under traffic then completes with its checks
+   * - maint_reset_start
+     - 85
+     - A read of MAINT_STATUS, the range writes and a CLEAN_INV start queued
+       in the first cycle after reset, with a client read and write pushed in
+       the same cycle
+   * - maint_range_edges
+     - 86
+     - One-line ranges (a line and its dirty neighbours, line 0, the top line
+       of the decoded space, and a line named with address bits above
+       PaWidth set), then CLEAN_INV of the whole address space, after which
+       the tag arrays hold no line
+
+The saturated bound assumes that a slice needs one walker pass per set when
+nothing is written back. The specification states the 64-cycle slot
+guarantee but not the number of passes, so a failure of this test alone
+needs that number from the design before it is taken as a fault.
+
+Counters against the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eight tests rerun a random test and then compare the event counters with the
+requests it made: rand_rw_counters, rand_hot_counters, rand_bp_counters,
+stash_counters and the four host_rand tests with the suffix
+``_counters``, each on the seed of the plain test. The plain tests stay in
+the list as they were, so a counter fault does not hide their data checks.
+
+Every burst handed to a client is split into line accesses as the
+specification splits it, and each is tallied for the partition it names
+(direct, or its queue through QUEUE_PART read at the end). Every granted
+host request is tallied for AGENT_PART of its agent. Accesses to one line
+overlap in these tests, so the model does not decide hit or miss for each
+one. It checks what holds in any slice order:
+
+- HIT plus MISS of each partition equals its requests, exactly.
+- The misses of all partitions are at least the distinct lines accessed
+  since reset, because the cache starts empty.
+- With the quota registers at reset no partition is at its maximum or
+  protected, so STASH_WT_AT_MAX and QUOTA_OVERRIDE read zero, and
+  STASH_WT_NO_WAY is at most the partition's full-line stashes on ports 0
+  and 1.
+- OCC of each partition equals a recount of the tag arrays.
+
+part_counters keeps the exact per-access comparison on traffic that never
+overlaps on a line.
+
 Measured targets
 ----------------
 
@@ -1149,8 +1304,11 @@ Not yet tested
   own, and the host-agent partition map is left at its reset value.
 - The host checks were shown to fail only with the deliberate test bugs of
   the harness below, not with faults planted in the design.
-- Maintenance operations, and the DR8 drain rule that goes with them, wait
-  for the maintenance walker, which is not built.
+- The maintenance tests check lines touched during an operation only
+  through memory and later reads, not through their tag state, because the
+  block may handle such a line or leave it.
+- The counter tests check sums and bounds under overlapping traffic. The
+  split between hits and misses is exact only in part_counters.
 - The victim partition target has not produced a figure yet (see Measured
   targets).
 - Errors that meet traffic to the same set are not injected. Buffer errors
