@@ -818,8 +818,7 @@ Maintenance tests
 
 The maintenance tests are in their own file of the test folder. They drive
 the MAINT registers over APB and poll MAINT_STATUS with back-to-back reads,
-so DONE is located to within two cycles. The register offsets and fields are
-taken from the Maintenance subsection of the specification.
+so DONE is located to within two cycles.
 
 The model of an operation works from the start cycle, the last cycle before
 the setup phase of the starting write. When DONE is seen it reads memory by

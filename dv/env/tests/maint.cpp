@@ -19,32 +19,34 @@ namespace {
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
 // MAINTENANCE REGISTERS
-constexpr uint16_t kMaintCtrl = 0x0600;
-constexpr uint16_t kMaintFirstLo = 0x0604;
-constexpr uint16_t kMaintFirstHi = 0x0608;
-constexpr uint16_t kMaintLastLo = 0x060C;
-constexpr uint16_t kMaintLastHi = 0x0610;
-constexpr uint16_t kMaintStatus = 0x0614;
-constexpr uint16_t kMaintIrqEn = 0x0618;
+constexpr uint16_t kMaintCtrl = IA_LLC_MAINT_CTRL_OFFSET;
+constexpr uint16_t kMaintFirstLo = IA_LLC_MAINT_FIRST_LO_OFFSET;
+constexpr uint16_t kMaintFirstHi = IA_LLC_MAINT_FIRST_HI_OFFSET;
+constexpr uint16_t kMaintLastLo = IA_LLC_MAINT_LAST_LO_OFFSET;
+constexpr uint16_t kMaintLastHi = IA_LLC_MAINT_LAST_HI_OFFSET;
+constexpr uint16_t kMaintStatus = IA_LLC_MAINT_STATUS_OFFSET;
+constexpr uint16_t kMaintIrqEn = IA_LLC_MAINT_IRQ_EN_OFFSET;
 
-constexpr uint32_t kCtrlOpMask = 0x00000003u;
-constexpr uint32_t kCtrlByPart = 0x00000010u;
-constexpr uint32_t kCtrlPartShift = 8;
-constexpr uint32_t kCtrlPartMask = 0x0000FF00u;
-constexpr uint32_t kCtrlStart = 0x80000000u;
-constexpr uint32_t kAddrLoMask = 0xFFFFFFC0u;
-constexpr uint32_t kAddrHiMask = 0x000000FFu;
+constexpr uint32_t kCtrlOpMask = IA_LLC_MAINT_CTRL_OP_MASK;
+constexpr uint32_t kCtrlByPart = IA_LLC_MAINT_CTRL_BY_PART_MASK;
+constexpr uint32_t kCtrlPartShift = IA_LLC_MAINT_CTRL_PART_SHIFT;
+constexpr uint32_t kCtrlPartMask = IA_LLC_MAINT_CTRL_PART_MASK;
+constexpr uint32_t kCtrlStart = IA_LLC_MAINT_CTRL_START_MASK;
+constexpr uint32_t kAddrLoMask = IA_LLC_MAINT_FIRST_LO_ADDR_MASK;
+constexpr uint32_t kAddrHiMask = IA_LLC_MAINT_FIRST_HI_ADDR_MASK;
 
-constexpr uint32_t kStatusBusy = 0x1u;
-constexpr uint32_t kStatusDone = 0x2u;
-constexpr uint32_t kStatusRefused = 0x4u;
-constexpr uint32_t kStatusReasonShift = 4;
-constexpr uint32_t kStatusReasonMask = 0x70u;
-constexpr uint32_t kIrqDone = 0x2u;
-constexpr uint32_t kIrqRefused = 0x4u;
+constexpr uint32_t kStatusBusy = IA_LLC_MAINT_STATUS_BUSY_MASK;
+constexpr uint32_t kStatusDone = IA_LLC_MAINT_STATUS_DONE_MASK;
+constexpr uint32_t kStatusRefused = IA_LLC_MAINT_STATUS_REFUSED_MASK;
+constexpr uint32_t kStatusReasonShift = IA_LLC_MAINT_STATUS_REASON_SHIFT;
+constexpr uint32_t kStatusReasonMask = IA_LLC_MAINT_STATUS_REASON_MASK;
+constexpr uint32_t kIrqDone = IA_LLC_MAINT_IRQ_EN_DONE_MASK;
+constexpr uint32_t kIrqRefused = IA_LLC_MAINT_IRQ_EN_REFUSED_MASK;
 
-enum Op : int { kOpNone = 0, kOpClean = 1, kOpInval = 2, kOpCleanInv = 3 };
-enum Refusal : uint32_t { kRefBusy = 1, kRefBadOp = 2, kRefBadRange = 3, kRefBadPart = 4 };
+enum Op : int { kOpNone = 0, kOpClean = IA_LLC_MAINT_OP_CLEAN, kOpInval = IA_LLC_MAINT_OP_INVAL,
+                kOpCleanInv = IA_LLC_MAINT_OP_CLEAN_INV };
+enum Refusal : uint32_t { kRefBusy = IA_LLC_MAINT_REASON_BUSY, kRefBadOp = IA_LLC_MAINT_REASON_BAD_OP,
+                          kRefBadRange = IA_LLC_MAINT_REASON_BAD_RANGE, kRefBadPart = IA_LLC_MAINT_REASON_BAD_PART };
 
 const char* op_name(int op) {
   switch (op) {
