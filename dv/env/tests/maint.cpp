@@ -504,7 +504,7 @@ void run_op_under_load(Tb& tb, int op, bool by_part, const char* name) {
   check.before_start(lines);
   load.mark();
   uint64_t start = start_op(tb, op, scope);
-  DoneTime done = wait_done(tb, 200000, [&]() { load.step(); }, name);
+  DoneTime done = wait_done(tb, 40000, [&]() { load.step(); }, name);
   if (!done.seen) return;
   if (done.status & (kStatusBusy | kStatusRefused)) {
     Log::get().error("%s: MAINT_STATUS reads %08x with DONE", name, done.status);
@@ -561,7 +561,7 @@ void test_maint_stash_flush(Tb& tb) {
   check.before_start(lines);
   load.mark();
   uint64_t start = start_op(tb, kOpCleanInv, scope);
-  DoneTime done = wait_done(tb, 200000, [&]() { load.step(); }, name);
+  DoneTime done = wait_done(tb, 40000, [&]() { load.step(); }, name);
   if (!done.seen) return;
   check.check_memory(start, false);
   load.run(64);
@@ -703,7 +703,7 @@ void test_maint_host(Tb& tb) {
     check.before_start(in_scope);
     load.mark();
     uint64_t start = start_op(tb, round.op, scope);
-    DoneTime done = wait_done(tb, 100000, [&]() { load.step(); }, name);
+    DoneTime done = wait_done(tb, 40000, [&]() { load.step(); }, name);
     if (!done.seen) return;
     // every write to the scope closed before the start or through the operation's own back-invalidates
     check.check_memory(start, round.op != kOpInval);
@@ -1205,7 +1205,7 @@ void test_maint_reset_mid(Tb& tb) {
   check.before_start(lines);
   again.mark();
   uint64_t start = start_op(tb, kOpCleanInv, part);
-  DoneTime done = wait_done(tb, 100000, [&]() { again.step(); }, name);
+  DoneTime done = wait_done(tb, 40000, [&]() { again.step(); }, name);
   if (!done.seen) return;
   check.check_memory(start, false);
   again.run(64);
