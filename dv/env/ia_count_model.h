@@ -72,6 +72,8 @@ class CountTally {
       Log::get().error("%s: the event counters are not in the register header", name);
       return false;
     }
+    // every partition is reported, not only the first that differs
+    tb_.keep_going = true;
     std::array<uint64_t, kNumParts> requests{};
     std::array<uint64_t, kNumParts> stashes{};
     requests = direct_;

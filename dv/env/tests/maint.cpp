@@ -672,6 +672,14 @@ void test_maint_host(Tb& tb) {
     load.regions[0].on = false;
     load.settle(0, 50000);
     if (!host_settle(tb, 60000)) return;
+    // client writes back-invalidate most owners, so the owners left store to their copies now
+    for (uint64_t line : lines) {
+      for (int a = 0; a < kNumAgents; a++) {
+        if (tb.host.state(a, line) == HostState::kE && tb.rng.chance(0.7)) {
+          tb.host.store(a, (line << 6) + tb.rng.below(64), static_cast<uint8_t>(tb.rng.next()));
+        }
+      }
+    }
 
     int owned = 0, modified = 0, shared = 0;
     for (uint64_t line : lines) {
@@ -697,7 +705,7 @@ void test_maint_host(Tb& tb) {
     for (uint64_t line : in_scope) {
       for (int a = 0; a < kNumAgents; a++) held_in_scope += tb.host.state(a, line) == HostState::kM;
     }
-    if (held_in_scope > 0) tb.cover.hit("maint.host_modified");
+    if (held_in_scope == 0) Log::get().error("%s: no agent holds a line of the scope in M", name);
 
     MaintCheck check(tb, round.op, name);
     check.before_start(in_scope);
@@ -708,7 +716,7 @@ void test_maint_host(Tb& tb) {
     // every write to the scope closed before the start or through the operation's own back-invalidates
     check.check_memory(start, round.op != kOpInval);
     load.run(64);
-    check.check_tags(nullptr);
+    if (check.check_tags(nullptr) == 0 && held_in_scope > 0) tb.cover.hit("maint.host_modified");
     std::printf("%s: %s%s over %zu lines, agents held %d E, %d M and %d S copies of the region, %d M in the scope, "
                 "%d dirty lines in the cache, done within %llu cycles\n",
                 name, op_name(round.op), round.by_part ? " by partition" : "", in_scope.size(), owned, modified, shared,
