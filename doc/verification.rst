@@ -905,7 +905,7 @@ or if every line of it was touched during the operation.
        REFUSED with each enable alone, both and none, lowered by clearing the
        bit or the enable. BUSY in the first read after the start
    * - maint_idle_bound
-     - 82, and 87 on the full build
+     - 82
      - On an idle block with 512 clean lines: CLEAN of the whole address
        space, CLEAN_INV of a range not cached and INVAL of the lines'
        partition, each within 2 x SetsPerSlice + 64 cycles. HIT and MISS of
@@ -931,6 +931,15 @@ or if every line of it was touched during the operation.
        of the decoded space, and a line named with address bits above
        PaWidth set), then CLEAN_INV of the whole address space, after which
        the tag arrays hold no line
+
+We applied three deliberate test bugs to a copy of the test file, outside
+the tree and not scripted, to see that the checks can fail against the
+merged design. Expecting CLEAN_INV after a CLEAN fails on resident clean
+lines. Reading memory 1,000 cycles after the start in maint_drain_aw and
+maint_drain_b, before the held write-back lands, fails on the evicted line.
+Expecting CLEAN_INV memory after an INVAL passes, because this block writes
+dirty data back on INVAL, so the INVAL allowance for dropped data has not
+met a block that drops it.
 
 The saturated bound assumes that a slice needs one walker pass per set when
 nothing is written back. The specification states the 64-cycle slot
@@ -1290,6 +1299,20 @@ failing as known issues.
   no credit for the first beats it stored. The cause has not been probed.
   host_hdat_interleave, with eight such messages, passes.
 
+- The eight counter tests (rand_rw_counters, rand_hot_counters,
+  rand_bp_counters, stash_counters and host_rand_mix_counters to
+  host_rand_evict_counters, on the seeds of the plain tests): HIT plus MISS
+  of each partition differs from its requests, in both directions. Summed
+  over the partitions, rand_rw counts 41,381 for 41,442 requests, stash
+  31,340 for 31,482, and rand_hot 30,068 for 29,970. In
+  host_rand_evict, partition 0, which holds every host request, counts
+  2,953 for 2,236. MISS summed over the partitions equals the distinct
+  lines in every test without evictions, so the hits are off. The
+  shortfall fits the pending-fill case of part_counters. The excess comes
+  with heavy same-line contention and with host requests that wait for a
+  way, which suggests a replayed request counted again. Neither cause has
+  been probed.
+
 Not yet tested
 --------------
 
@@ -1308,6 +1331,8 @@ Not yet tested
   block may handle such a line or leave it.
 - The counter tests check sums and bounds under overlapping traffic. The
   split between hits and misses is exact only in part_counters.
+- The maintenance tests run on the reduced build only. The idle bound was
+  not measured on the full build.
 - The victim partition target has not produced a figure yet (see Measured
   targets).
 - Errors that meet traffic to the same set are not injected. Buffer errors
