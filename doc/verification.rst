@@ -829,8 +829,9 @@ start and any write that overlaps the operation, and nothing older. The
 golden memory keeps its versions from the start cycle onwards until the
 check is done. For INVAL a byte may also hold what memory held at the start,
 or any value written to memory while the operation ran, because the block
-may drop dirty data. After CLEAN and CLEAN_INV in the host test, and after
-an operation on an idle block, memory must equal the last write.
+may drop dirty data. Where no traffic runs during the operation (the host
+test, the one-line and whole-space ranges and the drain tests), memory must
+equal the last write after CLEAN and CLEAN_INV.
 
 Sixty-four cycles after DONE, when the tag write buffer has drained, the tag
 backdoor and the host model are read for the lines that no burst or host
@@ -879,9 +880,10 @@ or if every line of it was touched during the operation.
      - 77
      - Four rounds of agent and client traffic over 256 lines, then CLEAN by
        range, CLEAN_INV by the agents' partition, INVAL by range and CLEAN by
-       partition with the agents holding S, E and M copies. CLEAN must
-       downgrade owners and put their data in memory, and the other two must
-       leave no copy
+       partition. Before each operation the agents stop and the owners left
+       store to their copies, and the test fails if no line of the scope is
+       held in M. CLEAN must downgrade owners and put their data in memory,
+       and the other two must leave no copy
    * - maint_drain_aw
      - 78
      - DR8: a dirty line is evicted with its write-back held before AW and W,
