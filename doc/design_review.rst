@@ -153,7 +153,8 @@ passes except ``stash_rate_loaded`` (DR5).
        is evicted while write responses are held back, a clean of partition 5
        starts, and done must not come until the responses are released and
        the line is in memory. The walker's assertion ``DoneAfterDrain`` checks
-       the rule in every run.
+       the rule in every run. Top-level tests ``maint_drain_aw`` (write-back
+       held before AW and W) and ``maint_drain_b`` (held before B).
    * - DR9
      - high
      - Every unlocked way of a set belongs to a partition at or below its
