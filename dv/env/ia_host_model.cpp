@@ -77,6 +77,20 @@ std::vector<uint64_t> HostModel::held_lines(int agent) const {
   return lines;
 }
 
+void HostModel::held_pairs(std::vector<std::pair<int, uint64_t>>* out) const {
+  out->clear();
+  for (int a = 0; a < kNumAgents; a++) {
+    for (const auto& kv : agents_[a]) {
+      if (kv.second.state != HostState::kI) out->push_back({a, kv.first});
+    }
+  }
+}
+
+bool HostModel::bi_outstanding(int agent, uint64_t line) const {
+  const Line* l = find(agent, line);
+  return l && l->pin_bi;
+}
+
 uint64_t HostModel::oldest_pending(uint64_t now) const {
   uint64_t oldest = now;
   for (const auto& a : agents_) {
@@ -235,6 +249,20 @@ bool HostModel::store_line(int agent, uint64_t line) {
   return true;
 }
 
+bool HostModel::poison_half(int agent, uint64_t line, int half) {
+  HostState s = state(agent, line);
+  if (busy(agent, line) || (s != HostState::kE && s != HostState::kM)) return false;
+  Line& l = entry(agent, line);
+  if (!l.write_open) {
+    l.wid = golden_.open_write(-2 - agent, 0, cycle_);
+    l.write_open = true;
+  }
+  l.poison[half] = true;
+  l.state = HostState::kM;
+  cover_.hit("host.agent_poison");
+  return true;
+}
+
 void HostModel::send_raw_request(int agent, int op, uint64_t line) {
   hreq_q_.push_back({{agent, op, line}, {}, false});
 }
@@ -281,13 +309,14 @@ std::vector<HostData> HostModel::beats_of(int agent, uint64_t line, const Line& 
 }
 
 // The block takes the dirty data in the slice order no earlier than the agent gives it up.
+// A half the agent rewrote whole and then found corrupt is poisoned, so the poison goes on after the write closes.
 void HostModel::close_write(Line& l, uint64_t line) {
-  for (int h = 0; h < 2; h++) {
-    if (l.poison[h]) golden_.poison_half(line << 6, h, true, cycle_);
-  }
   if (l.write_open) {
     golden_.close_write(l.wid, cycle_);
     l.write_open = false;
+  }
+  for (int h = 0; h < 2; h++) {
+    if (l.poison[h]) golden_.poison_half(line << 6, h, true, cycle_);
   }
 }
 
@@ -340,6 +369,7 @@ void HostModel::finish_go(int agent, uint64_t line, uint64_t cycle) {
   if (!l.req || !l.go_seen || l.beats != 3) return;
   bool exclusive = (l.go_op == kGoE);
   if (l.write_open) close_write(l, line);
+  check_entry(agent, line, exclusive);
   l.state = exclusive ? HostState::kE : HostState::kS;
   l.data = l.incoming;
   l.poison[0] = l.incoming_poison[0];
@@ -350,6 +380,37 @@ void HostModel::finish_go(int agent, uint64_t line, uint64_t cycle) {
   hrsp_q_.push_back({{agent, kGoAck, line}, {}, true});
   requests_done++;
   cover_.hit(exclusive ? "host.go_e" : "host.go_s");
+}
+
+// SINGLE WRITER
+// The block sends a GO only after every answer it waits for, and each answer leaves its agent after the
+// back-invalidate was delivered, so the other agents' copies are already gone when the GO reaches the pins.
+void HostModel::check_grant(int agent, int op, uint64_t line) {
+  for (int a = 0; a < kNumAgents; a++) {
+    if (a == agent) continue;
+    const Line* other = find(a, line);
+    if (!other) continue;
+    if (other->pin_ack || (other->pin_req && other->pin_go)) {
+      Log::get().error("host: %s to agent %d for line %09llx while the grant to agent %d awaits its GOAck",
+                       kDrspNames[op & 3], agent, ull(line), a);
+    }
+    bool writer = other->state == HostState::kE || other->state == HostState::kM;
+    if ((op == kGoE && other->state != HostState::kI) || writer) {
+      Log::get().error("host: %s to agent %d for line %09llx while agent %d holds it in %s", kDrspNames[op & 3], agent,
+                       ull(line), a, writer ? (other->state == HostState::kE ? "E" : "M") : "S");
+    }
+  }
+}
+
+void HostModel::check_entry(int agent, uint64_t line, bool exclusive) {
+  for (int a = 0; a < kNumAgents; a++) {
+    if (a == agent) continue;
+    HostState s = state(a, line);
+    if ((exclusive && s != HostState::kI) || s == HostState::kE || s == HostState::kM) {
+      Log::get().error("host: agent %d takes line %09llx in %s while agent %d holds it in %s", agent, ull(line),
+                       exclusive ? "E" : "S", a, s == HostState::kS ? "S" : s == HostState::kE ? "E" : "M");
+    }
+  }
 }
 
 // LINK
@@ -389,6 +450,7 @@ void HostModel::pin_checks(const HostPinsIn& in, uint64_t cycle) {
         Log::get().error("host: %s to agent %d answers %s of line %09llx", name, in.drsp.agent,
                          l.req_op == kRdOwn ? "RdOwn" : "RdShared", ull(in.drsp.line));
       }
+      check_grant(in.drsp.agent, in.drsp.op, in.drsp.line);
       l.pin_go = true;
       l.pin_go_cycle = cycle;
     } else {

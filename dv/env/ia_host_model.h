@@ -97,6 +97,8 @@ class HostModel {
   // an agent holding E or M stores to its copy
   bool store(int agent, uint64_t addr, uint8_t value);
   bool store_line(int agent, uint64_t line);
+  // An agent holding E or M finds one half of its copy corrupt, so the data it gives up carries poison there.
+  bool poison_half(int agent, uint64_t line, int half);
 
   // MESSAGES OUTSIDE THE AGENT RULES
   void send_raw_request(int agent, int op, uint64_t line);
@@ -115,9 +117,17 @@ class HostModel {
   uint64_t link_up_cycle() const { return link_up_cycle_; }
   uint64_t block_rise_cycle() const { return block_rise_cycle_; }
   bool idle() const;
+  // requests waiting in the link for an HREQ credit
+  size_t requests_waiting() const { return hreq_q_.size(); }
   // every credit of both directions is back with its owner
   bool credits_full() const;
   std::vector<uint64_t> held_lines(int agent) const;
+  // every agent and line in S, E or M
+  void held_pairs(std::vector<std::pair<int, uint64_t>>* out) const;
+  // a back-invalidate of the line reached the agent's pins and its answer has not been sent
+  bool bi_outstanding(int agent, uint64_t line) const;
+  // DBI credits that the block holds and has not used
+  int dbi_credits_at_block() const { return given_[0]; }
   uint64_t last_activity() const { return last_activity_; }
   uint64_t oldest_pending(uint64_t now) const;
   void check_single_writer() const;
@@ -189,6 +199,8 @@ class HostModel {
   Line& entry(int agent, uint64_t line) { return agents_[agent][line]; }
   const Line* find(int agent, uint64_t line) const;
   void pin_checks(const HostPinsIn& in, uint64_t cycle);
+  void check_grant(int agent, int op, uint64_t line);
+  void check_entry(int agent, uint64_t line, bool exclusive);
   void check_data(const HostData& d, const Line& l, uint64_t cycle);
   void deliver(const Inbound& item, uint64_t cycle);
   void answer_snoop(int agent, const HostMsg& snoop, uint64_t cycle);

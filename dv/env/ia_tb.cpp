@@ -270,6 +270,8 @@ void Tb::step() {
     golden.prune(horizon);
   }
 
+  if (cycle_hook && !in_reset) cycle_hook(*this);
+
   if (ctx_->errorCount() > 0) {
     Log::get().error("RTL assertion or $error (%d)", static_cast<int>(ctx_->errorCount()));
     stop = true;

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <array>
+#include <functional>
 #include <memory>
 #include <string>
 
@@ -81,6 +82,8 @@ class Tb {
   int64_t link_offset = 0;
   uint64_t first_ready = 0;
   bool ready_seen = false;
+  // called after every clock edge outside reset, for checks that run while traffic runs
+  std::function<void(Tb&)> cycle_hook;
 
  private:
   bool backdoor_scope();
