@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "host_checks.h"
 #include "ia_llc_regs.h"
 #include "ia_test_util.h"
 
@@ -53,7 +54,10 @@ bool wait_link(Tb& tb, uint64_t limit = kLinkLimit) {
   return true;
 }
 
-bool host_up(Tb& tb) { return bring_up(tb) && wait_link(tb); }
+bool host_up(Tb& tb) {
+  attach_host_checks(tb);
+  return bring_up(tb) && wait_link(tb);
+}
 
 // Runs until the clients and the host agents have nothing outstanding.
 bool host_drain(Tb& tb, uint64_t limit = kHostDrain) {
@@ -247,6 +251,10 @@ void host_stats(Tb& tb, const char* name) {
   std::printf("%s: %llu host requests, %llu writebacks, %llu back-invalidates answered\n", name,
               ull(tb.host.requests_done), ull(tb.host.writebacks_done), ull(tb.host.snoops_answered));
   if (tb.host.requests_done == 0) Log::get().error("%s: no host request completed", name);
+  const HostCheckStats& checks = host_check_stats();
+  std::printf("%s: %llu held lines checked while traffic ran, %llu found missing with a back-invalidate outstanding, "
+              "%llu found wrong for a while\n",
+              name, ull(checks.lines_checked), ull(checks.missing_bi), ull(checks.missing_seen));
 }
 
 void random_link(Tb& tb, bool tight) {
@@ -999,6 +1007,7 @@ void test_host_dr7(Tb& tb) {
     return;
   }
   tb.steps(100);
+  host_checks_forget(line);
   tb.tag_flip(slice, set, way, 22);
   tb.tag_flip(slice, set, way, 30);
   // a hit in the set finds the damaged entry
@@ -1071,6 +1080,264 @@ void test_host_hdat_interleave(Tb& tb) { run_hdat_interleave(tb, 8); }
 
 void test_host_hdat_sixteen(Tb& tb) { run_hdat_interleave(tb, 0); }
 
+// POISON FROM THE AGENTS
+// An agent in M finds one half of its copy corrupt and gives the line up with poison on that half, by DirtyEvict,
+// by RspIFwdM to a client write, and by a forwarding answer to a client read or another agent's RdShared. The line
+// must be stored poisoned: client reads get SLVERR on that half only, and GO data to another agent carries the
+// poison bit. A full write of the half clears it.
+uint64_t poisoned_beats(Tb& tb, int port, uint64_t line) {
+  uint64_t before = slverr_beats(tb);
+  read_line(tb, port, line);
+  return slverr_beats(tb) - before;
+}
+
+AxiBurst half_write(Tb& tb, uint64_t line, int half, int id) {
+  AxiBurst b;
+  b.write = true;
+  b.id = id;
+  b.addr = (line << 6) + 32 * static_cast<uint64_t>(half) + 8 * tb.rng.below(4);
+  b.len = 0;
+  b.size = 3;
+  tb.traffic.fill_write(b, 0.0);
+  return b;
+}
+
+bool hold_poisoned(Tb& tb, int agent, uint64_t line, int half) {
+  bool ok = tb.host.read_own(agent, line);
+  host_drain(tb);
+  ok = ok && tb.host.store_line(agent, line) && tb.host.poison_half(agent, line, half);
+  if (!ok || tb.host.state(agent, line) != HostState::kM) {
+    Log::get().error("host_poison: agent %d could not take line %09llx to M (state %s)", agent, ull(line),
+                     state_name(tb.host.state(agent, line)));
+    return false;
+  }
+  return true;
+}
+
+void expect_beats(const char* what, uint64_t line, uint64_t got, uint64_t want) {
+  if (got != want) {
+    Log::get().error("host_poison: %s of line %09llx: %llu SLVERR beats on a line read, expected %llu", what, ull(line),
+                     ull(got), ull(want));
+  }
+}
+
+void test_host_poison(Tb& tb) {
+  if (!host_up(tb)) return;
+  clear_error_log(tb);
+  const uint64_t base = 0x3800000 >> 6;
+  uint64_t go_poisoned = tb.cover.count("host.go_poisoned");
+  uint64_t go_expected = 0;
+  for (int k = 0; k < 16 && !tb.stop; k++) {
+    uint64_t line = base + static_cast<uint64_t>(k) * 29;
+    int agent = k % kNumAgents;
+    int other = (agent + 3) % kNumAgents;
+    int half = (k >> 1) & 1;
+    int port = k % kNumPorts;
+    if (!hold_poisoned(tb, agent, line, half)) return;
+    switch (k % 4) {
+      case 0:
+        // DirtyEvict with one poisoned beat
+        tb.host.evict(agent, line);
+        host_drain(tb);
+        expect_beats("after a DirtyEvict", line, poisoned_beats(tb, port, line), 1);
+        break;
+      case 1:
+        // a client write to the other half takes RspIFwdM with the poisoned beat and merges into the clean half
+        tb.client[port]->push(half_write(tb, line, 1 - half, 4));
+        tb.drain(20000);
+        host_drain(tb);
+        if (tb.host.state(agent, line) != HostState::kI) Log::get().error("host_poison: agent %d kept its copy", agent);
+        expect_beats("after RspIFwdM to a client write", line, poisoned_beats(tb, port, line), 1);
+        break;
+      case 2:
+        // a client read downgrades the owner, whose forwarding answer carries the poison
+        expect_beats("read through a forwarding answer", line, poisoned_beats(tb, port, line), 1);
+        host_drain(tb);
+        break;
+      default:
+        // another agent's RdShared forwards the poisoned line, and its GO data must carry the poison
+        tb.host.read_shared(other, line);
+        host_drain(tb);
+        go_expected++;
+        if (tb.host.state(other, line) != HostState::kS) {
+          Log::get().error("host_poison: agent %d did not get line %09llx in S", other, ull(line));
+        }
+        expect_beats("after a forward to another agent", line, poisoned_beats(tb, port, line), 1);
+        break;
+    }
+    // every poisoned line also goes to an agent that reads it afresh
+    int reader = (agent + 5) % kNumAgents;
+    if (tb.host.state(reader, line) == HostState::kI && !tb.host.busy(reader, line)) {
+      tb.host.read_shared(reader, line);
+      host_drain(tb);
+      go_expected++;
+    }
+    // a full write of the poisoned half clears it
+    AxiBurst full = tb.traffic.full_line(true, line, 5);
+    tb.client[(port + 1) % kNumPorts]->push(full);
+    tb.drain(20000);
+    host_drain(tb);
+    expect_beats("after a full write", line, poisoned_beats(tb, port, line), 0);
+  }
+  uint64_t seen = tb.cover.count("host.go_poisoned") - go_poisoned;
+  std::printf("host_poison: %llu poisoned GO data beats seen, %llu grants of poisoned lines\n", ull(seen),
+              ull(go_expected));
+  if (seen != go_expected) {
+    Log::get().error("host_poison: %llu poisoned GO data beats for %llu grants of a line with one poisoned half",
+                     ull(seen), ull(go_expected));
+  }
+  check_host_quiet(tb, "host_poison");
+  expect_host_errors(tb, "host_poison", 0, 0);
+}
+
+// HOST-AGENT PARTITION MAP
+// Agents 2g and 2g+1 are mapped to partition kAgentParts[g] and work on lines of their own, while the clients
+// use partitions 1 to 8 directly on a region that overflows the cache. Every resident line of a group must carry
+// the group's partition, and no other line may carry it. The first group is held to a maximum below its line
+// count, and its lines share a few sets, so at its maximum it replaces its own lines there.
+constexpr int kAgentGroups = 4;
+constexpr uint32_t kAgentParts[kAgentGroups] = {21, 13, 30, 9};
+constexpr uint64_t kGroupBase = 0x6000000 >> 6;
+constexpr uint64_t kGroupSpan = 0x10000;
+constexpr uint32_t kHostMax = 64;
+constexpr uint32_t kGuardBand = 7;
+
+using GroupMap = std::map<uint64_t, int>;
+
+void check_partitions_in_tags(Tb& tb, const GroupMap& groups, const char* when) {
+  int bits = tb.build.set_bits();
+  std::array<uint32_t, kAgentGroups> found{};
+  int reported = 0;
+  for (int slice = 0; slice < kNumSlices && !tb.stop; slice++) {
+    for (int set = 0; set < tb.build.sets_per_slice; set++) {
+      auto row = tb.tag_row(slice, static_cast<uint64_t>(set));
+      for (int w = 0; w < kNumWays; w++) {
+        if (!entry_counts(row[w])) continue;
+        uint64_t line = la_of(entry_tag(row[w]), static_cast<uint64_t>(set), slice, bits);
+        auto found_group = groups.find(line);
+        int group = found_group == groups.end() ? -1 : found_group->second;
+        uint32_t part = static_cast<uint32_t>(entry_part(row[w]));
+        bool ok = group >= 0 ? part == kAgentParts[group] : (part >= 1 && part <= 8);
+        if (group >= 0) found[group]++;
+        if (!ok && reported++ < 8) {
+          Log::get().error("%s: line %09llx (slice %d set %d way %d) is in partition %u, expected %s", when, ull(line),
+                           slice, set, w, part, group >= 0 ? "its agents' mapped partition" : "a client partition 1 to 8");
+        }
+      }
+    }
+  }
+  std::printf("%s: host lines resident per group %u %u %u %u\n", when, found[0], found[1], found[2], found[3]);
+  for (int g = 0; g < kAgentGroups; g++) {
+    if (found[g] == 0) Log::get().error("%s: no line of group %d is resident", when, g);
+  }
+}
+
+void test_host_part_map(Tb& tb) {
+  random_link(tb, false);
+  if (!host_up(tb)) return;
+  for (int a = 0; a < kNumAgents; a++) tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(a)), kAgentParts[a / 2]);
+  for (int a = 0; a < kNumAgents; a++) {
+    uint32_t value = tb.apb_read(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(a))) & IA_LLC_AGENT_PART_MASK;
+    if (value != kAgentParts[a / 2]) Log::get().error("AGENT_PART[%d] reads %u, written %u", a, value, kAgentParts[a / 2]);
+  }
+  tb.apb_write(static_cast<uint16_t>(IA_LLC_QUOTA_MAX_OFFSET(kAgentParts[0])), kHostMax);
+  set_backpressure(tb, 1.0, 0.8);
+
+  const int lines_per_group = 96;
+  const int crowded_sets = 8;
+  std::array<std::vector<uint64_t>, kAgentGroups> lines;
+  GroupMap groups;
+  for (int set = 0; set < crowded_sets; set++) {
+    auto l = set_lines(tb, set % kNumSlices, 40 + 16 * static_cast<uint64_t>(set), lines_per_group / crowded_sets,
+                       0x7000 + 0x40 * static_cast<uint64_t>(set));
+    lines[0].insert(lines[0].end(), l.begin(), l.end());
+  }
+  for (int g = 1; g < kAgentGroups; g++) {
+    for (int k = 0; k < lines_per_group; k++) {
+      lines[g].push_back(kGroupBase + static_cast<uint64_t>(g) * kGroupSpan + static_cast<uint64_t>(k) * 5);
+    }
+  }
+  for (int g = 0; g < kAgentGroups; g++) {
+    for (uint64_t line : lines[g]) groups[line] = g;
+  }
+  TrafficCfg cfg;
+  cfg.region_lines = 24000;
+  cfg.p_full_line = 0.6;
+  cfg.p_far = 0.0;
+  auto client_burst = [&](int port) {
+    AxiBurst b = tb.traffic.make(port, tb.rng.chance(cfg.p_write), cfg);
+    b.user = (b.user & (1 << kUserStashBit)) | (1 << kUserDirectBit) | static_cast<int>(1 + tb.rng.below(8));
+    return b;
+  };
+
+  uint32_t highest = 0;
+  for (int round = 0; round < 2 && !tb.stop; round++) {
+    // host and client traffic, then clients alone until every host request is answered
+    uint64_t start = tb.cycle;
+    uint64_t next_sample = tb.cycle + 256;
+    bool host_phase = true;
+    while (!tb.stop) {
+      for (int p = 0; p < kNumPorts; p++) {
+        if (tb.client[p]->pending() < 4) tb.client[p]->push(client_burst(p));
+      }
+      if (host_phase) {
+        for (int a = 0; a < kNumAgents; a++) {
+          if (!tb.rng.chance(0.05)) continue;
+          const auto& group = lines[a / 2];
+          uint64_t line = group[tb.rng.below(group.size())];
+          if (!tb.host.busy(a, line)) host_action(tb, a, line);
+        }
+        host_phase = tb.cycle - start < 3000;
+      } else if (tb.host.idle()) {
+        break;
+      }
+      tb.step();
+      if (tb.cycle >= next_sample) {
+        uint32_t occ = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(kAgentParts[0]))) & IA_LLC_OCC_MASK;
+        highest = std::max(highest, occ);
+        if (occ > kHostMax + kGuardBand) {
+          Log::get().error("host_part_map: OCC[%u] reads %u, above its maximum of %u plus the guard band", kAgentParts[0],
+                           occ, kHostMax);
+        }
+        next_sample = tb.cycle + 256;
+      }
+      if (tb.cycle - start > 200000) {
+        Log::get().error("host_part_map: host requests still outstanding %llu cycles into round %d", ull(tb.cycle - start),
+                         round);
+        tb.stop = true;
+      }
+    }
+    std::printf("host_part_map: round %d took %llu cycles until every host request was answered\n", round,
+                ull(tb.cycle - start));
+    tb.drain(40000);
+    host_drain(tb);
+    check_host_quiet(tb, "host_part_map");
+    check_partitions_in_tags(tb, groups, "host_part_map");
+  }
+  std::printf("host_part_map: OCC[%u] peaked at %u against a maximum of %u\n", kAgentParts[0], highest, kHostMax);
+  if (highest < kHostMax) {
+    Log::get().error("host_part_map: invalid load, partition %u never reached its maximum of %u (peak %u)",
+                     kAgentParts[0], kHostMax, highest);
+  }
+  expect_host_errors(tb, "host_part_map", 0, 0);
+  host_stats(tb, "host_part_map");
+}
+
+// FULL BUILD
+// One round of host_rand_mix, short enough for the full build.
+void test_host_rand_full(Tb& tb) {
+  TrafficCfg cfg;
+  cfg.region_lines = 1024;
+  HostMix mix;
+  mix.lines = region_lines(cfg, 256, 4);
+  random_link(tb, false);
+  if (!host_up(tb)) return;
+  run_host_mix(tb, cfg, 120, mix, 200000);
+  check_host_quiet(tb, "host_rand_full");
+  expect_host_errors(tb, "host_rand_full", 0, 0);
+  host_stats(tb, "host_rand_full");
+}
+
 const TestTable kTests = {
     {"host_rand_mix", test_host_rand_mix},
     {"host_rand_bp", test_host_rand_bp},
@@ -1093,6 +1360,9 @@ const TestTable kTests = {
     {"host_dr7", test_host_dr7},
     {"host_hdat_interleave", test_host_hdat_interleave},
     {"host_hdat_sixteen", test_host_hdat_sixteen},
+    {"host_poison", test_host_poison},
+    {"host_part_map", test_host_part_map},
+    {"host_rand_full", test_host_rand_full},
 };
 
 }  // namespace
