@@ -109,7 +109,11 @@ becomes the new golden image.
 
 Host agents take part in the same slice order. An agent's stores form one
 write that opens at its first store and closes when the agent gives the
-data up (a DirtyEvict or a forwarding answer is queued). GO data is a read
+data up (a DirtyEvict or a forwarding answer is queued). An agent in E or M
+can also mark a half of its copy corrupt. The beat of that half then goes
+out with its poison bit, and the half is poisoned in the golden memory when
+the write closes, so client reads of it must answer SLVERR and GO data must
+carry the poison. GO data is a read
 whose window runs from the request's HREQ cycle to the beat, and each half
 carries its poison bit under the client rules. The golden memory also keeps,
 for each line, the agents that hold it and since when, and checks the single
@@ -199,14 +203,76 @@ Continuous checks
 - No back-invalidate arrives while the agent's answer to an earlier one for
   the line is unsent, or while a grant of the line is on its way (GO or
   data received, GOAck not yet sent).
-- Every 64 cycles of random host traffic, no line has two agents in E or M
-  or one in E or M beside one in S, and the copy of every line held in S or
-  E still equals the last write in the slice order.
+- Every 64 cycles of random host traffic, the copy of every line held in S
+  or E still equals the last write in the slice order.
+- The host invariants below are checked in every cycle of every host test.
 - A host request or writeback without its answer for 20,000 cycles ends the
   test.
 - A cycle watchdog ends every test, and a stall watchdog fails a test when no
   R or B handshake happens for 20,000 cycles with transactions outstanding.
 - RTL assertions are compiled in, and any failure ends the test.
+
+Host invariants
+~~~~~~~~~~~~~~~
+
+The requirements name four correctness invariants for the host side. The
+first three are checked while traffic runs, the last at quiet points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Invariant
+     - When
+     - How
+   * - One writer or many readers, across agents and clients
+     - Every cycle
+     - At each GO on the DRSP pins, no other agent may hold the line in E or
+       M, no other agent may hold it at all for GO_E, and no grant of the
+       line to another agent may still await its GOAck. When an agent takes
+       the line on delivery of its GO and data, the same holds for the
+       copies of the others. The golden memory fails a client write whose B
+       arrives while an agent has held the line since before the write was
+       presented, and a client read served while an agent held the line in
+       E or M since before its AR
+   * - Every host-held line resident or back-invalidated
+     - Every cycle, each held line at least once in 256 cycles
+     - Each line an agent holds must be resident (clean or dirty) with the
+       agent's sharer bit, and with the owner flag and no other sharer when
+       it is held in E or M. Otherwise a back-invalidate of the line must be
+       outstanding to that agent at the pins, which covers a victim waiting
+       for its answers. A line found wrong is looked at again every 8 cycles
+       and fails once it has stayed wrong for 1,000 cycles in which the
+       block held a DBI credit
+   * - Each read returns the last write
+     - Every R and DDAT beat
+     - The golden memory judges client reads and GO data alike. An agent's
+       stores are one write in it, which closes when the agent gives the
+       data up, and poison from an agent marks the half when that write
+       closes. Held S and E copies are compared with the last write every 64
+       cycles of random traffic
+   * - Occupancy equals a recount of the tags
+     - Each quiet point and the end of each host test
+     - OCC of all 32 partitions against a walk of the tag arrays, after the
+       block has been idle for 400 cycles
+
+The tag arrays are read through the backdoor, and tag writes wait in a
+write buffer for a few cycles, so the backdoor view trails the design. A
+victim's back-invalidates also wait for DBI credits, which the link may hold
+back. A held line can therefore look wrong for a while in a correct design,
+and the inclusion check fails only a line that stays wrong. The settle time
+counts only cycles in which the block held a DBI credit, so a test that
+holds the link back cannot trip it. The single-writer checks need no
+settling, because every dependency passes through the pins in order: the
+block sends a GO only after the answers it waited for, and an agent answers
+a back-invalidate only after it has been delivered. Occupancy needs an idle
+block, since a counter and its tag entry change in different cycles and the
+register reads take cycles of their own.
+
+The inclusion check accepts a victim while its back-invalidates are
+outstanding, but it cannot see the victim's data in the block. A victim
+that lost its data is caught only when the line is read again. A line whose
+tag entry a test destroys on purpose (host_dr7) is taken off the check.
 
 Every test starts from a random initial state. Verilator builds with
 ``--x-initial unique`` and runs with ``+verilator+rand+reset+2``, and the
@@ -446,6 +512,19 @@ simulator, and Verilator serves the coverage run.
        read latencies, and the run is invalid unless a read waited on the AR
        channel in 95% of the cycles. Prints the reads per cycle the slice
        accepted
+   * - scrub_full_slots
+     - reduced
+     - 65
+     - One slice with every requester of its pipeline loaded: all eight
+       ports keep 96 single-line hit reads and 12 full-line hit writes
+       queued, and the eight agents keep RdShared requests for 96 resident
+       lines of the slice waiting for HREQ credits (each drops its S copy
+       silently and asks again). Thirty-two single-bit tag flips in that
+       slice must be corrected within SetsPerSlice x (SCRUB_INTERVAL + 64)
+       cycles of the CTRL write, at interval 4, and ErrTagCorr must count
+       32. The run is invalid unless a host request and a client read both
+       waited in 95% of the cycles. Prints the reads, writes and host
+       requests completed per cycle
    * - rand_mix
      - full, reduced
      - 29, 30
@@ -665,13 +744,11 @@ Host coherence tests
 ~~~~~~~~~~~~~~~~~~~~
 
 The host tests are in their own file of the test folder and run with all
-eight agents. At each quiet point (clients and agents idle, every credit
-back) they check the directory through the tag RAM backdoor. Every line an
-agent holds must be resident (clean or dirty, not pending) with the agent's
-sharer bit, an agent in E or M must be the only sharer and the owner, and
-no entry may record as owner an agent that holds the line in S. The
-occupancy counters are compared with a recount of the tag arrays, and
-ErrHostProto and ErrOrphanWb must read zero unless the test provokes them.
+eight agents and the host invariant checks above. At each quiet point
+(clients and agents idle, every credit back) they also walk the tag arrays:
+no entry may record as owner an agent that holds the line in S, and the
+occupancy counters must equal a recount. ErrHostProto and ErrOrphanWb must
+read zero unless the test provokes them.
 
 The four case files of the protocol models are run by a small interpreter
 of their statements. The arbiter cycle that a statement names is not
@@ -780,6 +857,31 @@ time, and then clears the error-set table and the error log.
    * - host_hdat_sixteen
      - 62
      - The same with sixteen open messages, within the HDAT credits
+   * - host_poison
+     - 63 (reduced), 67 (full)
+     - Sixteen lines taken to M by an agent that then poisons one half and
+       gives the line up by DirtyEvict, by RspIFwdM to a client write of the
+       other half, by a forwarding answer to a client read, or by a
+       forwarding answer to another agent's RdShared. Each client read of
+       the line must get SLVERR on exactly that half's beat, every GO of the
+       line to another agent must carry the poison on that half alone, and a
+       full client write must clear it
+   * - host_part_map
+     - 64
+     - AGENT_PART maps agent pairs to partitions 21, 13, 30 and 9, each pair
+       working on 96 lines of its own, while the clients use partitions 1 to
+       8 directly over 24,000 lines. QUOTA_MAX of partition 21 is 64, and
+       the lines of its pair share eight sets, twelve to a set, so at its
+       maximum it replaces its own lines there.
+       OCC[21] is read every 256 cycles and may not pass 64 plus the guard
+       band, and it must reach 64 or the run is invalid. At each quiet point
+       every resident line of a pair's region must carry the pair's
+       partition and every other line a client partition. Two rounds, each
+       with host requests for 3,000 cycles and clients alone until every
+       request is answered
+   * - host_rand_full
+     - 66 (full)
+     - One round of host_rand_mix with 120 bursts per port on the full build
    * - tag_multi_uncorr
      - 60
      - Two, five and fifteen entries of one tag row damaged at once. Each
@@ -1139,14 +1241,16 @@ failing as known issues.
 Not yet tested
 --------------
 
-- The directory is checked against the agents only at quiet points. While
-  traffic runs, an evicted host-held line that waits for its
-  back-invalidates is not looked up in the victim records, which the
-  backdoor cannot reach.
+- An evicted host-held line that waits for its back-invalidates is accepted
+  by the inclusion check on the strength of the back-invalidates at the
+  pins. Its data in the block is not looked at, because the victim records
+  are out of the backdoor's reach.
 - The host model answers a back-invalidate from its own state only, so a
   block that sent BISnpData where BISnpInv was due would be caught only
-  through a later stale copy. Agents never send poisoned data of their
-  own, and the host-agent partition map is left at its reset value.
+  through a later stale copy. Poison from agents is sent only in
+  host_poison, with no client access to the line in flight, because the
+  golden memory poisons the half when the agent's write closes and a client
+  read already on its way could still rightly return the older data.
 - The host checks were shown to fail only with the deliberate test bugs of
   the harness below, not with faults planted in the design.
 - Maintenance operations, and the DR8 drain rule that goes with them, wait
