@@ -1324,16 +1324,19 @@ void test_host_part_map(Tb& tb) {
 }
 
 // FULL BUILD
-// One round of host_rand_mix, short enough for the full build.
+// Two rounds of host_rand_mix with a tight link and address bits that only the full build keeps.
 void test_host_rand_full(Tb& tb) {
   TrafficCfg cfg;
   cfg.region_lines = 1024;
+  cfg.region_base = 0xA040000000ULL;
   HostMix mix;
   mix.lines = region_lines(cfg, 256, 4);
-  random_link(tb, false);
+  random_link(tb, true);
   if (!host_up(tb)) return;
-  run_host_mix(tb, cfg, 120, mix, 200000);
-  check_host_quiet(tb, "host_rand_full");
+  for (int round = 0; round < 2 && !tb.stop; round++) {
+    run_host_mix(tb, cfg, 300, mix, 400000);
+    check_host_quiet(tb, "host_rand_full");
+  }
   expect_host_errors(tb, "host_rand_full", 0, 0);
   host_stats(tb, "host_rand_full");
 }
