@@ -228,8 +228,10 @@ first three are checked while traffic runs, the last at quiet points.
    * - One writer or many readers, across agents and clients
      - Every cycle
      - At each GO on the DRSP pins, no other agent may hold the line in E or
-       M, no other agent may hold it at all for GO_E, and no grant of the
-       line to another agent may still await its GOAck. When an agent takes
+       M, no other agent may hold it at all for GO_E, no grant of the line
+       to another agent may still await its GOAck, and no back-invalidate of
+       the line to any agent may be unanswered, because that one's
+       transaction or victim still holds the line. When an agent takes
        the line on delivery of its GO and data, the same holds for the
        copies of the others. The golden memory fails a client write whose B
        arrives while an agent has held the line since before the write was
@@ -243,7 +245,9 @@ first three are checked while traffic runs, the last at quiet points.
        outstanding to that agent at the pins, which covers a victim waiting
        for its answers. A line found wrong is looked at again every 8 cycles
        and fails once it has stayed wrong for 1,000 cycles in which the
-       block held a DBI credit
+       block held a DBI credit. Each back-invalidate whose line is not
+       resident when it appears is counted as a victim seen, and the random
+       host tests print the count
    * - Each read returns the last write
      - Every R and DDAT beat
      - The golden memory judges client reads and GO data alike. An agent's

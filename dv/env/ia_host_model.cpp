@@ -29,6 +29,7 @@ void HostModel::reset() {
   hdat_q_.clear();
   open_beats_.clear();
   open_per_slice_.fill(0);
+  bi_open_.clear();
   dbi_in_.clear();
   drsp_in_.clear();
   forced_.clear();
@@ -384,12 +385,17 @@ void HostModel::finish_go(int agent, uint64_t line, uint64_t cycle) {
 
 // SINGLE WRITER
 // The block sends a GO only after every answer it waits for, and each answer leaves its agent after the
-// back-invalidate was delivered, so the other agents' copies are already gone when the GO reaches the pins.
+// back-invalidate was delivered, so the other agents' copies are already gone when the GO reaches the pins. A
+// back-invalidate of the line still unanswered means another transaction, or a victim, holds the line.
 void HostModel::check_grant(int agent, int op, uint64_t line) {
   for (int a = 0; a < kNumAgents; a++) {
-    if (a == agent) continue;
     const Line* other = find(a, line);
     if (!other) continue;
+    if (other->pin_bi) {
+      Log::get().error("host: %s to agent %d for line %09llx while the back-invalidate to agent %d is unanswered",
+                       kDrspNames[op & 3], agent, ull(line), a);
+    }
+    if (a == agent) continue;
     if (other->pin_ack || (other->pin_req && other->pin_go)) {
       Log::get().error("host: %s to agent %d for line %09llx while the grant to agent %d awaits its GOAck",
                        kDrspNames[op & 3], agent, ull(line), a);
@@ -429,6 +435,7 @@ void HostModel::pin_checks(const HostPinsIn& in, uint64_t cycle) {
     if (l.pin_wb) cover_.hit("host.bi_crosses_writeback");
     if (l.pin_req) cover_.hit("host.bi_while_request");
     l.pin_bi = true;
+    bi_open_.insert({in.dbi.agent, in.dbi.line});
   }
   if (in.drsp_valid) {
     Line& l = entry(in.drsp.agent, in.drsp.line);
@@ -684,6 +691,7 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
       if (msg.answers_bi) {
         l.bi_answer_queued = false;
         l.pin_bi = false;
+        bi_open_.erase({msg.msg.agent, msg.msg.line});
       }
       queue_beats(msg.beats, cycle, false);
     }

@@ -4,6 +4,8 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
+#include <utility>
 #include <vector>
 
 #include "ia_common.h"
@@ -126,6 +128,8 @@ class HostModel {
   void held_pairs(std::vector<std::pair<int, uint64_t>>* out) const;
   // a back-invalidate of the line reached the agent's pins and its answer has not been sent
   bool bi_outstanding(int agent, uint64_t line) const;
+  // agents and lines with a back-invalidate at the pins whose answer has not been sent
+  const std::set<std::pair<int, uint64_t>>& open_back_invalidates() const { return bi_open_; }
   // DBI credits that the block holds and has not used
   int dbi_credits_at_block() const { return given_[0]; }
   uint64_t last_activity() const { return last_activity_; }
@@ -227,6 +231,7 @@ class HostModel {
   std::deque<TimedData> hdat_q_;
   std::map<std::pair<int, uint64_t>, int> open_beats_;  // agent and line of a message with one beat sent
   std::array<int, kNumSlices> open_per_slice_{};
+  std::set<std::pair<int, uint64_t>> bi_open_;
   std::deque<Inbound> dbi_in_, drsp_in_;  // DRSP and DDAT share one queue, in arrival order
   std::deque<HostPinsOut> forced_;
   uint64_t cycle_ = 0;

@@ -254,8 +254,8 @@ void host_stats(Tb& tb, const char* name) {
               ull(tb.host.requests_done), ull(tb.host.writebacks_done), ull(tb.host.snoops_answered));
   if (tb.host.requests_done == 0) Log::get().error("%s: no host request completed", name);
   const HostCheckStats& checks = host_check_stats();
-  std::printf("%s: %llu held lines checked while traffic ran, %llu found missing with a back-invalidate outstanding, "
-              "%llu found wrong for a while\n",
+  std::printf("%s: %llu held lines checked while traffic ran, %llu back-invalidates of victims seen, %llu lines "
+              "found wrong for a while\n",
               name, ull(checks.lines_checked), ull(checks.missing_bi), ull(checks.missing_seen));
 }
 

@@ -1,5 +1,6 @@
 #include "host_checks.h"
 
+#include <iterator>
 #include <map>
 #include <set>
 #include <utility>
@@ -44,6 +45,7 @@ class HostChecker {
   uint64_t sweep_start_ = 0;
   std::map<std::pair<int, uint64_t>, Suspect> suspects_;
   std::set<uint64_t> forgotten_;
+  std::set<std::pair<int, uint64_t>> bi_seen_;
 };
 
 HostChecker& checker() {
@@ -70,6 +72,7 @@ void HostChecker::restart(Tb& tb) {
   cursor_ = 0;
   suspects_.clear();
   forgotten_.clear();
+  bi_seen_.clear();
 }
 
 // A line counts as resident when its entry is clean or dirty; a pending entry is still on its way to the grant.
@@ -106,10 +109,20 @@ void HostChecker::on_cycle(Tb& tb) {
     if (forgotten_.count(pair.second) || suspects_.count(pair)) continue;
     Verdict v = judge(tb, pair.first, pair.second);
     stats.lines_checked++;
-    if (v == Verdict::kMissingBi) stats.missing_bi++;
     if (v == Verdict::kGood || v == Verdict::kMissingBi) continue;
     stats.missing_seen++;
     suspects_[pair] = Suspect{tb.cycle, 0, tb.cycle, v};
+  }
+
+  // VICTIMS
+  // A back-invalidate of a line that is not resident belongs to an eviction, whose victim the block holds.
+  for (const auto& pair : tb.host.open_back_invalidates()) {
+    if (bi_seen_.count(pair)) continue;
+    bi_seen_.insert(pair);
+    if (tb.find_way(pair.second) < 0) stats.missing_bi++;
+  }
+  for (auto it = bi_seen_.begin(); it != bi_seen_.end();) {
+    it = tb.host.open_back_invalidates().count(*it) ? std::next(it) : bi_seen_.erase(it);
   }
 
   // SUSPECTS

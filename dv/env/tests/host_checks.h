@@ -17,7 +17,7 @@ void host_checks_forget(uint64_t line);
 struct HostCheckStats {
   uint64_t lines_checked = 0;
   uint64_t missing_seen = 0;
-  uint64_t missing_bi = 0;  // missing, but with a back-invalidate outstanding to the agent
+  uint64_t missing_bi = 0;  // back-invalidates of lines that were not resident, that is of victims
 };
 const HostCheckStats& host_check_stats();
 
