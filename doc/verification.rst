@@ -1248,7 +1248,11 @@ Not yet tested
 - An evicted host-held line that waits for its back-invalidates is accepted
   by the inclusion check on the strength of the back-invalidates at the
   pins. Its data in the block is not looked at, because the victim records
-  are out of the backdoor's reach.
+  are out of the backdoor's reach. In host_rand_mix, host_rand_bp,
+  host_rand_hot and host_rand_evict no back-invalidate was seen whose line
+  was already gone from the tag arrays when it reached the pins, so the
+  victim side of the check has hardly been exercised. Why the victims stay visible in the tag
+  arrays has not been probed.
 - The host model answers a back-invalidate from its own state only, so a
   block that sent BISnpData where BISnpInv was due would be caught only
   through a later stale copy. Poison from agents is sent only in
