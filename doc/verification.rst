@@ -1260,7 +1260,10 @@ Not yet tested
   golden memory poisons the half when the agent's write closes and a client
   read already on its way could still rightly return the older data.
 - The host checks were shown to fail only with the deliberate test bugs of
-  the harness below, not with faults planted in the design.
+  the harness below, not with faults planted in the design. The per-cycle
+  single-writer and inclusion checks were added after the last run of
+  ``dv/top/host_faults.sh``, so which check catches each test bug first has
+  not been measured.
 - Maintenance operations, and the DR8 drain rule that goes with them, wait
   for the maintenance walker, which is not built.
 - The victim partition target has not produced a figure yet (see Measured
