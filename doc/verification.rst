@@ -1249,10 +1249,12 @@ Not yet tested
   by the inclusion check on the strength of the back-invalidates at the
   pins. Its data in the block is not looked at, because the victim records
   are out of the backdoor's reach. In host_rand_mix, host_rand_bp,
-  host_rand_hot and host_rand_evict no back-invalidate was seen whose line
-  was already gone from the tag arrays when it reached the pins, so the
-  victim side of the check has hardly been exercised. Why the victims stay visible in the tag
-  arrays has not been probed.
+  host_rand_hot, host_rand_evict and host_rand_full no back-invalidate was
+  seen whose line was already gone from the tag arrays when it reached the
+  pins, against 52 in host_part_map, where a partition at its maximum
+  replaces its own host-held lines. The victim side of the check is
+  therefore exercised by that one test only. Why the random tests show no
+  such victim has not been probed.
 - The host model answers a back-invalidate from its own state only, so a
   block that sent BISnpData where BISnpInv was due would be caught only
   through a later stale copy. Poison from agents is sent only in
