@@ -914,8 +914,9 @@ stand for a block that misbehaves at its pins.
    * - keep_copy
      - Every fourth BISnpInv to an S copy is answered with RspI while the
        agent keeps its copy
-     - The copy check in host_rand_mix and host_rand_hot, and the directory
-       check in host_set_all_bi
+     - The per-cycle single-writer check at a later GO_E in host_rand_mix
+       and host_rand_hot, and the test's own residency check in
+       host_set_all_bi
 
 Measured targets
 ----------------
@@ -1262,10 +1263,9 @@ Not yet tested
   golden memory poisons the half when the agent's write closes and a client
   read already on its way could still rightly return the older data.
 - The host checks were shown to fail only with the deliberate test bugs of
-  the harness below, not with faults planted in the design. The per-cycle
-  single-writer and inclusion checks were added after the last run of
-  ``dv/top/host_faults.sh``, so which check catches each test bug first has
-  not been measured.
+  the harness below, not with faults planted in the design. In the last
+  run of ``dv/top/host_faults.sh`` no test bug was caught first by the
+  per-cycle inclusion check, so that check has not yet been seen to fail.
 - Maintenance operations, and the DR8 drain rule that goes with them, wait
   for the maintenance walker, which is not built.
 - The victim partition target has not produced a figure yet (see Measured
