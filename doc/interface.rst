@@ -1212,8 +1212,11 @@ Reason Name        Case
 4      BAD_PART    A partition operation whose PART is 32 or above.
 ====== =========== ===========================================================
 
-A refused request changes nothing else. A reset stops an operation in
-progress, and after it MAINT_STATUS reads zero.
+A refused request leaves the running operation, BUSY, DONE and the
+command to the slices as they were. The fields of MAINT_CTRL written by the
+refused write still take their new values, as for any write of a
+read-write register. A reset stops an operation in progress, and after it
+MAINT_STATUS reads zero.
 
 Configuration port
 ------------------
