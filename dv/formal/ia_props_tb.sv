@@ -105,6 +105,7 @@ module ia_props_tb;
   int unsigned pool_takes;
   int unsigned link_delay;
   int unsigned maint_ends;
+  bit          traffic_ok;
 
   task automatic drive_idle();
     fifo_clear     = 1'b0;
@@ -242,14 +243,17 @@ module ia_props_tb;
       end
     end
     @(negedge clk);
-    if (fifo_pops < 1000 || arb_takes < 1000 || credit_accepts < 1000 || pool_takes < 1000 ||
-        maint_ends < 50) begin
+    traffic_ok = fifo_pops >= 1000 && arb_takes >= 1000 && credit_accepts >= 1000 &&
+                 pool_takes >= 1000 && maint_ends >= 50;
+    if (!traffic_ok) begin
       $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d)",
              fifo_pops, arb_takes, credit_accepts, pool_takes, maint_ends);
     end
     $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d, %s %0d",
              Cycles, fifo_pops, arb_takes, credit_accepts, pool_takes, "maintenance operations ended",
              maint_ends);
+    // A failed assertion ends the run with an error status of its own.
+    if (traffic_ok) $display("TEST PASSED");
     $finish;
   end
 
