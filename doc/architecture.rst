@@ -23,7 +23,20 @@ only explains how.
 Units
 -----
 
-===================  =========  =======================================
+========================  =========  ==========================================
+Unit                      Instances  Job
+========================  =========  ==========================================
+``ia_fe``                 1          eight client ports, crossbars, error merge
+``ia_slice``              4          tag and data arrays, pipeline, tracker,
+                                     line buffer pool, directory engine,
+                                     maintenance walker, memory port
+``ia_host_port``          1          host link credits, inbound stores,
+                                     outbound channel choice
+``ia_cfg``                1          APB registers, error log, event counters,
+                                     maintenance sequencer
+``ia_quota``              1          partition totals and quota flags
+========================  =========  ==========================================
+
 Address mapping
 ---------------
 
@@ -94,9 +107,11 @@ Each port flags at most one beat a cycle, and an ``ia_err_gather`` (see
 Error log) counts the flags of all eight ports by kind, so no event is lost
 however fast the ports show damaged beats.
 
-The whole front end (eight ports, crossbars and error merge) synthesizes to
+The whole front end (eight ports, crossbars and error merge) synthesized to
 14,464 flops and 104 macros in the full build (``make synth-unit UNIT=ia_fe
-UNIT_SIZE=full``), against its share of 14,500 flops.
+UNIT_SIZE=full``), against its share of 14,500 flops. That count was taken
+before the error merge moved to ``ia_err_gather`` and has not been taken
+again.
 
 Write path
 ----------
@@ -151,12 +166,28 @@ Slice pipeline
 
 Every operation on a line passes the slice pipeline, which is the single
 point of order for that line. S0 arbitrates among host responses, host
-writebacks, install passes, retries, host requests, client requests and the
-patrol scrubber, in that order, with guaranteed shares for clients and the
-scrubber, addresses
-the tag row and makes every tracker lookup of the pass. S1 sees the tag row,
-the lookup results and the pass decided in the cycle before, and S2 decides,
-allocates and writes the row.
+writebacks, install passes, retries, host requests, client requests, the
+maintenance walker and the patrol scrubber, in that order, with guaranteed
+shares for clients, the walker and the scrubber, addresses the tag row and
+makes every tracker lookup of the pass. S1 sees the tag row, the lookup
+results and the pass decided in the cycle before, and S2 decides, allocates
+and writes the row.
+
+``ia_slice_pipe`` connects the stages, which are modules of their own:
+
+==========================  ==============================================
+Module                      Work
+==========================  ==============================================
+``ia_slice_pipe_arb``       S0 source arbitration, tag read, tracker lookup
+``ia_slice_pipe_look``      S1 tag compare, lock checks, walker scope
+``ia_slice_pipe_dec``       S2 victim choice, resources and decision
+``ia_slice_pipe_row``       tag row write, hit data reads, write acks and
+                            counter events
+``ia_slice_pipe_maint``     S2 work of a walker pass
+``ia_slice_pipe_host``      host side of S2 (see Directory engine)
+``ia_slice_pipe_err``       tag error events, error-set table, scrub timer
+``ia_slice_pipe_rsp``       read response queue, hit and GO data
+==========================  ==============================================
 
 Tracker lookups
 ~~~~~~~~~~~~~~~
@@ -238,8 +269,9 @@ Error log) in groups of four ways, and holds S0 while events wait. Only the
 passes already in S1 and S2 can then add to the backlog, which stays below
 64 events.
 
-A read that joins another read's fill through the tracker counts as a hit,
-like a hit in the array.
+An access that meets its line pending a fill counts as a hit, like a hit in
+the array. That covers a read that joins another read's fill through the
+tracker and a later beat of a FIXED burst.
 
 Stash passes take their tracker kind from ``ia_stash_engine`` in S2. A hit
 becomes a write hit, whose full-line merge overwrites the line, a miss with a
@@ -251,6 +283,16 @@ decided by the directory engine, like a client write, which sends the
 back-invalidates and holds the pass until they are answered. A stash that
 lacks a tracker entry or pool entry takes the common retry path, so
 resources never cause a write-through.
+
+A stash that allocates or overwrites a line sets the spare bit of its tag
+entry, which marks a stashed line that no client read has hit yet. The
+first client read hit clears the mark and sets the re-reference value to 3
+instead of 0, so a header that a core has read is the first line of its set
+to go. In the same row write the line moves to the reader's partition when
+the two partitions differ, the reader's partition is below its maximum and
+the line's partition is not protected, and both occupancy counters change in
+that cycle. A client write hit also clears the mark, and host passes leave
+it alone.
 
 Retry queue
 ~~~~~~~~~~~
@@ -298,7 +340,8 @@ above the patrol scrubber. A walker pass that has waited 60 cycles takes the
 next slot it can enter, ahead of everything but a scrubber share due in the
 same cycle. A scrubber share and the set gate (no pass to the set of the pass
 in S1) can each delay it by a cycle, so it gets a slot at least once every 64
-cycles, which an assertion in ``ia_slice_pipe_arb`` checks.
+cycles, which the assertion ``MaintSlotWithin64`` in ``ia_slice_pipe_arb``
+checks.
 
 A walker pass carries no line address. In S1 the line address of every way is
 rebuilt from its tag, the set and the slice number and compared with FIRST and
@@ -339,21 +382,25 @@ revisit sends the walk back to that set. Passes for the following sets that
 are already in flight are repeated, which is harmless.
 
 When the last outcome is in, the walker takes a snapshot of the busy tracker
-entries and pulses done once each of them has been released. Tracker entries
+entries and pulses done once each of them has been released, which its
+assertion ``DoneAfterDrain`` checks. Tracker entries
 cover every write-back up to its write response, including evictions made
 just ahead of the walker (DR8). Walker passes are not counted as hits or
 misses. An invalidated way leaves its partition's occupancy in the cycle of
 the row write, so one partition leaves per pass, by a count given to
 ``ia_part_repl``.
 
-The slice unit test measured 263 cycles for an operation that finds nothing
-to do in the reduced build (256 sets), against the bound of 576 cycles
-(``slice`` line of the unit suite).
+The operation is captured at the start pulse, so the decision at S2 does
+not depend on the configuration inputs.
 
-``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counts 19,339 flops in the
-slice, of which 64 are in the walker, against 19,221 for the slice before the
-walker in the same kind of run. The operation is captured at the start pulse,
-so the decision at S2 does not depend on the configuration inputs.
+The following figures were measured before the slice pipeline was split into
+its stage modules and before the other changes described here, and have not
+been taken again. The slice unit test measured 263 cycles for an operation
+that finds nothing to do in the reduced build (256 sets), against the bound
+of 576 cycles (``slice`` line of the unit suite). ``make synth-unit
+UNIT=ia_slice UNIT_SIZE=full`` counted 19,339 flops in the slice, of which 64
+were in the walker, against 19,221 for the slice before the walker in the
+same kind of run.
 
 Quota unit
 ----------
@@ -420,6 +467,11 @@ The out stage holds three lines in flops. A response moves from its slot into
 an output register, so the slice's miss responses leave from flops, and the
 tracker hears of the answer when that register is taken.
 
+These three line slots bind the write rate. A slice writes at most one full
+line from the pool into its data array every two cycles, so the four slices
+take at most 2.0 full-line writes per cycle together, and eight client ports
+cannot all write at their W channel rate of 0.5 lines per cycle.
+
 Data array
 ----------
 
@@ -437,8 +489,8 @@ reads and W carries writes.
   then holds it until the entry leaves. A write issues one cycle later than it
   would from flops, and the port takes at most two writes every three cycles.
   A single-bit error in this RAM is corrected on the way to the bank, and a
-  double-bit error poisons its beat. Either is logged as a buffer error in
-  the cycle the entry is written into its bank.
+  double-bit error poisons its beat. Either is logged as ``ErrBufCorr`` or
+  ``ErrBufUncorr`` in the cycle the entry is written into its bank.
 
 A write goes when every older read and write of its line has gone. A partial
 write reads the stored line in lane A, merges the bytes without a strobe in
@@ -544,7 +596,8 @@ with the requester in ``grant_agent``, and is replayed. The last answer
 leaves the hold in place with nothing outstanding and announces the line,
 which wakes the request's channel. The request's replay finds its own hold,
 passes it and turns it into the grant hold in the same entry, so the line is
-never free between the snoop and the grant. Every other pass of the line
+never free between the snoop and the grant, and the request is granted by
+its first pass after the last answer. Every other pass of the line
 still finds it locked. A requester is never snooped.
 
 GO and its data
@@ -597,7 +650,9 @@ Measured size
 
 The flops of the host side were counted with ``make synth-unit
 UNIT=ia_slice SYNTH_THREADS=2`` at the reduced size, with the host modules
-kept through ``UNIT_KEEP``.
+kept through ``UNIT_KEEP``. Every figure of this section was measured before
+the slice pipeline was split, the walker was added and the host credit and
+snoop hold changes were made, and none has been taken again since.
 
 The slice came to 21,402 flops against 19,948 for the same target on the
 design without the host side, so the host side adds 1,454 flops per slice at
@@ -659,8 +714,11 @@ size, four for the data array and eight for the memory interface and the
 front end, which is at least what each can meet in a cycle. When no cycle
 brings more than a batch, largest first keeps every counter below
 (kinds + 1) batches, and an assertion checks each counter for overflow. A
-report leaves the gather two cycles after its events. The tag path is
-described under Victim choice.
+report leaves the gather two cycles after its events. Pool errors are
+logged as ``ErrBufCorr`` and ``ErrBufUncorr``, like those of the data
+array's write entries. The tag path, which logs and decrements each damaged
+entry of a row, is described under Victim choice. Every error event of the
+block is therefore counted exactly.
 
 The log knows which kinds each source reports and its batch size, drops any
 other kind, and stages each kind's count of the cycle in as few bits as that
@@ -765,14 +823,19 @@ The assertions of the module check that a start is accepted only while no
 operation runs, that the pulse lasts one cycle and follows an idle cycle,
 that the command holds still while BUSY is set, and, with a mask kept apart
 from the one the design uses, that BUSY falls only after every slice has
-reported.
+reported. ``make formal`` also proves, unbounded, that the sequencer runs one
+operation at a time, ends it only after every slice has reported and in the
+cycle the last one does, and holds its command (see Formal proofs in the
+verification note).
 
 Flops
 ~~~~~
 
-``make synth-unit UNIT=ia_cfg UNIT_SIZE=full`` counts 3,956 flops in the
-configuration unit, against a budget of 3,500, and the budget is not met.
+``make synth-unit UNIT=ia_cfg UNIT_SIZE=full`` counted 3,956 flops in the
+configuration unit, against a budget of 3,500, so the budget is not met.
 Before the maintenance registers and the two counter banks it counted 3,915.
+Both counts and the table below were measured before the error log was
+changed to count every event exactly, and have not been taken again.
 
 =================  ======  ===============================================
 Module             Flops   Largest parts
@@ -815,7 +878,8 @@ one for every space that is freed. While the link is up, the keeper sends
 one credit pulse per cycle out of it. The held count mirrors the credits the
 link holds. It grows with each pulse and shrinks with each accepted message,
 and a message that arrives while it is zero, or while the link is down, is
-dropped.
+dropped. ``make formal`` proves that the keeper conserves its credits and
+that the link never uses a credit it was not given.
 
 HREQ, HWB and HRSP each have one store (``ia_host_store``) of eight entries,
 as many as their credits, so an accepted message always finds a free entry.
@@ -882,12 +946,14 @@ Slice choice to the outbound message and ready     1
 Drop to the event on ``err_o``                     1
 =================================================  ======
 
-The flops below were counted by ``make synth-unit UNIT=ia_host_port`` at the
-reduced size, with the submodules kept through ``UNIT_KEEP`` for the
-breakdown. The same target with ``UNIT_SIZE=full`` counts 1,441 flops and
-meets the clock with 361 ps to spare by the estimate of the layout. Before
-the outbound output registers were taken out it counted 1,800 flops (1,716
-at the reduced size, 396 of them in the outbound channels).
+``make synth-unit UNIT=ia_host_port UNIT_SIZE=full`` counts 1,443 flops.
+Before the outbound output registers were taken out it counted 1,800 flops
+(1,716 at the reduced size, 396 of them in the outbound channels). The
+breakdown below was counted by the same target at the reduced size, with
+the submodules kept through ``UNIT_KEEP``, and the estimate of the layout
+then met the clock with 361 ps to spare. Both were measured on an earlier
+version of the port, which counted 1,441 flops at the full size, and have not
+been taken again.
 
 =====================================================  =====
 Part                                                   Flops

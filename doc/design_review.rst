@@ -31,10 +31,10 @@ our runs of the current models. Each counterexample is also written as a
 case file for the top-level testbench, which runs them as the
 ``host_case_*`` tests.
 
-Where a test is marked not yet written, the unit it needs is not built, and
-the case stays open until that test exists and passes. In the last ``make
-test`` run on the merged tree, every unit and top-level test named below
-passes except ``stash_rate_loaded`` (DR5).
+Every unit the cases need is now built, maintenance included, and every
+unit and top-level test named below exists and passes against the merged
+design, ``stash_rate_loaded`` (DR5) included. A case stays open only where
+its row says so.
 
 .. list-table::
    :header-rows: 1
@@ -78,7 +78,8 @@ passes except ``stash_rate_loaded`` (DR5).
        write is lost, and a host read in between sees stale data.
      - A line with a read-modify-write in flight is locked in a table checked
        with the tracker, and the data array never lets an access to a line
-       overtake a queued write of it.
+       overtake a queued write of it. In the RTL the write hit's tracker
+       entry is that lock, and no separate table is built.
      - Top-level test ``dr3_partial_pair``. Unit test ``data_array``
        (ordering).
    * - DR4
@@ -100,8 +101,12 @@ passes except ``stash_rate_loaded`` (DR5).
        a 256 KiB maximum about 60% of stashes fall back and the 95% hit target
        fails.
      - The stash target is measured with the header partition's maximum at 2
-       MiB, where about 2% fall back, and the write-through counters by reason
-       show it.
+       MiB, and the write-through counters by reason show the fallbacks. A
+       stashed line is marked in its tag entry until a client read hits it.
+       That first read sets the re-reference value to 3 and moves the line
+       to the reader's partition when the partitions differ, the reader's
+       partition is below its maximum and the line's partition is not
+       protected, so the header partition holds only unread headers.
      - Unit test ``stash_engine`` (write-through only without an eligible
        way, reason WtAtMax only at the maximum with no line of the partition
        in the set). Top-level tests ``stash_wt_reasons`` (each reason forced,
@@ -109,12 +114,12 @@ passes except ``stash_rate_loaded`` (DR5).
        and ``stash_no_fallback`` (stashes behind full trackers and pools wait
        and none reaches memory), which both pass. Top-level test
        ``stash_rate_loaded`` sets the header partition's maximum to four
-       lines a set, as 2 MiB is in the full build. With the maximum
-       enforced it reaches 0.926 lines per cycle and 79.7% hits and is a
-       known issue, so the case stays open. By reasoning, not yet by a
-       probe, the partition at its maximum replaces only its own lines, and
-       RRIP then evicts its newest unread headers first, because a hit sets
-       re-reference value 0 while a stash enters at 1.
+       lines a set, as 2 MiB is in the full build, and passes at 0.971
+       lines per cycle with 100.0% of core reads hitting (seed 28). The
+       header partition then holds only unread headers, so that test no
+       longer runs at the header maximum, and no test covers the hand-over's
+       cases in which the reader's partition is at its maximum or the
+       line's partition is protected.
    * - DR6
      - high
      - A double-bit tag error cancels and replays the pass, the row cannot be
@@ -140,21 +145,25 @@ passes except ``stash_rate_loaded`` (DR5).
        writeback (data to memory, WbCmp, ErrOrphanWb) and forwarded data of a
        snooped line lost to a tag error (to memory). Unit test ``slice``
        loses the tag entry of a line an agent holds modified. Top-level test
-       ``host_dr7``.
+       ``host_dr7``. Top-level test ``tag_multi_uncorr`` damages several
+       entries of one tag row at once, and each must be disabled, logged and
+       taken off its partition's counter.
    * - DR8
      - high
      - A clean by partition starts, and a client miss evicts a dirty line of
        that partition before the walker reaches its set. The write-back waits
        behind memory backpressure, the walker finds nothing and reports done
        while memory is still stale.
-     - When the walk ends the slice takes a snapshot of its busy tracker and
-       write-back entries and reports done only after they have drained.
+     - When the walk ends the slice takes a snapshot of its busy tracker
+       entries and reports done only after they have drained. A write-back
+       holds its entry until its write response.
      - Unit test ``slice`` (case ``maint_drain``): a dirty line of partition 5
        is evicted while write responses are held back, a clean of partition 5
        starts, and done must not come until the responses are released and
        the line is in memory. The walker's assertion ``DoneAfterDrain`` checks
        the rule in every run. Top-level tests ``maint_drain_aw`` (write-back
-       held before AW and W) and ``maint_drain_b`` (held before B).
+       held before AW and W) and ``maint_drain_b`` (held before B), which
+       show the case at the pins.
    * - DR9
      - high
      - Every unlocked way of a set belongs to a partition at or below its
@@ -185,8 +194,8 @@ passes except ``stash_rate_loaded`` (DR5).
        banks, and allocation steers to a free bank.
      - Unit tests ``miss_path`` (pool bank steering) and ``miss_throughput``
        (0.500 read misses per cycle per slice). Top-level test
-       ``pool_bandwidth`` passes at 0.483 to 0.485 read misses per cycle per
-       slice against 0.5 offered. It first failed at 0.255, because each
+       ``pool_bandwidth`` passed at 0.483 to 0.485 read misses per cycle per
+       slice against 0.5 offered, measured before these changes. It first failed at 0.255, because each
        client port held only eight read bursts. The ports now have 64
        reorder slots with the burst queue in a RAM macro.
    * - DR11
@@ -215,10 +224,12 @@ passes except ``stash_rate_loaded`` (DR5).
      - Write beats stream into the slice pools, read lines go straight into
        reorder buffers in RAM macros with one bypass beat register, and wide
        counters are central registers fed by narrow increments.
-     - ``make synth``, full build of the merged tree: 18,882 flops outside
-       macros per slice against 20,000, and 20,193 for the front end, host
-       port and configuration unit against the plan's budget of 20,000,
-       which is missed. The case stays open for that group.
+     - ``make synth``, full build, measured before maintenance, the split
+       pipeline, the exact error events and the host credit changes were
+       added: 18,882 flops outside macros per slice against 20,000, and
+       20,193 for the front end, host port and configuration unit against
+       the plan's budget of 20,000, which is missed. The case stays open for
+       that group, and the counts have not been taken again.
    * - DR13
      - medium
      - The 256 KiB build that is placed and routed has 256 sets, a 24-bit tag
@@ -295,9 +306,9 @@ passes except ``stash_rate_loaded`` (DR5).
        test``, which first failed at 0.645 lines per cycle because each port
        held only four bursts awaiting B. With 16 bursts awaiting B per port
        they pass at 0.994 lines per cycle while the cache fills and 0.977 in
-       steady state, with every stash evicting a dirty line.
-       ``stash_rate_loaded``, with cores reading the headers on ports 4 to 7
-       and the header partition at its maximum, fails at 0.926 (see DR5).
+       steady state, with every stash evicting a dirty line, figures
+       measured before these changes. ``stash_rate_loaded``, with cores
+       reading the headers on ports 4 to 7, passes at 0.971 (see DR5).
        Unit test ``miss_path`` (lane bank steering).
    * - R2-4, F4
      - high

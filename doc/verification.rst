@@ -145,6 +145,10 @@ replacement and partitions, Stash, and Registers. We count as follows:
   eligible way. A way is eligible when it belongs to the requester's
   partition, or when the requester is below its maximum and the way's
   partition is not protected.
+- The first client read that hits a stashed line no client read has hit
+  yet moves the line to the reader's partition when the two differ, the
+  reader's partition is below its maximum and the line's partition is not
+  protected.
 - With no eligible way a read goes around the cache and a write or stash
   writes through. A stash that writes through is counted as at its maximum
   when its partition is at its maximum and holds no line in the set, and as
@@ -203,9 +207,8 @@ Continuous checks
 - No back-invalidate arrives while the agent's answer to an earlier one for
   the line is unsent, or while a grant of the line is on its way (GO or
   data received, GOAck not yet sent).
-- Every 64 cycles of random host traffic, the copy of every line held in S
-  or E still equals the last write in the slice order.
-- The host invariants below are checked in every cycle of every host test.
+- The host invariants below are checked in every cycle of every host test,
+  with the occupancy recount at quiet points.
 - A host request or writeback without its answer for 20,000 cycles ends the
   test.
 - A cycle watchdog ends every test, and a stall watchdog fails a test when no
@@ -290,8 +293,8 @@ perf, stash, host, counters and maintenance), and each file registers its
 tests in a table at start-up. The helpers they share (bring-up,
 backpressure, random traffic, line reads and writes, the error log and
 occupancy registers) are in ``ia_test_util``, the request tally of the
-counter tests is in ``ia_count_model.h``, and ``ia_main.cpp`` holds only the
-entry point.
+counter tests is in ``ia_count_model.h``, the per-cycle host checks are in
+``host_checks``, and ``ia_main.cpp`` holds only the entry point.
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
 (build, test and seed on each line). Tests listed in
@@ -328,7 +331,8 @@ of one byte. Neither is used by the test list.
 Verilator compiles the design slowly: the two builds took 13 minutes on two
 cores, while the simulator's C++ flow builds them in seconds. With the
 simulator the whole list, builds included, took 9 minutes with four jobs on
-a shared, heavily loaded machine. The per-landing run therefore uses the
+a shared, heavily loaded machine. Both times were measured before the
+maintenance, counter and newer host tests were added to the list. The per-landing run therefore uses the
 simulator, and Verilator serves the coverage run.
 
 .. list-table::
@@ -530,7 +534,8 @@ simulator, and Verilator serves the coverage run.
        cycles of the CTRL write, at interval 4, and ErrTagCorr must count
        32. The run is invalid unless a host request and a client read both
        waited in 95% of the cycles. Prints the reads, writes and host
-       requests completed per cycle
+       requests completed per cycle. It kills mutant M031 of ``make
+       mutants``, which is no longer a survivor
    * - rand_mix
      - full, reduced
      - 29, 30
@@ -572,10 +577,12 @@ simulator, and Verilator serves the coverage run.
        more than 2,000 packets after the B. A read hits when its line had no
        memory read between its hand-over to the port and its last R beat.
        The header partition's maximum is four lines a set (2 MiB in the full
-       build, 256 KiB in the reduced one, the same share of each set). Fails
-       below 95% hits and on any stash of the header partition written
-       through with no eligible way, and prints the write-throughs at the
-       maximum. Prints the hit share, ARREADY stalls and read latency per
+       build, 256 KiB in the reduced one, the same share of each set). The
+       first read of each header moves it to the cores' partition, so the
+       header partition holds only unread headers and stays under that
+       maximum. Fails below 95% hits and on any stash of the header
+       partition written through with no eligible way, and prints the
+       write-throughs at the maximum. Prints the hit share, ARREADY stalls and read latency per
        port, and stashes and core reads accepted per 2,000 cycles
    * - stash_rate_steady
      - reduced
@@ -648,10 +655,8 @@ client front end's capacity and ordering.
        back. Then a four-line read on each port waits in the reorder buffer
        with RREADY low, and two of its beats get a single and a double-bit
        error: the first must come back OKAY with its data, the second SLVERR,
-       the others OKAY. The cached line is read again unharmed. The log is
-       checked against the kinds of the register header (data kinds for the
-       pool and nothing for the reorder buffers, or the buffer kinds once the
-       header has them)
+       the others OKAY. The cached line is read again unharmed. Pool and
+       reorder buffer errors must be logged as ErrBufCorr and ErrBufUncorr
    * - part_counters
      - reduced
      - 42
@@ -727,12 +732,13 @@ test checks of the log is given in its row of the test tables.
      - Tests
    * - ErrTagCorr, ErrTagUncorr, ErrErrsetFull
      - Tag RAM backdoor
-     - tag_errors, scrub_under_load, scrub_saturated
+     - tag_errors, tag_multi_uncorr, scrub_under_load, scrub_saturated,
+       scrub_full_slots
    * - ErrDataCorr, ErrDataUncorr
      - Data RAM backdoor
      - data_errors
-   * - Pool and reorder buffer errors
-     - Buffer backdoor
+   * - ErrBufCorr, ErrBufUncorr
+     - Buffer backdoor (pool and reorder buffers)
      - error_buffers
    * - ErrMemRead, ErrMemWrite
      - Memory model RRESP, RUSER and BRESP
@@ -741,13 +747,12 @@ test checks of the log is given in its row of the test tables.
      - Host link model
      - host_unexpected
 
-error_buffers reads the kinds of buffer errors from the register header. With
-kinds 10 and 11 there, pool and reorder buffer errors must be logged as
-ErrBufCorr and ErrBufUncorr, the reorder buffers through the front end, as
-the interface specification says in Data errors and poison. Without them,
-pool errors must be data errors and reorder buffer errors must not be
-logged, which is how the block behaved before the buffer kinds existed. The
-reorder buffer case reads the log eight cycles after the last R beat, the
+Every error event is counted exactly, and error_buffers, tag_multi_uncorr
+and part_counters pass. error_buffers takes the kinds of buffer errors from
+the register header, which has kinds 10 and 11, so pool and reorder buffer
+errors must be logged as ErrBufCorr and ErrBufUncorr, the reorder buffers
+through the front end, as the interface specification says in Data errors
+and poison. The reorder buffer case reads the log eight cycles after the last R beat, the
 bound that the specification gives for a front end event. It read the log
 at once before, and a probe showed that the read then came in the cycle the
 front end presented the events, two cycles before they were logged.
@@ -950,7 +955,10 @@ stand for a block that misbehaves at its pins.
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
-The maintenance tests are in their own file of the test folder. They drive
+The 17 maintenance tests below from maint_clean_range to maint_range_edges
+are in their own file of the test folder, and maint_smoke is in a file of
+its own. The slice unit test has maintenance cases of its own as well,
+among them ``maint_drain`` for DR8. The 17 tests drive
 the MAINT registers over APB and poll MAINT_STATUS with back-to-back reads,
 so DONE is located to within two cycles.
 
@@ -991,6 +999,13 @@ or if every line of it was touched during the operation.
    * - Test
      - Seed
      - What it shows
+   * - maint_smoke
+     - 61
+     - 48 full-line writes over every slice, CLEAN of their range, which
+       must put each line in memory, a second CLEAN that writes none of them
+       again, then CLEAN_INV of the whole address space, after which every
+       partition's OCC and tag recount are zero and every line is read from
+       memory again. MAINT_STATUS is polled every eight cycles
    * - maint_clean_range
      - 70
      - CLEAN over 600 to 1,200 lines of a 2,048-line region under random
@@ -1114,9 +1129,11 @@ Measured targets
 ----------------
 
 The targets below are measured by ``make test`` in the reduced build, and
-each test fails when its target is missed. The figures come from the last
-run of ``make test`` on the merged tree, with the host port, the directory
-engine, the quota unit and the stash engine in place.
+each test fails when its target is missed. The stash_rate_loaded figures
+come from a run with the stash first-read policy in place. The hit latency,
+throughput, stash_rate and stash_rate_steady figures were measured before
+these changes (maintenance, the split pipeline, the exact error events and
+the host credit changes) and have not been taken again.
 
 .. list-table::
    :header-rows: 1
@@ -1142,8 +1159,8 @@ engine, the quota unit and the stash engine in place.
      - 0.939 lines per cycle
      - 0.977 lines per cycle (seed 34)
      - stash_rate_steady
-   * - Stash rate, ports 0 and 1, with core reads and the header partition
-       at its maximum
+   * - Stash rate, ports 0 and 1, with core reads and the header
+       partition's maximum at four lines a set
      - 0.939 lines per cycle
      - 0.971 lines per cycle (seed 28)
      - stash_rate_loaded
@@ -1177,7 +1194,9 @@ lack of resources, because the specification allows none, so a stash that
 fell back would show as a core read miss or as a write-through with no
 eligible way. The first read of each header moves it to the cores'
 partition, so in this test the header partition holds only unread headers
-and stays under its maximum.
+and stays under its maximum. The test therefore no longer runs at the header
+maximum, and no test covers the hand-over when the reader's partition is at
+its maximum or the line's partition is protected.
 
 The victim partition target takes the full build and streams 524,288 write
 misses, far past the time a CI test may take, so ``make victim-partition``
@@ -1186,8 +1205,9 @@ kept 1.0000 of the standalone hit share (1.0000 over 40,063 reads alone and
 over 515,986 reads under 524,288 aggressor write misses) in 510,023 cycles,
 about 56 minutes on a loaded machine.
 
-More figures are printed by their tests. The first two are not targets of the interface
-specification, and the third is the write capacity of a client port.
+More figures are printed by their tests. The first two are not targets of
+the interface specification and were measured before these changes, and the
+third is the write rate of the client ports.
 
 .. list-table::
    :header-rows: 1
@@ -1210,14 +1230,23 @@ specification, and the third is the write capacity of a client port.
        required), and by all eight ports together (1.8 lines per cycle
        required)
      - Alone, 0.500 lines per cycle on every port. All eight ports together,
-       1.957 (0.227 to 0.265 a port, seed 40)
+       1.897 to 1.957 over three seeds
      - write_stream
+
+Each slice takes at most one full-line write every two cycles, because the
+three line slots of the pool output stage bind, so the four slices take at
+most 2.0 lines per cycle and eight ports cannot all write at 0.5.
+write_stream therefore judges each port alone at 0.5 and all eight together
+against a floor of 1.8 lines per cycle. That floor was set below the three
+measured seeds, not derived.
 
 Synthesis
 ~~~~~~~~~
 
-``make synth`` was run on the full build of the merged tree. Flops are
-counted outside the RAM macros.
+``make synth`` was run on the full build before these changes (maintenance,
+the split pipeline, the exact error events and the host credit changes), and
+its figures have not been taken again. Flops are counted outside the RAM
+macros.
 
 .. list-table::
    :header-rows: 1
@@ -1225,7 +1254,7 @@ counted outside the RAM macros.
 
    * - Measure
      - Limit
-     - Measured
+     - Measured before these changes
    * - Flops per slice
      - 20,000
      - 18,882
@@ -1236,15 +1265,41 @@ counted outside the RAM macros.
      - 0 ps
      - +22.4 ps, synthesis estimate
 
-The layout of the trial block (``make pnr``) was rerun on the merged tree
-but was stopped in global routing, so there is still no post-route
-timing, area or DRC count. Its gate-level step runs
-``syn/gate/ia_gate_reset_tb.sv`` on the trial block's netlists: every valid,
-ready, occupancy count, error valid and the init flag must be known in reset
-and in every cycle after it, and init_done must rise within 2,000 cycles.
-The synthesized netlist passes. A copy of that netlist with the reset of one
-tag-clear counter bit cut was run as a deliberate test bug and failed, so the
-check can fail.
+The second layout attempt of the trial block (``make pnr``) stopped in
+global routing with 4,944 tracks of overflow, so there is still no
+post-route timing, area or DRC count. The figures it reached are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Measure (``make pnr``)
+     - Result
+   * - Global routing
+     - stopped, 4,944 tracks of overflow
+   * - Setup slack at the clock-tree stage, slow corner
+     - -37.2 ps, on input paths from ``quota_i`` to the tag array write data
+   * - Register to register setup slack at the same stage
+     - +11.8 ps
+   * - Hold
+     - met at both corners, with 29,085 hold buffers
+   * - Equivalence of the synthesized netlist
+     - undecided, the control rule failed on the second flop of the reset
+       synchronizer
+   * - Gate-level reset check of the synthesized netlist
+     - passes, started from X it leaves reset with every control output
+       known
+
+The gate-level step runs ``syn/gate/ia_gate_reset_tb.sv`` on the trial
+block's netlists: every valid, ready, occupancy count, error valid and the
+init flag must be known in reset and in every cycle after it, and init_done
+must rise within 2,000 cycles. A copy of the netlist with the reset of one
+tag-clear counter bit cut was run as a deliberate test bug and failed, so
+the check can fail.
+
+Two fixes came after that run, registers on the trial block's configuration
+inputs and the retry queue's head selection. Neither has been through a
+layout, so the figures above do not show them.
 
 Front-end unit testbench
 ------------------------
@@ -1283,6 +1338,51 @@ whose figures it prints and checks.
 The 65 bursts are the most a port can hold, since every burst but the one
 being split holds a reorder slot. The burst queue itself never fills.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on four small units and is part of CI. Each
+proof is unbounded, with the abc pdr engine, and each harness is a module
+of its own in ``dv/formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 14 18
+
+   * - Unit
+     - Property
+     - Kind
+     - Harness
+   * - ia_fifo
+     - Order and integrity: a tracked value leaves once and in order
+       (Depth 3)
+     - proof, unbounded
+     - ``ia_fifo_props.sv``
+   * - ia_rr_arb
+     - A held request is served within N grants taken (N = 4)
+     - proof, unbounded
+     - ``ia_rr_arb_props.sv``
+   * - ia_host_credit
+     - Credits are conserved (pending, held, in flight and spaces in use add
+       up to Credits), and the link never uses a credit it was not given
+     - proof, unbounded
+     - ``ia_host_credit_props.sv``
+   * - ia_cfg_maint
+     - One operation at a time, ended only after every slice has reported
+       and in the cycle the last one does, with its command held
+     - proof, unbounded
+     - ``ia_cfg_maint_props.sv``
+   * - ia_pool_alloc
+     - No entry is handed out twice
+     - simulation only
+     - ``ia_pool_alloc_props.sv``
+
+Each property is also written as concurrent SVA in the same harness, and the
+``props`` line of the unit suite runs every harness in the simulator with
+random stimulus. The pool allocator's property is checked in that
+simulation only. abc pdr and k-induction did not finish on it within 20
+minutes, and bounded checking reached depth 9 in about two minutes.
+
 Cover points
 ------------
 
@@ -1318,7 +1418,8 @@ Memory W before AW is hit in rand_mix and wb_then_read, where the memory
 model holds AWREADY low at random while WREADY is high, and the block then
 hands over write data before the address of the same write.
 
-The last ``make test`` run hit 100 of its 101 points. The one missed,
+A ``make test`` run before these changes hit 100 of its 101 points. The one
+missed,
 ``client.read_reordered_across_ids``, can no longer be hit, because each
 port now serves its read bursts in AR order, which the specification allows.
 It has been taken off the list.
@@ -1342,9 +1443,10 @@ eight-core machine, most of it compiling the full build. No exclusion is
 made.
 
 Coverage was not re-measured after the host port, the directory engine, the
-quota unit, the stash engine and the front end and data path changes were
-merged. The figures below come from the last run before that merge. They
-leave out the new units and predate the host and quota tests that now pass.
+quota unit, the stash engine, the front end and data path changes and
+maintenance were added. The figures below come from a run before all of
+them. They leave out the new units and predate the host, quota and
+maintenance tests that now pass.
 
 .. list-table::
    :header-rows: 1
@@ -1397,25 +1499,17 @@ Known failures
 --------------
 
 These tests fail against the merged design and are listed in
-``dv/top/known_issues.list``, so they do not fail the run. stash_rate_loaded
-was added to the list after the last ``make test``, which therefore
-reported 88 passed and 1 failed (stash_rate_loaded), with the other five
-failing as known issues.
-
+``dv/top/known_issues.list``, so they do not fail the run.
 
 - The eight counter tests (rand_rw_counters, rand_hot_counters,
   rand_bp_counters, stash_counters and host_rand_mix_counters to
   host_rand_evict_counters, on the seeds of the plain tests): HIT plus MISS
-  of each partition differs from its requests, in both directions. Summed
-  over the partitions, rand_rw counts 41,381 for 41,442 requests, stash
-  31,340 for 31,482, and rand_hot 30,068 for 29,970. In
-  host_rand_evict, partition 0, which holds every host request, counts
-  2,953 for 2,236. MISS summed over the partitions equals the distinct
-  lines in every test without evictions, so the hits are off. The
-  shortfall fits the pending-fill case of part_counters. The excess comes
-  with heavy same-line contention and with host requests that wait for a
-  way, which suggests a replayed request counted again. Neither cause has
-  been probed.
+  of some partitions falls short of their requests and of others exceeds
+  them. The excess comes with heavy same-line contention and with host
+  requests that wait for a way, which suggests a replayed request counted
+  again. Neither the shortfall nor the excess has been probed. The figures
+  in ``known_issues.list`` were measured before an access that meets its
+  line pending a fill was counted as a hit, and have not been taken again.
 
 Not yet tested
 --------------
@@ -1437,7 +1531,8 @@ Not yet tested
   golden memory poisons the half when the agent's write closes and a client
   read already on its way could still rightly return the older data.
 - The host checks were shown to fail only with the deliberate test bugs of
-  the harness below, not with faults planted in the design. In the last
+  the harness (see Host coherence tests), not with faults planted in the
+  design. In the last
   run of ``dv/top/host_faults.sh`` no test bug was caught first by the
   per-cycle inclusion check, so that check has not yet been seen to fail.
 - The maintenance tests check lines touched during an operation only
@@ -1447,8 +1542,11 @@ Not yet tested
   split between hits and misses is exact only in part_counters.
 - The maintenance tests run on the reduced build only. The idle bound was
   not measured on the full build.
-- The victim partition target has not produced a figure yet (see Measured
-  targets).
+- The first read of a stashed line moves it to the reader's partition. No
+  test covers the cases in which the reader's partition is at its maximum or
+  the line's partition is protected, where the line must stay.
+- The pool allocator's property (no entry handed out twice) is checked in
+  simulation only, by the ``props`` unit test (see Formal proofs).
 - Errors that meet traffic to the same set are not injected. Buffer errors
   are injected into rows at rest only: a victim in the pool as soon as it
   appears there and read data waiting in a reorder buffer. The write-data
