@@ -22,8 +22,9 @@ and an APB4 configuration port complete the block.
  | engine,|    |        |    |        |    |        |
  | tags,  |    |        |    |        |    |        |    ia_cfg <- APB4
  | data,  |    |        |    |        |    |        |    tables, quotas,
- | MSHRs, |    |        |    |        |    |        |    counters, logs
- | pool   |    |        |    |        |    |        |
+ | MSHRs, |    |        |    |        |    |        |    counters, logs,
+ | pool,  |    |        |    |        |    |        |    maintenance
+ | walker |    |        |    |        |    |        |
  +---+----+    +----+---+    +----+---+    +----+---+    ia_quota: totals
      |              |             |             |        and flags to
   memory AXI4 x4 (one per slice)                          every slice
@@ -36,16 +37,17 @@ plan `doc/verification.rst`. The C register header is `sw/ia_llc_regs.h`.
 ## Building and testing
 
 ```
-make ci        # lint, elab, mutants and test, as CI runs them
+make ci        # lint, elab, formal, mutants and test, as CI runs them
 make lint      # Verilator -Wall and slang on the full and the reduced build
 make elab      # structural check: no latch, loop, undriven or multiply driven net
+make formal    # SymbiYosys proofs of small units (dv/formal)
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make model     # Murphi model checks (outside CI; needs the rumur package)
 make synth     # synthesis of the full build, flop counts and slack (outside CI)
 make pnr       # place and route of one slice at 256 KiB with the front end (outside CI)
 make coverage  # line and branch coverage under Verilator (outside CI)
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch (outside CI)
-make victim-partition  # victim partition target on the full build (outside CI, hours)
+make victim-partition  # victim partition target on the full build (outside CI, about an hour)
 ```
 
 The team's simulator, synthesis and structural-check commands are defined in
@@ -68,8 +70,9 @@ most tests use.
 - Partition from AxUSER (direct, or through the 256-entry queue table) and
   stash writes on ports 0 and 1 carried to the slices.
 - Four slices with the hashed line mapping, a one-operation-per-cycle request
-  pipeline, an age-ordered 16-entry retry queue, 8-bank tag and data arrays in
-  fakeram macros with SECDED and poison, patrol and demand tag scrub, the
+  pipeline (arbitration, lookup, decision and row-write stages in modules of
+  their own), an age-ordered 16-entry retry queue, 8-bank tag and data arrays
+  in fakeram macros with SECDED and poison, patrol and demand tag scrub, the
   disabled bit and error-set table for uncorrectable tag errors.
 - Miss path: 32 MSHRs per slice with read coalescing, a line buffer pool with
   SECDED in four banks, two write-data lanes per slice, dirty eviction with
@@ -80,30 +83,41 @@ most tests use.
   and RdOwn get GO_S and GO_E with data and per-half poison, lines stay
   locked until GOAck, host requests never join client fills, and
   back-invalidates go out on host requests, client reads of owned lines,
-  client writes and stashes of shared lines and evictions. Evicted host-held
-  lines are held with their data until every answer is in. Writebacks are
-  absorbed by the transaction that holds their line, orphan writebacks go to
-  memory with WbCmp and are logged, and unexpected messages are logged and
-  dropped. Sixteen pool entries per slice hold host data, one per HWB and
-  HRSP credit, and the credit of a data-carrying message comes back once its
-  data is used. A host request that must snoop keeps its line locked from
-  the snoop to its grant.
+  client writes and stashes of shared lines, evictions and maintenance.
+  Evicted host-held lines are held with their data until every answer is
+  in. Writebacks are absorbed by the transaction that holds their line,
+  orphan writebacks go to memory with WbCmp and are logged, and unexpected
+  messages are logged and dropped. Sixteen pool entries per slice hold host
+  data. Each HDAT credit returns when its beat arrives, and the HWB or HRSP
+  credit of a data-carrying message returns once its data is used. A host
+  request that must snoop keeps its line locked from the snoop to its grant.
 - Quotas: the quota unit adds the slice occupancy counters and broadcasts
   at-maximum and protected flags (guard band of 7 lines), victim choice
-  follows the quota rules, and a host request may take a protected way,
-  which is counted. The stash engine of each slice allocates without a fill,
-  overwrites on a hit and writes through only for the two reasons the
-  specification gives, which are counted.
+  follows the quota rules, and a host request whose partition is below its
+  maximum may take a protected way, which is counted.
+- Stash: the stash engine of each slice allocates without a fill, overwrites
+  on a hit and writes through only for the two reasons the specification
+  gives, which are counted. A stashed line carries a mark until its first
+  client read, which sets it to the distant re-reference value and moves it
+  to the reader's partition where the quotas allow.
+- Maintenance: clean, invalidate and clean-and-invalidate by line address
+  range or by partition, under traffic. The sequencer in the configuration
+  unit checks and refuses requests with a stated reason, and a walker in
+  every slice visits its sets at a guaranteed share of pipeline slots,
+  writes dirty lines back, snoops host-held lines through the directory
+  engine, and reports done only after every entry that was busy at the end
+  of its walk has drained (DR8). Done and refused are status bits with
+  interrupt enables.
 - APB4 configuration: queue-to-partition table, host-agent partition map,
-  quota registers, patrol scrub control, per-partition 48-bit counters (hits,
-  misses, stash write-throughs by reason, quota overrides) held in a RAM
-  macro, occupancy registers, and error logs for the slices, the host port
-  and the front end with counts, first-error capture and interrupt enables.
-- Murphi models of the host protocol and of the slice pipeline (`make model`).
-
-Not built yet: the maintenance operations (clean and invalidate by address
-range or by partition, with the drain rule of DR8). Their register window is
-reserved.
+  quota registers, patrol scrub control, maintenance registers,
+  per-partition 48-bit counters (hits, misses, stash write-throughs by
+  reason, quota overrides) held in RAM macros, occupancy registers, and
+  error logs for the slices, the host port and the front end with counts,
+  first-error capture and interrupt enables. Buffer errors (pools, data
+  array write entries, reorder buffers) have kinds of their own.
+- Murphi models of the host protocol and of the slice pipeline (`make model`)
+  and SymbiYosys proofs of the FIFO, the round-robin arbiter, the host credit
+  counters and the maintenance sequencer (`make formal`).
 
 ## Measured results
 
@@ -113,113 +127,114 @@ reserved.
 | All-hit random reads on all eight ports, lines per cycle | 3.08 sustained, 2.97 over the whole run | at least 3.0 | `make test` (throughput) |
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.994 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.977 | at least 0.939 | `make test` (stash_rate_steady) |
-| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition at four lines a set; share of core reads that hit | 0.971; 100.0% | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
-| Victim partition, share of its standalone hit rate kept under an aggressor | 1.0000 (1.0000 alone over 40,063 reads, 1.0000 over 515,986 reads under 524,288 aggressor write misses) | at least 98% | `make victim-partition` |
-| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 to 0.485 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
-| Single-line full writes per port, each port alone; all eight ports together | 0.500; 0.23 to 0.27 | 0.5 | `make test` (write_stream) |
-| Flops outside macros per slice, full build | 18,889 | at most 20,000 | `make synth` |
-| Flops of front end, host port and configuration unit, full build | 19,834 | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +10.2 ps | 0 or more | `make synth` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not rerun since the changes below; see Known issues | all routed, no DRC violation, no negative slack | `make pnr` steps |
-| Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved | | `make model` |
-| Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved | | `make model` |
-| Mutants: 41 drawn (25 in control logic), caught or proved equivalent | 34 killed, 6 proved equivalent, 1 survivor listed, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
+| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.971; 100.0% of 21,388 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
+| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 515,986 reads under 524,288 aggressor write misses), measured before the last merge | at least 98% | `make victim-partition` |
+| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.484 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
+| Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.957 in all (0.227 to 0.265 per port) | 0.5 each; see Known issues for the eight-port floor | `make test` (write_stream) |
+| Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
+| Flops outside macros per slice, full build | 19,209 | at most 20,000 | `make synth` |
+| Flops of front end, host port and configuration unit, full build | 19,879 (14,481 + 1,443 + 3,955) | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.6 ps | 0 or more | `make synth` |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed: stopped in global routing with 4,944 tracks of overflow; at the clock-tree stage -37.2 ps setup at the slow corner (input paths), hold met | all routed, no DRC violation, no negative slack | `make pnr` steps |
+| Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved (before the directory engine was built) | | `make model` |
+| Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved (before the directory engine was built) | | `make model` |
+| Formal proofs | 4 of 4 proved, unbounded | all | `make formal` |
+| Mutants: 43 rows (27 in control logic), caught or proved equivalent | 36 killed, 6 proved equivalent (proofs not rerun), 1 known survivor (M048), 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
 `make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage`
 and `make victim-partition` run outside CI. `make pnr` places and routes one
 slice at 256 KiB with its macros and the front end
 (`rtl/top/ia_llc_pnr_top.sv`), from the same constraints as synthesis,
 through `tools/pnr.sh`. The liveness proofs of the models are run with
-`CHECK_LIVE=true` (see `dv/model/README.rst`). The model runs were not
-repeated after the directory engine was built.
-
-`bash .ci/run` on a clean clone took 13 minutes on an idle eight-core
-machine (54 minutes of processor time) and closed with "88 passed, 0 failed"
-and six known issues failing.
+`CHECK_LIVE=true` (see `dv/model/README.rst`).
 
 ## Known issues
 
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Eight ports writing full lines together get 0.23 to 0.27 lines per cycle
-  each, not the 0.5 that each port reaches alone. Each slice writes at most
-  one full line every two cycles into its data array, because its pool
-  out stage holds three lines, so the four slices take 2.0 lines per cycle
-  at most. Random addresses leave a slice idle at times while ports wait for
-  another, and seeds 40 to 42 gave 1.897 to 1.957 lines per cycle together.
-  The specification states 1.8 for eight ports writing random lines, a
-  figure chosen below those runs, and `write_stream` judges the sums of the
-  eight port rates at AW and at B against it. A fourth
-  out-stage slot gave 0.59 lines per cycle in one slice in a trial copy. It
-  would add a line of data and strobes in flops to each slice, was not
-  synthesized and was not taken.
-- The first client read of a stashed line moves the line to the reader's
-  partition (see the Partitions and quotas section of the specification).
-  In `stash_rate_loaded` the header partition therefore holds only unread
-  headers (each was read 959 packets after its arrival on average), far
-  fewer than its maximum of 4,096 lines, so that test no longer exercises
-  stashing at the maximum. No test yet reads stashed lines with a reader
-  partition at its maximum or a protected header partition, where the line
-  stays in the header partition.
-- `part_counters`: an access that meets its line pending a fill (a later beat
-  of a FIXED burst, or a read that joins another read's fill) is counted as
-  neither a hit nor a miss, so the hit counters fall short of the model.
-- `error_buffers`: ECC errors in the line buffer pools are still logged with
-  the data array's kinds (ErrDataCorr and ErrDataUncorr), not with the buffer
-  kinds 10 and 11, and errors in the data array's write entries are corrected
-  or poisoned but not logged. The front end merges a second reorder-buffer
-  event of one kind on one port while the first is pending, so its counts are
-  a lower bound. In the reorder-buffer cases the test also reads ERR_STATUS
-  bits 10 and 11 as clear while their counts read 1, which has not been
-  explained yet (the read may come before the front end's event is logged).
-- `tag_multi_uncorr`: when one lookup finds two damaged entries in one tag
-  row, both ways are disabled but only one ErrTagUncorr is logged and the
-  occupancy counter falls by one, so it no longer equals a recount.
-- A host request whose partition is at its maximum, with none of its lines
-  among the usable ways of its set, waits until the partition falls below
-  its maximum, which takes an eviction of one of its lines in another set or
-  a higher QUOTA_MAX. That wait has no bound of its own.
-- Each outbound host channel takes a message from one slice at most every
-  other cycle, because the host port chooses the slice a cycle ahead and
-  sends from the slice's own registers. Two or more slices together fill
-  every cycle. No host throughput is specified and none was measured.
-- The HWB or HRSP credit of a DirtyEvict or forwarding answer comes back only
-  once the slice has written the message's data, so a link that writes back
-  heavily to one slice waits for those writes.
-- `rtl/slice/ia_slice_pipe.sv` is about 1,260 lines, past the team's split
-  point of 600 lines of logic.
-- The timing margins are thin: +10.2 ps for the whole block by the synthesis
-  estimate (a slice path from the retry queue to the tracker, +39.5 ps in the
-  run before), and a few picoseconds in the front end's R data and write-data
-  offer paths and in the memory interface's host-beat path when those units
-  are synthesized alone.
-- The layout was not rerun after the front end, data array and pool changes
-  that were made to fix the paths it found failing (data array read row to
-  error hold register, front-end write address register to a pool macro,
-  pool output to the front-end read cursor), nor after the port constraints
-  were changed to a virtual clock with the routed clock's insertion delay.
-  The last layout missed timing at both corners and its netlist was not
-  proved equal to the RTL. The synthesized netlist has not been simulated
-  from X.
-- Line and branch coverage (`make coverage`, outside CI) was last measured
-  before this version's units were added (90.0% of lines, 94.4% of
-  branches). The cover point of reads reordered across IDs was taken off the
-  list because each port now serves its reads in AR order.
-- Mutant M031 survives. It clears the patrol scrubber's share counter in
-  every cycle the scrubber is not chosen, so the scrubber never gets its
-  guaranteed slot, but `scrub_saturated` now accepts 0.979 client reads per
-  cycle in slice 0, which leaves free pipeline slots, and the scrub bound
-  still holds. The test needs a load that fills every slot.
-- The mutant equivalence proofs (`make mutant-proofs`) were last run before
-  this version; the lines of M019, M020, M027 and M030 have moved since.
-  Row M046 left the mutant table with the stash engine's back-invalidate
-  output, the line it changed, so the mutant figures above were measured
-  with one row more than the table now holds.
-- Host checks: the directory and inclusion invariants are checked at quiet
-  points through the tag backdoor, not continuously, and victims waiting for
-  back-invalidates are not checked. Host agents never send poisoned data, the
-  host-agent partition map stays at its reset value in the host tests except
-  `host_override_at_max`, and host tests run on the reduced build only.
-- The victim partition test (`make victim-partition`) has not completed a
-  run, so the victim partition target is not measured.
+- Eight counter tests (`rand_rw_counters`, `rand_hot_counters`,
+  `rand_bp_counters`, `stash_counters` and `host_rand_{mix,bp,hot,evict}_counters`)
+  fail: HIT + MISS of a partition exceeds the requests it made (for example
+  1,291 for 1,284 in rand_rw, and 3,078 for 2,328 host requests in
+  host_rand_evict, where host requests wait for a way). The counters are
+  therefore not exact under contention. A request counted again when it is
+  replayed is suspected but has not been probed.
+- Error events that are still undercounted, found by reading the RTL: the
+  host port logs every drop of one cycle as one event, and the host side of
+  a slice loses a lost-beat event when a pass reports in the same cycle.
+  The bounds that keep the error gatherers and the tag error backlog from
+  overflowing are argued and checked by simulation assertions only. The
+  front end's bound of eight cycles from a damaged beat to its log entry
+  holds only while no other port shows a damaged beat.
+- Write rate: each slice takes at most one full-line write every two cycles
+  (the three line slots of its pool output stage bind), so eight ports
+  writing together share 2.0 lines per cycle, not 0.5 each. write_stream
+  judges the eight ports against a floor of 1.8 lines per cycle in all,
+  which was set below the three seeds measured (1.897 to 1.957), not
+  derived from the design.
+- stash_rate_loaded now meets its targets because a header moves to the
+  reader's partition on its first read, so the header partition holds only
+  unread headers and the test no longer runs at the header maximum. No test
+  covers a first read that is kept in the header partition because the
+  reader is at its maximum or the header partition is protected.
+- Layout: this was the second attempt at the layout target, and it missed.
+  `make pnr` was stopped in global routing with 4,944 tracks of overflow, so
+  there is no routed area, DRC count or routed timing. At the clock-tree
+  stage the slow corner had -37.2 ps of setup slack on input paths (quota
+  flags into the tag array write data), +11.8 ps register to register, and
+  hold was met at both corners with 29,085 hold buffers. Registers on the
+  trial block's configuration inputs and a faster retry-queue head choice
+  were added after that run and have not been through a layout. The
+  equivalence check of the synthesized netlist was undecided (the reset
+  synchronizer's second flop has no partner in the reference), the routed
+  netlist was never checked or simulated, and no top-level test has run on a
+  netlist (`make synth-gate-test` exists and has not been run). The
+  synthesized trial netlist started from X leaves reset with every control
+  output known.
+- Timing margins are thin: +26.6 ps for the full build by the synthesis
+  estimate, on a slice pipeline path into the tag array write data, and a
+  65-cell one-cycle path from a front-end write register into a data array
+  macro address meets with little margin.
+- Maintenance: a host agent that requests a line again after every
+  BISnpInv, or a continuous stream of client writes to one line in scope,
+  can keep the walker revisiting that set, so there is no bound on the
+  operation's length in that case (found by reasoning, no test). During a
+  CLEAN, client accesses to a line being written back wait for its write
+  response. INVAL writes dirty data back, which the specification allows,
+  so the allowance for dropped data has never run against a design that
+  drops it. The maintenance tests run on the reduced build only, each drain
+  test covers one line in one slice, and no deliberate test bugs were run
+  against the slice unit cases.
+- Host side: a host request whose partition is at its maximum with none of
+  its lines in the set waits with no bound of its own. One slice sends at
+  most one message every other cycle per outbound channel. The per-cycle
+  inclusion check has not yet been seen to fail, victims waiting for
+  back-invalidates were seen by one test only and their data is not
+  checked, agents send poisoned data in one directed test only, and
+  occupancy is recounted at quiet points only.
+- The counter accumulators of the configuration unit are 5 bits wide; the
+  margin (a worst case of about 26 events against 31) is argued, the
+  largest seen in the unit testbench is 24, and an assertion checks for
+  wrap.
+- Line and branch coverage was not re-measured after these changes (last
+  90.0% of lines and 94.4% of branches, before the host, quota, stash and
+  maintenance units were merged). Every unit now runs at the top level, so
+  coverage should be part of CI; it is not yet, because a coverage run
+  (about 40 minutes, most of it compiling the full build) has not been
+  fitted into the CI time on two cores.
+- The pool allocator's property (no entry handed out twice) runs in
+  simulation only: neither an unbounded proof nor k-induction finished
+  within 20 minutes.
+- Mutant M048 survives. It makes the maintenance walker visit a set once
+  more after a pass that invalidated ways there, which lengthens an
+  operation by one pass per such set without changing its outcome, and no
+  test measures the number of walker passes. Row M051 left the table
+  because its mutant does not build, and M052 was drawn in its place.
+- The mutant equivalence proofs (`make mutant-proofs`) and the Murphi models
+  (`make model`) were last run before the directory engine and the
+  maintenance walker were built, and the lines of several proved rows have
+  moved since. Row M046 left the table because its line is gone.
+- The victim partition figure was measured on the stash and quota changes
+  before the last merge (about 50 minutes a run) and was not repeated on
+  the merged design.
