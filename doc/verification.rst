@@ -1503,13 +1503,14 @@ These tests fail against the merged design and are listed in
 
 - The eight counter tests (rand_rw_counters, rand_hot_counters,
   rand_bp_counters, stash_counters and host_rand_mix_counters to
-  host_rand_evict_counters, on the seeds of the plain tests): HIT plus MISS
-  of some partitions falls short of their requests and of others exceeds
-  them. The excess comes with heavy same-line contention and with host
-  requests that wait for a way, which suggests a replayed request counted
-  again. Neither the shortfall nor the excess has been probed. The figures
-  in ``known_issues.list`` were measured before an access that meets its
-  line pending a fill was counted as a hit, and have not been taken again.
+  host_rand_evict_counters, on the seeds of the plain tests): in the run on
+  the merged design HIT plus MISS of partition 0 exceeds its requests in
+  every one of them, by 2 to 51 counts in the client and mixed tests (1,291
+  for 1,284 in rand_rw_counters) and by 750 in host_rand_evict_counters
+  (3,078 for 2,328 host requests, most of which wait for a way). The
+  shortfall seen before is gone since an access that meets its line pending
+  a fill counts as a hit. A replayed request counted again is suspected but
+  has not been probed.
 
 Not yet tested
 --------------
