@@ -148,6 +148,10 @@ slice at 256 KiB with its macros and the front end
 through `tools/pnr.sh`. The liveness proofs of the models are run with
 `CHECK_LIVE=true` (see `dv/model/README.rst`).
 
+`bash .ci/run` on a clean clone took 15.5 minutes on an eight-core machine
+and closed with "121 passed, 0 failed" and eight known issues failing. Its
+time on two cores was not measured.
+
 ## Known issues
 
 Each failing test below stays in the test list and is reported by `make test`
