@@ -8,6 +8,8 @@ const
   FIX_LINK: true;      -- credits wait for link-ready in both directions
   MAX_OUT: 2;          -- host requests, writebacks and NIC requests outstanding at once
   NIC_OPS: true;       -- NIC reads, writes and stashes
+  MAINT_OP: 0;         -- maintenance operation run over both lines: 0 none, 1 CLEAN, 2 INVAL, 3 CLEAN_INV
+  AT_MAX: false;       -- the partition of the lines can sit at its maximum
   CHECK_LIVE: false;   -- also prove that a quiescent state stays reachable
 
 type
@@ -68,7 +70,7 @@ type
     v: Val;
   end;
 
-  Kind: enum { TNone, THost, TNicRd, TNicWr, TStash };
+  Kind: enum { TNone, THost, TNicRd, TNicWr, TStash, TMaint };
 
   Trk: record
     kind: Kind;
@@ -91,6 +93,7 @@ type
 
   HostPend: enum { PNone, PShared, POwn };
   NicOp: enum { NNone, NRd, NWr, NStash };
+  MaintOp: enum { MNone, MClean, MInval, MCleanInv };
 
 var
   -- link
@@ -119,6 +122,12 @@ var
   hdd: array [Agent] of array [Line] of Val;
   nic: array [Line] of NicOp;
   mem: array [Line] of Val;
+  at_max: boolean;                                 -- invalid ways are not eligible
+
+  -- maintenance
+  mop: MaintOp;
+  mwalk: boolean;                                  -- the walker has still to pass the set
+  mdue: array [Line] of boolean;                   -- no write or allocation since the start
 
 -- QUEUES
 
@@ -176,6 +185,7 @@ end;
 -- many writes a line has seen are then one state.
 procedure Write(l: Line);
 begin
+  mdue[l] := false;
   Age(mem[l]);
   for a: Agent do
     Age(ag[a][l].v);
@@ -249,7 +259,7 @@ end;
 function WayEligible(): boolean;
 begin
   if way.st = WI then
-    return true;
+    return !at_max;
   endif;
   if way.st = WP then
     return false;
@@ -326,6 +336,7 @@ begin
   ClearWay();
   way.tag := l;
   way.st := WP;
+  mdue[l] := false;
 end;
 
 function Targets(a: Agent; excl: boolean): 0..2;
@@ -419,7 +430,11 @@ begin
     ClearTrk(l);
     nic[l] := NNone;
     mem[l] := 0;
+    mdue[l] := false;
   endfor;
+  at_max := false;
+  mop := MNone;
+  mwalk := false;
 end;
 
 -- LINK BRING-UP
@@ -665,6 +680,10 @@ var excl: boolean;
 begin
   excl := (hq[a][l] = POwn);
   hq[a][l] := PNone;
+  -- a line that an agent takes for ownership during an operation may stay owned
+  if excl then
+    mdue[l] := false;
+  endif;
   ClearTrk(l);
   tr[l].kind := THost;
   tr[l].who := a;
@@ -874,6 +893,8 @@ ruleset l: Line do
       way.st := WD;
       ClearTrk(l);
       nic[l] := NNone;
+    case TMaint:
+      ClearTrk(l);
     endswitch;
   end;
 
@@ -890,6 +911,132 @@ begin
     mem[vic.ln] := vic.v;
   endif;
   ClearVic();
+end;
+
+-- SLICE: PARTITION AT ITS MAXIMUM
+
+-- The flag stands for the occupancy of the other slices, so it can change in
+-- any step.
+rule "partition reaches its maximum"
+  AT_MAX & !at_max
+==>
+begin
+  at_max := true;
+end;
+
+rule "partition leaves its maximum"
+  at_max
+==>
+begin
+  at_max := false;
+end;
+
+-- SLICE: MAINTENANCE
+
+-- The scope holds both lines, so a range and a partition operation look alike.
+rule "maintenance starts"
+  MAINT_OP != 0 & blk_up & mop = MNone
+==>
+begin
+  switch MAINT_OP
+  case 1:
+    mop := MClean;
+  case 2:
+    mop := MInval;
+  else
+    mop := MCleanInv;
+  endswitch;
+  mwalk := true;
+  for l: Line do
+    mdue[l] := true;
+  endfor;
+end;
+
+-- Both lines share the one way of the set, so a walker pass handles the way
+-- that is resident. It waits while the way is pending or its line has a
+-- tracker entry. A held victim has left the set, so the pass does not see it
+-- and the drain covers it. Owned or host-held lines are snooped in place and
+-- the walker comes back to the set for them.
+ruleset keep: boolean do
+
+  rule "walker pass"
+    mwalk &
+    (way.st = WI | (way.st != WP & tr[way.tag].kind = TNone & bcr[DBI] >= Sharers())) &
+    (keep | mop = MInval)
+  ==>
+  var l: Line;
+  begin
+    if way.st = WI then
+      mwalk := false;
+    else
+      l := way.tag;
+      if mop = MClean & way.own then
+        ClearTrk(l);
+        tr[l].kind := TMaint;
+        tr[l].inv := false;
+        for b: Agent do
+          if way.sh[b] then
+            tr[l].bi[b] := true;
+            SendOut(dbi, DBI, SnpData, b, l);
+          endif;
+        endfor;
+      elsif mop != MClean & Sharers() > 0 then
+        ClearTrk(l);
+        tr[l].kind := TMaint;
+        tr[l].inv := true;
+        for b: Agent do
+          if way.sh[b] then
+            tr[l].bi[b] := true;
+            SendOut(dbi, DBI, SnpInv, b, l);
+          endif;
+        endfor;
+      else
+        if way.st = WD then
+          if keep then
+            mem[l] := way.v;
+          else
+            -- INVAL may drop dirty data, after which memory holds the newest copy
+            mem[l] := 0;
+          endif;
+        endif;
+        if mop = MClean then
+          way.st := WC;
+        else
+          ClearWay();
+        endif;
+        mwalk := false;
+      endif;
+    endif;
+  end;
+
+endruleset;
+
+-- The slice reports done once the walk has ended and the tracker entries and
+-- held victim have drained. Lines written or allocated since the start may be
+-- left as they are.
+rule "maintenance done"
+  mop != MNone & !mwalk & !vic.valid & (forall l: Line do tr[l].kind = TNone end)
+==>
+begin
+  for l: Line do
+    if mdue[l] then
+      if mop != MInval then
+        assert mem[l] = 0 "memory misses a write ordered before the maintenance start";
+      endif;
+      for a: Agent do
+        if mop = MClean then
+          assert ag[a][l].st != CE & ag[a][l].st != CM "an agent owns a cleaned line";
+        else
+          assert ag[a][l].st = CI & ag[a][l].go = GoNone "an agent holds an invalidated line";
+        endif;
+      endfor;
+      if mop != MClean then
+        assert !Resident(l) "an invalidated line is resident";
+      endif;
+    endif;
+    mdue[l] := false;
+  endfor;
+  mop := MNone;
 end;
 
 -- SLICE: HOST DATA, RESPONSES AND WRITEBACKS
@@ -1038,6 +1185,7 @@ liveness "quiescent state reachable"
   !CHECK_LIVE |
   (hreq.n = 0 & hwb.n = 0 & hrsp.n = 0 & hdat.n = 0 & dbi.n = 0 & drsp.n = 0 & ddat.n = 0 &
    !vic.valid &
+   mop = MNone &
    (forall l: Line do tr[l].kind = TNone & nic[l] = NNone end) &
    (forall a: Agent do forall l: Line do
       hq[a][l] = PNone & ag[a][l].req = RqNone & !ag[a][l].wb & ag[a][l].snp = SkNone

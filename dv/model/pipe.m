@@ -8,6 +8,7 @@ const
   FIX_WB: true;         -- a writeback behind an older pass waits for its allocation
   SET_GAP: true;        -- S0 admits no pass to the set of the pass in S1
   MAX_OUT: 2;           -- host requests, writebacks and the NIC request outstanding at once
+  AT_MAX: false;        -- the partition of the lines can sit at its maximum
   CHECK_LIVE: false;    -- also prove that a quiescent state stays reachable
 
 type
@@ -113,6 +114,7 @@ var
   s1: Pass;
   s2: Pass;
   mem: array [Line] of Val;
+  at_max: boolean;      -- invalid ways are not eligible
 
 -- HELPERS
 
@@ -402,7 +404,7 @@ end;
 function Eligible(p: Pass): boolean;
 begin
   if row.st = WI then
-    return true;
+    return !at_max;
   endif;
   if row.st = WP then
     return false;
@@ -848,6 +850,7 @@ begin
   ClearPass(s0);
   ClearPass(s1);
   ClearPass(s2);
+  at_max := false;
 end;
 
 -- PIPELINE CYCLES
@@ -991,6 +994,24 @@ ruleset i: Slot do
   end;
 
 endruleset;
+
+-- PARTITION AT ITS MAXIMUM
+
+-- The flag stands for the occupancy of the other slices, so it can change
+-- between any two cycles.
+rule "partition reaches its maximum"
+  AT_MAX & !at_max
+==>
+begin
+  at_max := true;
+end;
+
+rule "partition leaves its maximum"
+  at_max
+==>
+begin
+  at_max := false;
+end;
 
 -- MEMORY AND DATA PATH
 

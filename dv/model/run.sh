@@ -16,7 +16,6 @@ while [ $# -gt 0 ]; do
     *) models+=("$1"); shift ;;
   esac
 done
-[ ${#models[@]} -eq 0 ] && models=(host pipe)
 
 if ! command -v rumur > /dev/null 2>&1; then
   echo "model: rumur not found (install the rumur package)" >&2
@@ -31,60 +30,84 @@ fi
 mkdir -p "$build" || exit 2
 status=0
 
-for m in "${models[@]}"; do
-  src="$here/$m.m"
+# one model with its constant overrides
+check() {
+  local m=$1
+  shift
+  local src="$here/$m.m"
+  local tag=$m c name value
+  for c in "$@"; do
+    tag="$tag.${c//=/-}"
+  done
   if [ ! -f "$src" ]; then
-    echo "$m: FAIL (no model $src)"
+    echo "$tag: FAIL (no model $src)"
     status=1
-    continue
+    return
   fi
 
   # constant overrides go into a copy
-  copy="$build/$m.m"
+  local copy="$build/$tag.m"
   cp "$src" "$copy"
-  for c in "${consts[@]+"${consts[@]}"}"; do
+  for c in "$@"; do
     name="${c%%=*}"
     value="${c#*=}"
     if ! grep -q "^  $name: " "$copy"; then
-      echo "$m: FAIL (no constant $name)"
+      echo "$tag: FAIL (no constant $name)"
       status=1
-      continue 2
+      return
     fi
     sed -i "s/^  $name: [^;]*;/  $name: $value;/" "$copy"
   done
 
-  opts=(--set-capacity 2000000000 --pack-state off)
+  local opts=(--set-capacity 2000000000 --pack-state off)
   [ "$threads" != 0 ] && opts+=(--threads "$threads")
-  if ! rumur "${opts[@]}" --output "$build/$m.c" "$copy" > "$build/$m.gen.log" 2>&1; then
-    echo "$m: FAIL (rumur could not translate the model, see $build/$m.gen.log)"
+  if ! rumur "${opts[@]}" --output "$build/$tag.c" "$copy" > "$build/$tag.gen.log" 2>&1; then
+    echo "$tag: FAIL (rumur could not translate the model, see $build/$tag.gen.log)"
     status=1
-    continue
+    return
   fi
-  if ! "$cc" -O2 -mcx16 -o "$build/$m" "$build/$m.c" -lpthread > "$build/$m.cc.log" 2>&1; then
-    echo "$m: FAIL (verifier did not compile, see $build/$m.cc.log)"
+  if ! "$cc" -O2 -mcx16 -o "$build/$tag" "$build/$tag.c" -lpthread > "$build/$tag.cc.log" 2>&1; then
+    echo "$tag: FAIL (verifier did not compile, see $build/$tag.cc.log)"
     status=1
-    continue
+    return
   fi
 
+  local start rc secs states what
   start=$(date +%s)
-  timeout "$limit" "$build/$m" > "$build/$m.log" 2>&1
+  timeout "$limit" "$build/$tag" > "$build/$tag.log" 2>&1
   rc=$?
   secs=$(( $(date +%s) - start ))
 
-  states=$(grep -Eo '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$build/$m.log" | tail -1 | awk '{print $1}')
+  states=$(grep -Eo '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$build/$tag.log" | tail -1 | awk '{print $1}')
   if [ "$rc" -eq 124 ]; then
-    echo "$m: FAIL (time limit of ${limit} s reached)"
+    echo "$tag: FAIL (time limit of ${limit} s reached)"
     status=1
   elif [ -z "$states" ]; then
-    echo "$m: FAIL (no state count in $build/$m.log, exit $rc)"
+    echo "$tag: FAIL (no state count in $build/$tag.log, exit $rc)"
     status=1
-  elif [ "$rc" -eq 0 ] && grep -q 'No error found' "$build/$m.log"; then
-    echo "$m: PASS, $states states in ${secs} s"
+  elif [ "$rc" -eq 0 ] && grep -q 'No error found' "$build/$tag.log"; then
+    echo "$tag: PASS, $states states in ${secs} s"
   else
-    what=$(awk '/error trace for the error|violated:|deadlock/ {f=1; if ($0 ~ /violated|deadlock/) {sub(/^[ \t]+/, ""); print; exit}; next} f && NF {sub(/^[ \t]+/, ""); print; exit}' "$build/$m.log")
-    echo "$m: FAIL, $states states in ${secs} s: ${what:-exit $rc} (trace in $build/$m.log)"
+    what=$(awk '/error trace for the error|violated:|deadlock/ {f=1; if ($0 ~ /violated|deadlock/) {sub(/^[ \t]+/, ""); print; exit}; next} f && NF {sub(/^[ \t]+/, ""); print; exit}' "$build/$tag.log")
+    echo "$tag: FAIL, $states states in ${secs} s: ${what:-exit $rc} (trace in $build/$tag.log)"
     status=1
   fi
-done
+}
+
+if [ ${#models[@]} -eq 0 ]; then
+  # DEFAULT RUNS
+  # The maintenance and partition-maximum runs are cut down to stay within
+  # five minutes each (see README.rst).
+  check host "${consts[@]+"${consts[@]}"}"
+  for op in 1 2 3; do
+    check host MAINT_OP=$op MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
+  done
+  check host AT_MAX=true "${consts[@]+"${consts[@]}"}"
+  check pipe "${consts[@]+"${consts[@]}"}"
+else
+  for m in "${models[@]}"; do
+    check "$m" "${consts[@]+"${consts[@]}"}"
+  done
+fi
 
 exit $status
