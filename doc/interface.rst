@@ -1179,7 +1179,9 @@ so is every earlier write to the line in the slice order. Memory holds that
 data for CLEAN and CLEAN_INV, no agent holds such a line as owner after
 CLEAN, and no agent holds it at all after INVAL or CLEAN_INV. The block may
 handle a line that is written or allocated while the operation runs, or
-leave it, and either outcome is correct. Client and host traffic goes on
+leave it, and either outcome is correct. The same holds for a line with a
+host RdOwn ordered after the start, so after CLEAN the requester of that
+RdOwn can own the line when DONE is set. Client and host traffic goes on
 during an operation, and every access to a line in the scope keeps the
 ordering rules of Ordering and outcomes. A line that is invalidated is
 simply read again from memory by a later access.
