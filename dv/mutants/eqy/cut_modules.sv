@@ -2,6 +2,7 @@
 module ia_ram #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
+    parameter bit          Macro = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
