@@ -102,7 +102,7 @@ if [ ${#models[@]} -eq 0 ]; then
   for op in 1 2 3; do
     check host MAINT_OP=$op MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
   done
-  check host AT_MAX=true "${consts[@]+"${consts[@]}"}"
+  check host AT_MAX=true MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
   check pipe "${consts[@]+"${consts[@]}"}"
 else
   for m in "${models[@]}"; do

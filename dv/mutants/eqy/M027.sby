@@ -19,6 +19,12 @@
 # the uncut designs. The registers with a reset left in ia_mem_if and its
 # FIFO stay in both copies, and abc pdr proves the miter for an unbounded
 # number of cycles.
+#
+# The reader order is built in a process that writes its entries at computed
+# positions, which Yosys reads as a combinational loop through the entries it
+# keeps, and the AIGER writer refuses that loop. The order is therefore cut
+# like the storage above: it becomes one free input of both copies, and the
+# value the process computes becomes an output that the miter compares.
 [options]
 mode prove
 
@@ -26,27 +32,29 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_fifo.sv gold/rtl/slice/ia_pool_alloc.sv gold/rtl/slice/ia_pool_out.sv gold/rtl/slice/ia_mem_if.sv --top ia_mem_if
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/common/ia_fifo.sv gold/rtl/slice/ia_pool_alloc.sv gold/rtl/slice/ia_pool_out.sv gold/rtl/slice/ia_mem_if.sv --top ia_mem_if
 hierarchy -top ia_mem_if
 proc
 flatten
 memory -nordff
 opt_clean
 dffunmap
-expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out
+expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out t:ia_err_gather
 expose -evert-dff t:$dff
+expose -cut w:reader_order
 rename ia_mem_if gold_top
 design -stash gold
 
-read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_fifo.sv gate/rtl/slice/ia_pool_alloc.sv gate/rtl/slice/ia_pool_out.sv gate/rtl/slice/ia_mem_if.sv --top ia_mem_if
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/common/ia_fifo.sv gate/rtl/slice/ia_pool_alloc.sv gate/rtl/slice/ia_pool_out.sv gate/rtl/slice/ia_mem_if.sv --top ia_mem_if
 hierarchy -top ia_mem_if
 proc
 flatten
 memory -nordff
 opt_clean
 dffunmap
-expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out
+expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out t:ia_err_gather
 expose -evert-dff t:$dff
+expose -cut w:reader_order
 rename ia_mem_if gate_top
 design -stash gate
 
