@@ -11,6 +11,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 scratch=${1:?scratch folder}
 shift
 table=$root/dv/mutants/mutants.tsv
+limit=${PROOF_TIMEOUT:-2100}
 proved=0
 failed=0
 
@@ -86,15 +87,15 @@ for id in "$@"; do
 
   start=$SECONDS
   if [[ $script == *.sby ]]; then
-    (cd "$work" && sby -f -d proof "$script") >"$work/proof.log" 2>&1
+    (cd "$work" && timeout "$limit" sby -f -d proof "$script") >"$work/proof.log" 2>&1
     status=$?
     verdict="DONE (PASS, rc=0)"
   elif [[ $script == *.ys ]]; then
-    (cd "$work" && yosys -q -l proof.log "$script") >/dev/null 2>&1
+    (cd "$work" && timeout "$limit" yosys -q -l proof.log "$script") >/dev/null 2>&1
     status=$?
     verdict="Equivalence successfully proven!"
   else
-    (cd "$work" && eqy -f -d proof "$script") >"$work/proof.log" 2>&1
+    (cd "$work" && timeout "$limit" eqy -f -d proof "$script") >"$work/proof.log" 2>&1
     status=$?
     verdict="Successfully proved designs equivalent"
   fi
@@ -102,6 +103,9 @@ for id in "$@"; do
   if [[ $status -eq 0 ]] && grep -qF "$verdict" "$work/proof.log"; then
     echo "$id proved-equivalent  $file:$line  ${took}s"
     proved=$((proved + 1))
+  elif [[ $status -eq 124 ]]; then
+    echo "$id not-proved  $file:$line  time limit of ${limit}s reached (see $work/proof.log)"
+    failed=$((failed + 1))
   else
     echo "$id not-proved  $file:$line  ${took}s (see $work/proof.log)"
     failed=$((failed + 1))
