@@ -124,9 +124,22 @@ module ia_pool_alloc_props
   end
 
   assign takes_free     = ((taken & owned_q) == '0) && ((taken & HostMask) == '0) && distinct_takes;
+  logic offers_distinct;
+
+  always_comb begin
+    offers_distinct = 1'b1;
+    for (int unsigned first = 0; first < WdLanes + 2; first++) begin
+      for (int unsigned second = first + 1; second < WdLanes + 2; second++) begin
+        if (u_dut.cand_valid_q[first] && u_dut.cand_valid_q[second] &&
+            u_dut.cand_q[first] == u_dut.cand_q[second]) begin
+          offers_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
   assign offers_unowned = ((offered & owned_q) == '0) && ((offered & u_dut.free_q) == '0) &&
-                          ((offered & HostMask) == '0) &&
-                          ($countones(offered) == $countones(u_dut.cand_valid_q));
+                          ((offered & HostMask) == '0) && offers_distinct;
   assign lines_owned    = ((open_lines & ~owned_q) == '0) && (lane_mid_q == u_dut.mid_q) &&
                           ((lane_mid_q & ~u_dut.mid_q) == '0) && (!lane_mid_q[0] || (lane_cur_q[0] == u_dut.cur_q[0])) &&
                           (!lane_mid_q[1] || (lane_cur_q[1] == u_dut.cur_q[1]));
@@ -139,7 +152,9 @@ module ia_pool_alloc_props
   always_comb if (init_q) assume (!rst_ni);
   always_comb if (!init_q && rst_ni) assume (inputs_legal);
 
-  always_ff @(posedge clk_i) begin
+  // Checked in the cycle they describe, so that each step of the induction
+  // assumes the invariants of its own state.
+  always_comb begin
     if (rst_ni && !init_q) begin
       assert (takes_free);
       assert (offers_unowned);
