@@ -1341,9 +1341,10 @@ being split holds a reorder slot. The burst queue itself never fills.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on four small units and is part of CI. Each
-proof is unbounded, with the abc pdr engine, and each harness is a module
-of its own in ``dv/formal``.
+``make formal`` runs SymbiYosys on five small units and is part of CI. Each
+proof is unbounded, four with the abc pdr engine and the pool allocator by
+k-induction with the bitwuzla solver, and each harness is a module of its
+own in ``dv/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -1374,14 +1375,67 @@ of its own in ``dv/formal``.
      - ``ia_cfg_maint_props.sv``
    * - ia_pool_alloc
      - No entry is handed out twice
-     - simulation only
+     - proof, unbounded
      - ``ia_pool_alloc_props.sv``
 
 Each property is also written as concurrent SVA in the same harness, and the
 ``props`` line of the unit suite runs every harness in the simulator with
-random stimulus. The pool allocator's property is checked in that
-simulation only. abc pdr and k-induction did not finish on it within 20
-minutes, and bounded checking reached depth 9 in about two minutes.
+random stimulus.
+
+The pool allocator's property had run in simulation only, because abc pdr
+and k-induction did not finish on it within 20 minutes. Two changes to the
+harness made it provable by k-induction of depth 1 at the design's
+parameters (64 entries, of which 16 are host entries, and four free
+ports). The invariants are now asserted in the cycle they describe
+rather than at the clock edge, where Yosys checks them one cycle late, so
+that each step of the induction assumes the invariants of its own state.
+The distinctness of the offered candidates is stated pair by pair instead
+of by comparing two population counts, which the solvers did not decide
+within several minutes. The proof took 14 to 19 s in ``make formal``. Against a copy whose free
+list keeps each picked entry, bounded checking found a counterexample in
+which an entry is offered while it is free, after two cycles.
+
+Protocol models
+---------------
+
+``make model`` checks the host protocol and the slice pipeline with two
+Murphi models and rumur, outside CI. The models, their properties, what they
+leave out and every run are described in ``dv/model/README.rst``. We last
+ran them on the design with the directory engine and the maintenance walker,
+after adding the maintenance operations and a partition held at its maximum
+to ``host.m`` and the partition maximum to ``pipe.m``. One checker thread
+was used per run on the shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 12 32
+
+   * - Run
+     - States
+     - Time
+     - Verdict
+@@RESULTS@@
+
+The first maintenance run found that a host RdOwn ordered after the start of
+a CLEAN can be granted after the walker has passed its line, so the
+requester owns the line when DONE is set, which the specification then
+forbade. The specification now allows it (Maintenance operations), and the
+model checks the rule as amended. The top-level test for this case has not
+been written yet, because the case files have no statement that starts a
+maintenance operation.
+
+Mutant proofs
+-------------
+
+``make mutant-proofs`` proves the mutants of ``dv/mutants/proved.tsv``
+equivalent to the design, outside CI. The scripts, the argument of each
+proof and the way the copies are cut are described in
+``dv/mutants/eqy/README.rst``. Before the run we checked that the line of
+every proved row still holds its drawn text. M019, M020 and M030 had moved
+within ``ia_data_array.sv`` and their line numbers in ``mutants.tsv`` were
+updated. M017, M025 and M027 were still on their lines.
+
+@@MUTANTS@@
 
 Cover points
 ------------
@@ -1546,8 +1600,6 @@ Not yet tested
 - The first read of a stashed line moves it to the reader's partition. No
   test covers the cases in which the reader's partition is at its maximum or
   the line's partition is protected, where the line must stay.
-- The pool allocator's property (no entry handed out twice) is checked in
-  simulation only, by the ``props`` unit test (see Formal proofs).
 - Errors that meet traffic to the same set are not injected. Buffer errors
   are injected into rows at rest only: a victim in the pool as soon as it
   appears there and read data waiting in a reorder buffer. The write-data
