@@ -127,7 +127,7 @@ var
   -- maintenance
   mop: MaintOp;
   mwalk: boolean;                                  -- the walker has still to pass the set
-  mdue: array [Line] of boolean;                   -- no write or allocation since the start
+  mdue: array [Line] of boolean;                   -- no write, allocation or RdOwn since the start
 
 -- QUEUES
 
