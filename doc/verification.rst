@@ -1414,7 +1414,42 @@ was used per run on the shared eight-core machine.
      - States
      - Time
      - Verdict
-@@RESULTS@@
+   * - ``host`` (before the additions)
+     - 2,517,115
+     - 154 s
+     - No error
+   * - ``pipe`` (before the additions)
+     - 4,438,793
+     - 322 s
+     - No error
+   * - ``host MAINT_OP=1 MAX_OUT=1`` (CLEAN)
+     - 2,278,996
+     - 217 s
+     - No error
+   * - ``host MAINT_OP=2 MAX_OUT=1`` (INVAL)
+     - 2,743,415
+     - 260 s
+     - No error
+   * - ``host MAINT_OP=3 MAX_OUT=1`` (CLEAN_INV)
+     - 2,743,415
+     - 217 s
+     - No error
+   * - ``host AT_MAX=true``
+     - 5,034,944
+     - 425 s
+     - No error
+   * - ``host`` (after the additions)
+     - 2,517,115
+     - 280 s
+     - No error
+   * - ``host AT_MAX=true MAX_OUT=1``
+     - 603,248
+     - 35 s
+     - No error
+   * - ``pipe AT_MAX=true``
+     - 8,440,000 explored, 133,000 queued
+     - 480 s
+     - Stopped at the time limit, no error until then
 
 The first maintenance run found that a host RdOwn ordered after the start of
 a CLEAN can be granted after the walker has passed its line, so the
@@ -1435,7 +1470,45 @@ every proved row still holds its drawn text. M019, M020 and M030 had moved
 within ``ia_data_array.sv`` and their line numbers in ``mutants.tsv`` were
 updated. M017, M025 and M027 were still on their lines.
 
-@@MUTANTS@@
+The proofs ran two at a time on the loaded machine, each with a limit of
+35 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 14 34
+
+   * - Row
+     - Fault
+     - Wall time
+     - Result
+   * - M017, M025
+     - SECDED encoder loop one row long
+     - 82 s, 87 s
+     - proved (eqy)
+   * - M019
+     - reset value of ``w_full_q`` in the data array
+     - 1276 s
+     - proved (abc pdr)
+   * - M020
+     - merge loop of the data array one byte long
+     - 221 s
+     - proved (equiv_simple, equiv_induct)
+   * - M027
+     - reset value of ``rs_last_q`` in the memory interface
+     - 2100 s
+     - not proved, stopped at the limit
+   * - M030
+     - reset value of ``b_wait_q`` in the data array
+     - 1294 s
+     - proved (abc pdr)
+
+Five rows are proved. M027 left ``proved.tsv`` and is a known survivor in
+``known_survivors.tsv``, because no test can tell it from the design and its
+proof no longer finishes. Before the proofs could run, the scripts had to
+follow three changes of the design: a new parameter of ``ia_ram``, the error
+gatherer inside the data array and the memory interface, and a reader-order
+process in the memory interface that Yosys reads as a combinational loop.
+Each is described in ``dv/mutants/eqy/README.rst``.
 
 Cover points
 ------------
