@@ -1450,6 +1450,10 @@ was used per run on the shared eight-core machine.
      - 8,440,000 explored, 133,000 queued
      - 480 s
      - Stopped at the time limit, no error until then
+   * - ``pipe AT_MAX=true MAX_OUT=1``
+     - 331,702
+     - 18 s
+     - No error
 
 The first maintenance run found that a host RdOwn ordered after the start of
 a CLEAN can be granted after the walker has passed its line, so the

@@ -104,6 +104,7 @@ if [ ${#models[@]} -eq 0 ]; then
   done
   check host AT_MAX=true MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
   check pipe "${consts[@]+"${consts[@]}"}"
+  check pipe AT_MAX=true MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
 else
   for m in "${models[@]}"; do
     check "$m" "${consts[@]+"${consts[@]}"}"
