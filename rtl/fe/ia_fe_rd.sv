@@ -68,6 +68,7 @@ module ia_fe_rd
   axi_burst_e sp_burst_q;
   logic [7:0] sp_len_q;
   part_t sp_part_q;
+  logic sp_returns_q;  // WRAP burst that ends back in its first line
 
   la_t sp_line;
   line_beats_t sp_beats;
@@ -194,6 +195,7 @@ module ia_fe_rd
     push_req_o.part = sp_part_q;
     push_req_o.port = port_t'(PortId);
     push_req_o.tid  = tid_t'(alloc_q[SlotBits-1:0]);
+    push_req_o.again = sp_returns_q && sp_last;
   end
 
   assign sp_push = push_valid_o && push_ready_i;
@@ -208,6 +210,7 @@ module ia_fe_rd
       sp_burst_q <= AxiBurstIncr;
       sp_len_q   <= '0;
       sp_part_q  <= '0;
+      sp_returns_q <= 1'b0;
     end else if (ar_take) begin
       sp_valid_q <= 1'b1;
       sp_addr_q  <= ar_i.addr;
@@ -216,6 +219,12 @@ module ia_fe_rd
       sp_burst_q <= ar_i.burst;
       sp_len_q   <= ar_i.len;
       sp_part_q  <= ar_part;
+      // A WRAP container of several lines that starts inside a line reads
+      // that line again at its end. The second read is marked so that the
+      // line access is counted once.
+      sp_returns_q <= (ar_i.burst == AxiBurstWrap)
+                      && (wrap_mask(ar_i.len, ar_i.size) >= addr_t'(LineBytes))
+                      && ((ar_i.addr[LineOffsetBits-1:0] & ~LineOffsetBits'(size_mask(ar_i.size))) != '0);
     end else if (sp_push) begin
       sp_valid_q <= !sp_last;
       sp_addr_q  <= next_line(sp_addr_q, sp_size_q, sp_burst_q, sp_len_q);

@@ -392,5 +392,7 @@ module ia_slice
   `IA_ASSERT(NoRequestBeforeInit, !init_done_o |-> !req_ready_o && (wd_ready_o == '0))
   `IA_ASSERT_HANDSHAKE(RspHandshake, rsp_valid_o, rsp_ready_i, rsp_o)
   `IA_ASSERT_KNOWN(InitDoneKnown, init_done_o)
+  // the hit and miss count of a host request relies on it
+  `IA_ASSERT_HANDSHAKE(HostRequestHeld, hreq_valid_i, hreq_ready_o, hreq_i)
 
 endmodule

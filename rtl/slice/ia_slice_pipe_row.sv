@@ -85,6 +85,8 @@ module ia_slice_pipe_row
   slice_stat_t                   stat_q;
   logic                          stat_hit;
   logic                          stat_miss;
+  logic                          client_counted;
+  logic                          hreq_missed_q;  // waiting host request has allocated its line
 
   assign p2_client = p2_valid_i && (p2_src_i == SrcClient);
   assign p2_hreq   = p2_valid_i && (p2_src_i == SrcHreq);
@@ -208,11 +210,25 @@ module ia_slice_pipe_row
     .count_o    (ack_count)
   );
 
-  // counter events
+  // COUNTER EVENTS
+  // A host request is retried until its grant and is counted there, as a
+  // miss if one of its passes allocated the line. The host port holds the
+  // request until the grant, so one flag per slice is enough.
+  assign client_counted = p2_client && !p2_req_i.again;
 
-  assign stat_hit  = (p2_client && (do_read_hit_i || (do_alloc_i && p2_hit_i) || coal_hit_i))
-                     || host_go_i;
-  assign stat_miss = do_alloc_i && !p2_hit_i && (p2_client || p2_hreq);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hreq_missed_q <= 1'b0;
+    end else if (host_go_i) begin
+      hreq_missed_q <= 1'b0;
+    end else if (p2_hreq && do_alloc_i) begin
+      hreq_missed_q <= 1'b1;
+    end
+  end
+
+  assign stat_hit  = (client_counted && (do_read_hit_i || (do_alloc_i && p2_hit_i) || coal_hit_i))
+                     || (host_go_i && !hreq_missed_q);
+  assign stat_miss = (client_counted && do_alloc_i && !p2_hit_i) || (host_go_i && hreq_missed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,6 +261,9 @@ module ia_slice_pipe_row
   `IA_ASSERT(RowWriteKnown, tag_wr_valid_o |-> !$isunknown({tag_wr_set_o, tag_wr_row_o}))
   `IA_ASSERT(HitReadKnown, dat_a_valid_o |-> !$isunknown(dat_a_req_o))
   `IA_ASSERT_KNOWN(InstDoneKnown, inst_done_o)
+  `IA_ASSERT(GrantOnlyInHostRequestPass, host_go_i |-> p2_hreq)
+  `IA_ASSERT(SecondReadIsRead, p2_client && p2_req_i.again |-> p2_read)
+  `IA_ASSERT(OneOutcomePerPass, !(stat_hit && stat_miss))
   `IA_ASSERT(WalkerRowOnlyInOwnPass, (maint_clear_i | maint_clean_i) != '0
              |-> p2_valid_i && (p2_src_i == SrcMaint) && !p2_err_i)
 
