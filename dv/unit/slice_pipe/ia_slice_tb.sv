@@ -156,6 +156,74 @@ module ia_slice_tb;
   endtask
 
   // ===========================================================================
+  // HIT AND MISS EVENTS
+  // ===========================================================================
+  // Every accepted client request but a burst's second read of a line, and
+  // every granted host request, gives one event in the cycle after the pass
+  // that decides it. Retried and replayed passes give none. A host request
+  // is a miss if one of its passes allocated the line.
+  longint count_requests;
+  longint count_hits;
+  longint count_misses;
+  longint count_failed;  // client passes retried, host request passes before the grant
+  bit     event_due_q;
+  bit     event_miss_q;
+  bit     host_allocated;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_due_q    <= 1'b0;
+      event_miss_q   <= 1'b0;
+      host_allocated = 1'b0;
+    end else begin
+      bit client_pass;
+      bit host_pass;
+      bit granted;
+      client_pass = dut.u_pipe.p2_valid && (dut.u_pipe.p2_src == SrcClient);
+      host_pass   = dut.u_pipe.p2_valid && (dut.u_pipe.p2_src == SrcHreq);
+      granted     = hreq_valid && hreq_ready;
+
+      if (stat.hit && stat.miss) fail("one pass counted as a hit and a miss");
+      if ((stat.hit || stat.miss) && !event_due_q) fail("hit or miss counted for a pass that decided nothing");
+      if (!(stat.hit || stat.miss) && event_due_q) fail("deciding pass not counted");
+      if (event_due_q && (stat.miss != event_miss_q)) begin
+        fail($sformatf("pass counted as a %s", stat.miss ? "miss" : "hit"));
+      end
+      if (stat.hit) count_hits++;
+      if (stat.miss) count_misses++;
+      if (req_valid && req_ready && !req.again) count_requests++;
+      if (granted) count_requests++;
+
+      event_due_q  <= 1'b0;
+      event_miss_q <= 1'b0;
+      if (client_pass && dut.u_pipe.rq_done_retry) count_failed++;
+      if (client_pass && !dut.u_pipe.rq_done_retry && !dut.u_pipe.p2_req.again) begin
+        event_due_q  <= 1'b1;
+        event_miss_q <= dut.u_pipe.do_alloc && !dut.u_pipe.p2_hit;
+      end
+      if (host_pass && !granted) count_failed++;
+      if (host_pass && granted) begin
+        event_due_q  <= 1'b1;
+        event_miss_q <= host_allocated || dut.u_pipe.do_alloc;
+      end
+      if (granted) begin
+        host_allocated = 1'b0;
+      end else if (host_pass && dut.u_pipe.do_alloc) begin
+        host_allocated = 1'b1;
+      end
+    end
+  end
+
+  task automatic check_counts(string what);
+    $display("  %s: %0d requests, %0d hits, %0d misses, %0d passes retried", what, count_requests,
+             count_hits, count_misses, count_failed);
+    if (count_hits + count_misses != count_requests) begin
+      fail($sformatf("%s: %0d hits and %0d misses for %0d requests", what, count_hits, count_misses,
+                     count_requests));
+    end
+  endtask
+
+  // ===========================================================================
   // MEMORY MODEL
   // ===========================================================================
   line_data_t mem[la_t];
@@ -422,7 +490,7 @@ module ia_slice_tb;
 
   function automatic int queue_req(client_op_e op, la_t line, port_t port, tid_t tid, pool_idx_t pool,
                                    logic full, part_t part, bit at_accept = 1'b0,
-                                   line_data_t data = '0, line_strb_t strb = '0);
+                                   line_data_t data = '0, line_strb_t strb = '0, bit again = 1'b0);
     req_item_t item;
     item.at_accept = at_accept;
     item.data      = data;
@@ -435,6 +503,7 @@ module ia_slice_tb;
     item.r.port = port;
     item.r.tid  = tid;
     item.r.pool = pool;
+    item.r.again = again;
     item.id     = next_item++;
     req_items.push_back(item);
     return item.id;
@@ -680,6 +749,67 @@ module ia_slice_tb;
   la_t random_lines[$];
   int  random_reads;
   int  random_writes;
+
+  // A read that returns to its line, and a write that meets the line's
+  // pending fill and is retried until the install, are counted once each.
+  task automatic case_counted_once();
+    la_t    a;
+    la_t    b;
+    tid_t   tid;
+    longint hits;
+    longint misses;
+    longint failed;
+    int     prior;
+    $display("case: hit and miss events of a second read and of a retried write");
+    a      = make_line(9, 30);
+    b      = make_line(9, 31);
+    settle(20);
+    hits   = count_hits;
+    misses = count_misses;
+    do_read(a, "first read", lat);
+    tid   = new_tid();
+    prior = rsp_count.exists(key(3'd4, tid)) ? rsp_count[key(3'd4, tid)] : 0;
+    void'(queue_req(OpRead, a, 3'd4, tid, '0, 1'b0, '0, 1'b0, '0, '0, 1'b1));
+    wait_rsp(3'd4, tid, prior + 1, "second read");
+    do_read(a, "read hit", lat);
+    settle(20);
+    if (count_misses - misses != 1 || count_hits - hits != 1) begin
+      fail($sformatf("second read: %0d hits and %0d misses, expected one of each", count_hits - hits,
+                     count_misses - misses));
+    end
+
+    hits   = count_hits;
+    misses = count_misses;
+    failed = count_failed;
+    mem_latency = 80;
+    begin
+      pool_idx_t entry;
+      line_data_t data;
+      int k;
+      data = random_line();
+      send_data(0, data, '1, entry);
+      tid = new_tid();
+      k   = key(3'd1, tid);
+      prior = ack_count.exists(k) ? ack_count[k] : 0;
+      fork
+        do_read(b, "read miss", lat, 3'd5);
+        begin
+          repeat (2) @(posedge clk);
+          send_req(OpWrite, b, 3'd1, tid, entry, 1'b1);
+        end
+      join
+      wait_ack(3'd1, tid, prior + 1, "write behind the fill");
+      golden[b] = data;
+    end
+    mem_latency = MemLatency;
+    settle(20);
+    if (count_misses - misses != 1 || count_hits - hits != 1) begin
+      fail($sformatf("write behind a fill: %0d hits and %0d misses, expected one of each",
+                     count_hits - hits, count_misses - misses));
+    end
+    if (count_failed == failed) fail("write behind a fill was never retried");
+    check_counts("after the second read and the retried write");
+  endtask
 
   function automatic bit line_free(la_t line, bit write);
     if (line_writer.exists(line) && line_writer[line]) return 1'b0;
@@ -2083,6 +2213,7 @@ module ia_slice_tb;
     case_dirty_eviction();
     case_two_partial_writes();
     case_read_after_writeback();
+    case_counted_once();
     case_tag_errors();
     case_errset_full();
     case_hit_rate();
@@ -2110,6 +2241,8 @@ module ia_slice_tb;
     for (int s = 0; s < SliceErrSources; s++) begin
       if (err[s].valid) fail($sformatf("error event on source %0d", s));
     end
+    check_counts("whole run");
+    if (count_failed == 0) fail("no pass was retried, so the event check saw no retry");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
