@@ -1609,6 +1609,13 @@ Kind Name              Event
 An access that meets its line pending a fill, such as a later beat of a
 FIXED burst or a read that joins another read's fill, counts as a hit.
 
+Every client line access and every host request is counted once, however
+often its slice retries or replays it. A WRAP burst that returns to the line
+it started in is counted once for that line. A line access served without
+allocating its line (a read bypass, a write-through or a stash written
+through) counts as a miss. A host request is counted when it is granted, as
+a miss if its line had to be allocated for it and as a hit otherwise.
+
 CNT_LO[k][p] (0x0800 + 0x100k + 8p) and CNT_HI[k][p] (0x0804 + 0x100k + 8p),
 for kind k from 0 to 4 and partition p from 0 to 31
 

@@ -1125,6 +1125,15 @@ one. It checks what holds in any slice order:
 part_counters keeps the exact per-access comparison on traffic that never
 overlaps on a line.
 
+The slice unit testbench checks the events pass by pass. Every client
+request the slice accepts, other than a burst's second read of a line, and
+every host request it grants must give exactly one HIT or MISS event in the
+cycle after the pass that decides it. A retried or replayed pass gives none,
+and a host request is a miss when one of its passes allocated the line. A
+directed case adds a second read of a line and a write that meets the line's
+pending fill and is retried until the install, and expects one hit and one
+miss from each pair.
+
 Measured targets
 ----------------
 
@@ -1498,19 +1507,9 @@ clear-meets-event cases.
 Known failures
 --------------
 
-These tests fail against the merged design and are listed in
-``dv/top/known_issues.list``, so they do not fail the run.
-
-- The eight counter tests (rand_rw_counters, rand_hot_counters,
-  rand_bp_counters, stash_counters and host_rand_mix_counters to
-  host_rand_evict_counters, on the seeds of the plain tests): in the run on
-  the merged design HIT plus MISS of partition 0 exceeds its requests in
-  every one of them, by 2 to 51 counts in the client and mixed tests (1,291
-  for 1,284 in rand_rw_counters) and by 750 in host_rand_evict_counters
-  (3,078 for 2,328 host requests, most of which wait for a way). The
-  shortfall seen before is gone since an access that meets its line pending
-  a fill counts as a hit. A replayed request counted again is suspected but
-  has not been probed.
+A test that fails against the merged design is listed in
+``dv/top/known_issues.list``, so it does not fail the run. No test is listed
+at present.
 
 Not yet tested
 --------------
