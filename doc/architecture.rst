@@ -251,12 +251,15 @@ The quota flags enter victim choice in S2 straight from the quota unit's
 output registers. Eligibility and the three classes are masks over the 16
 ways, and each narrowing step keeps the preferred subset when it is not
 empty, so the choice is a few levels of 16-bit reductions. A host request
-pass (``host_req_i``) of a partition below its maximum that finds no
-eligible way, with every usable way in a protected partition, takes the
-usable ways as its candidates and raises ``override_o``. A partition at its
-maximum never overrides, because every way it could take then belongs to
-another partition. The pipeline counts an override only when the pass
-allocates.
+pass (``host_req_i``) that finds no eligible way while some way is usable
+raises ``override_o`` and takes new candidates, except when its partition is
+at its maximum and the set holds a line of that partition, which it then
+waits to replace. The candidates are the usable ways that are not
+protected, or every usable way when all of them are protected, and the
+usual narrowing picks among them. Below the maximum the first mask is
+always empty, because such ways would have been eligible. The pipeline
+counts an override only when the pass allocates, through the same
+QUOTA_OVERRIDE event in both cases.
 
 A pass that meets tag errors writes back the corrected row with every
 uncorrectable way disabled. The ways with correctable and uncorrectable

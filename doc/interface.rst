@@ -871,11 +871,16 @@ the line also clears the bit, and host requests leave it alone.
 
 When no way is eligible, a client read is answered from memory without
 allocating and a client write or stash is written through to memory. A host
-request is the exception, because inclusion needs the allocation. It is
-held in the block and retried until a way of its set becomes eligible, and
-it never bypasses the cache. A miss that needs a victim buffer or
-back-invalidate credits while none is free also waits, for every kind of
-requester.
+request is the exception, because inclusion needs the allocation. It takes
+a way outside the quota rules (see Partitions and quotas) and never
+bypasses the cache. It is held in the block and retried only while no way
+of its set is usable, that is while every way is disabled, pending or used
+by an older operation, or while its partition is at its maximum and its
+only lines in the set are pending or used. Each of those ways is released
+when its fill, snoop or other transaction ends, so the wait is bounded by
+the fills and back-invalidates in flight in the slice. A miss that needs a
+victim buffer or back-invalidate credits while none is free also waits, for
+every kind of requester.
 
 Partitions and quotas
 ~~~~~~~~~~~~~~~~~~~~~
@@ -916,17 +921,30 @@ Victim choice follows these rules:
 - A host request of a partition *p* that is not at its maximum, for which
   no way is eligible and whose usable ways all hold lines of protected
   partitions, takes the best of those ways in the same order, and the slice
-  reports a quota override. This is the only case in which a partition drops
-  below its minimum. Because *p* is not at its maximum, the override keeps
-  *p* within the guard band above its maximum like any other allocation.
-- A host request whose partition is at its maximum and has none of its lines
-  among the usable ways of the set finds no eligible way and never
-  overrides. It is held and retried (see Replacement) until its partition
-  falls below its maximum, which takes an eviction of one of its lines in
-  another set or a higher QUOTA_MAX. Its wait has no other bound.
-- A partition can exceed its maximum by at most the guard band through
-  allocation. Its lines are then in the second class of every set, so
-  replacement takes the excess back first.
+  reports a quota override. This is one of the two cases in which a
+  partition drops below its minimum. Because *p* is not at its maximum, the
+  override keeps *p* within the guard band above its maximum like any other
+  allocation.
+- A host request of a partition *p* that is at its maximum, when the set
+  holds no line of *p* (pending, clean or dirty), takes the best usable way
+  of the set that is not protected, in the order of Replacement (invalid
+  ways, then ways of partitions at their maximum, then the rest). When every
+  usable way holds a line of a protected partition it takes the best of
+  those, which is the other case in which a partition drops below its
+  minimum. Either way the slice reports a quota override and *p* goes one
+  line further above its maximum. Invalid ways come first because the
+  request adds a line to *p* whichever way it takes, and an invalid way
+  costs no other partition a line.
+- A host request of a partition at its maximum whose set holds lines of its
+  partition, none of them usable, waits until one of them is usable and
+  then replaces it (see Replacement).
+- A partition can exceed its maximum by the guard band through allocation
+  and, through host requests at its maximum, by one more line in each set
+  that held none of its lines. The excess is therefore at most 7 lines plus
+  one line per set of the cache (4 x SetsPerSlice). The lines above the
+  maximum are in the second class of every set, so replacement takes the
+  excess back first, and a host request at the maximum replaces a line of
+  its own partition whenever the set holds a usable one.
 - The first client read of a stashed line (see Replacement) moves the line
   to the read's partition when the two differ, the read's partition is not at
   its maximum and the line's partition is not protected. Both counters change
@@ -1603,7 +1621,9 @@ Kind Name              Event
                        its maximum and the set held none of its lines
 3    STASH_WT_NO_WAY   Stash written through because the set had no eligible
                        way
-4    QUOTA_OVERRIDE    Host request that took a protected way
+4    QUOTA_OVERRIDE    Host request that took a way outside the quota rules,
+                       either a protected way or any way while its partition
+                       was at its maximum (see Partitions and quotas)
 ==== ================= =====================================================
 
 An access that meets its line pending a fill, such as a later beat of a

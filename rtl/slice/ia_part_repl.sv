@@ -12,7 +12,7 @@ module ia_part_repl
   input  quota_flags_t                 quota_i,
   input  logic                         host_req_i,     // host request pass
   output logic                         victim_valid_o,
-  output logic                         override_o,     // victim taken from a protected partition
+  output logic                         override_o,     // host victim taken outside the quota rules
   output way_t                         victim_way_o,
   output logic         [NumWays-1:0]   age_mask_o,     // ways whose RRPV is aged by the row write
   output logic         [RrpvBits-1:0]  age_amount_o,
@@ -40,13 +40,15 @@ module ia_part_repl
   logic [NumWays-1:0] not_held;
   logic [NumWays-1:0] shielded;
   logic [NumWays-1:0] eligible;
+  logic [NumWays-1:0] disabled;
   logic               below_max;
 
   assign below_max = !quota_i.at_max[part_i];
 
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
-      base_ok[w]   = !excl_i[w] && !row_i[w].disabled && (row_i[w].state != StP);
+      disabled[w]  = row_i[w].disabled;
+      base_ok[w]   = !excl_i[w] && !disabled[w] && (row_i[w].state != StP);
       invalid[w]   = (row_i[w].state == StI);
       own[w]       = (row_i[w].part == part_i);
       over_max[w]  = quota_i.at_max[row_i[w].part];
@@ -62,16 +64,31 @@ module ia_part_repl
   end
 
   // HOST OVERRIDE
-  // Inclusion needs the allocation of a host request, so when every usable
-  // way is held by protected partitions it takes the best of those ways.
-  // A partition at its maximum never overrides, so the override keeps to the
-  // guard band above a maximum and waits instead.
+  // Inclusion needs the allocation of a host request, so a host request
+  // with no eligible way takes a usable way all the same: below its maximum
+  // when the usable ways all hold protected lines, and at its maximum when
+  // the set holds no line of its partition. At its maximum it prefers ways
+  // that are not protected. A partition at its maximum with a line in the
+  // set waits until that line is usable and then replaces it.
   logic [NumWays-1:0] candidate;
+  logic [NumWays-1:0] unshielded;
+  logic [NumWays-1:0] own_line;
   logic               override;
 
-  assign override  = host_req_i && below_max && (eligible == '0) && (base_ok != '0)
-                     && ((base_ok & ~shielded) == '0);
-  assign candidate = override ? base_ok : eligible;
+  assign own_line   = own & ~invalid & ~disabled;
+  assign unshielded = base_ok & ~shielded;
+  assign override   = host_req_i && (eligible == '0) && (base_ok != '0)
+                      && (below_max || (own_line == '0));
+
+  always_comb begin
+    if (!override) begin
+      candidate = eligible;
+    end else if (unshielded != '0) begin
+      candidate = unshielded;
+    end else begin
+      candidate = base_ok;
+    end
+  end
 
   // NARROWING
   // Each step keeps the preferred subset when it is not empty, so the
@@ -199,10 +216,12 @@ module ia_part_repl
   `IA_ASSERT(PickWhenCandidate, choice_known |-> (candidate != '0) == (pick != '0))
   `IA_ASSERT(PickIsCandidate, choice_known |-> (pick & ~candidate) == '0)
   `IA_ASSERT(OverrideOnlyForHost, choice_known && override_o |-> host_req_i)
-  `IA_ASSERT(OverrideTakesProtected, choice_known && override_o |-> (pick & ~shielded) == '0)
-  `IA_ASSERT(OverrideBelowMaximum, choice_known && override_o |-> below_max)
+  `IA_ASSERT(OverrideBelowMaximumTakesProtected, choice_known && override_o && below_max |-> (pick & ~shielded) == '0)
+  `IA_ASSERT(OverrideProtectedLast, choice_known && override_o && (unshielded != '0) |-> (pick & shielded) == '0)
+  `IA_ASSERT(OverrideAtMaximumWithoutOwnLine, choice_known && override_o && !below_max |-> own_line == '0)
+  `IA_ASSERT(HostAllocatesWithoutOwnLine, choice_known && host_req_i && (base_ok != '0) && (own_line == '0) |-> pick != '0)
   `IA_ASSERT(ClientKeepsMinimum, choice_known && !host_req_i |-> (pick & shielded & ~own) == '0)
-  `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max |-> (pick & invalid) == '0)
+  `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max && !override_o |-> (pick & invalid) == '0)
 `endif
   `IA_ASSERT(NoCounterUnderflow,
              dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i)

@@ -53,17 +53,26 @@ module ia_part_repl_tb;
   int chosen_by_class[3];
   int none_eligible;
   int overrides;
+  int overrides_at_max;
+  int overrides_at_max_protected;
   int host_waits;
+  int host_waits_own_busy;
 
   // REFERENCE
   // A way is a candidate when it is usable and the quota rules allow it.
   // Candidates are ranked by (class, not held by a host, RRPV) and the
-  // lowest way wins a tie. A host request below its maximum whose usable ways
-  // all belong to protected partitions takes the best of them and flags the
-  // override.
+  // lowest way wins a tie. A host request that finds no candidate overrides
+  // when a way is usable and its partition is below its maximum or has no
+  // line in the set (pending, clean or dirty). It takes the best usable way
+  // that is not protected (invalid ways included), and only when every
+  // usable way is protected the best of those.
   function automatic bit ref_usable(int w);
     tag_entry_t e = row[w];
     return !(excl[w] || e.disabled || e.state == StP);
+  endfunction
+
+  function automatic bit ref_unprotected(int w);
+    return ref_usable(w) && (row[w].state == StI || !quota.protect[row[w].part]);
   endfunction
 
   function automatic bit ref_quota_ok(int w);
@@ -76,18 +85,25 @@ module ia_part_repl_tb;
 
   function automatic bit ref_override();
     bit any_usable = 1'b0;
-    if (!host_req || quota.at_max[part]) return 1'b0;
+    if (!host_req) return 1'b0;
     for (int w = 0; w < NumWays; w++) begin
       if (ref_quota_ok(w)) return 1'b0;
-      if (!ref_usable(w)) continue;
-      any_usable = 1'b1;
-      if (row[w].state == StI || !quota.protect[row[w].part]) return 1'b0;
+      if (quota.at_max[part] && row[w].part == part && row[w].state != StI && !row[w].disabled) return 1'b0;
+      any_usable |= ref_usable(w);
     end
     return any_usable;
   endfunction
 
+  function automatic bit ref_any_unprotected();
+    for (int w = 0; w < NumWays; w++) begin
+      if (ref_unprotected(w)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit ref_eligible(int w);
-    return ref_override() ? ref_usable(w) : ref_quota_ok(w);
+    if (!ref_override()) return ref_quota_ok(w);
+    return ref_any_unprotected() ? ref_unprotected(w) : ref_usable(w);
   endfunction
 
   function automatic int ref_rank(int w);
@@ -121,8 +137,22 @@ module ia_part_repl_tb;
       errors++;
       $error("row %0d: override %0b expected %0b (host request %0b)", n, override, ref_override(), host_req);
     end
-    if (ref_override()) overrides++;
-    if (host_req && exp_way < 0) host_waits++;
+    if (ref_override()) begin
+      overrides++;
+      if (quota.at_max[part]) begin
+        overrides_at_max++;
+        if (!ref_any_unprotected()) overrides_at_max_protected++;
+      end
+    end
+    if (host_req && exp_way < 0) begin
+      host_waits++;
+      for (int w = 0; w < NumWays; w++) begin
+        if (ref_usable(w) && quota.at_max[part]) begin
+          host_waits_own_busy++;
+          break;
+        end
+      end
+    end
     if (victim_valid !== (exp_way >= 0)) begin
       errors++;
       $error("row %0d: victim_valid %0b expected %0b", n, victim_valid, exp_way >= 0);
@@ -192,6 +222,23 @@ module ia_part_repl_tb;
     host_req = ($urandom_range(1) == 0);
   endtask
 
+  // A host request of a partition at its maximum in a set where none of its
+  // lines is usable: the other ways mix invalid ways and lines of partitions
+  // over their maximum, unprotected or protected.
+  task automatic at_max_row();
+    random_row(10, 15, 30, 20, 30, 32);
+    part = part_t'($urandom_range(NumParts - 1));
+    quota.at_max[part] = 1'b1;
+    for (int w = 0; w < NumWays; w++) begin
+      if (row[w].part == part && $urandom_range(99) < 85) row[w].part = part + 1'b1;
+      if ($urandom_range(99) < 50) quota.protect[row[w].part] = 1'b1;
+    end
+    quota.protect[part] = 1'b0;
+    // now and then every way is busy, so even a host request finds none
+    if ($urandom_range(19) == 0) excl = '1;
+    host_req = ($urandom_range(9) != 0);
+  endtask
+
   // COUNTERS
   int model_occ[NumParts];
 
@@ -222,14 +269,18 @@ module ia_part_repl_tb;
     quota     = '0;
     host_req  = 1'b0;
     overrides = 0;
+    overrides_at_max = 0;
+    overrides_at_max_protected = 0;
     host_waits = 0;
+    host_waits_own_busy = 0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
 
     // victim choice, several mixes of states, holders and quota flags
     for (int n = 0; n < Rows; n++) begin
-      case (n % 6)
+      case (n % 7)
+        6: at_max_row();
         5: protected_row();
         0: random_row(20, 10, 20, 10, 0, 4);
         1: random_row(0, 20, 50, 20, 30, 4);
@@ -243,9 +294,11 @@ module ia_part_repl_tb;
     end
     $display("victims by class: rest %0d, over maximum %0d, invalid %0d; no candidate %0d",
              chosen_by_class[0], chosen_by_class[1], chosen_by_class[2], none_eligible);
-    $display("host requests: %0d overrides, %0d without a victim", overrides, host_waits);
+    $display("host requests: %0d overrides (%0d at the maximum, %0d of them of a protected way), %0d without a victim (%0d at the maximum with only busy lines of their own)",
+             overrides, overrides_at_max, overrides_at_max_protected, host_waits, host_waits_own_busy);
     if (chosen_by_class[0] == 0 || chosen_by_class[1] == 0 || chosen_by_class[2] == 0 || none_eligible == 0
-        || overrides == 0 || host_waits == 0) begin
+        || overrides == 0 || overrides_at_max == 0 || overrides_at_max_protected == 0
+        || overrides_at_max == overrides_at_max_protected || host_waits == 0 || host_waits_own_busy == 0) begin
       errors++;
       $error("a victim class was never exercised");
     end
