@@ -358,11 +358,13 @@ Work               Ways
 Invalidate         clean ways with no host sharer, all of one partition in a
                    single row write (INVAL and CLEAN_INV)
 Write back         the lowest dirty way (for INVAL and CLEAN_INV only one with
-                   no host sharer), which is then marked clean (CLEAN) or
-                   invalid
+                   no host sharer, for CLEAN one with no owner, unless the
+                   walker snooped the way before), which is then marked clean
+                   (CLEAN, or a host holds it) or invalid
 Snoop              the lowest owned way (CLEAN, directory engine client-read
                    pass, BISnpData) or the lowest host-held way (INVAL and
-                   CLEAN_INV, client-write pass, BISnpInv to every sharer)
+                   CLEAN_INV, client-write pass, BISnpInv to every sharer),
+                   once per way
 =================  ==========================================================
 
 A write-back takes a tracker entry of kind ``TrkMaintWb``, which uses the
@@ -383,6 +385,33 @@ the pass did not finish. Such a way may carry a write ordered before the
 start. Pass outcomes are registered before they steer the walker, and a
 revisit sends the walk back to that set. Passes for the following sets that
 are already in flight are repeated, which is harmless.
+
+``ia_slice_pipe_maint`` keeps one record of the set that the walker is
+revisiting, because the walker returns to the lowest set with work and
+finishes it before it moves on. The first pass that leaves work in a set
+writes the record:
+
+=================  ==========================================================
+Field              Meaning
+=================  ==========================================================
+``rec_set_q``      the set
+``rec_care_q``     ways that held a line in scope (pending, clean or dirty)
+``rec_pend_q``     of those, ways pending since that pass
+``rec_done_q``     ways whose line the walker wrote back or dropped
+``rec_snoop_q``    ways whose holders the walker snooped, counted when a
+                   hold entry was free for the snoop
+=================  ==========================================================
+
+Later passes of the set leave out every way outside ``rec_care_q``, every way
+in ``rec_done_q`` and every way that went pending after the first pass, all
+of which hold lines allocated during the operation. A way in
+``rec_snoop_q`` is not snooped again, and its dirty data is written back
+even while a host holds the line again, which the write-back then leaves
+resident and clean. The pass that leaves no work clears the record, and a
+pass of a lower set takes it over. A client stream to one line or an agent
+that asks for a line after every back-invalidate can therefore no longer
+hold the walker at one set. The record adds 1 + SetBits + 4 x 16 flops to
+each slice.
 
 When the last outcome is in, the walker takes a snapshot of the busy tracker
 entries and pulses done once each of them has been released, which its

@@ -1197,19 +1197,62 @@ so is every earlier write to the line in the slice order. Memory holds that
 data for CLEAN and CLEAN_INV, no agent holds such a line as owner after
 CLEAN, and no agent holds it at all after INVAL or CLEAN_INV. The block may
 handle a line that is written or allocated while the operation runs, or
-leave it, and either outcome is correct. Client and host traffic goes on
-during an operation, and every access to a line in the scope keeps the
-ordering rules of Ordering and outcomes. A line that is invalidated is
-simply read again from memory by a later access.
+leave it, and either outcome is correct. The same holds for a host request
+that comes after the block's back-invalidate or downgrade of the line for
+the operation. After INVAL or CLEAN_INV such a line can therefore stay
+resident and held, and after CLEAN its new owner keeps it, but for CLEAN and
+CLEAN_INV the data that the line held before that request is in memory at
+DONE. Client and host traffic goes on during an operation, and every access
+to a line in the scope keeps the ordering rules of Ordering and outcomes. A
+line that is invalidated is simply read again from memory by a later
+access.
 
 Each slice walks its own sets in order through its request pipeline. A
 walker pass waiting for a slot gets one at least once every 64 cycles,
-whatever the client and host load, so an operation always completes. On an
-idle block an operation that finds nothing to write back and no host-held
-line completes within 2 x SetsPerSlice + 64 cycles of its start. A slice
-reports its part done only after its walk has ended and every tracker entry
-and write-back that was in flight when the walk ended has drained, so a line
-evicted just ahead of the walker is in memory before DONE.
+whatever the client and host load. On an idle block an operation that finds
+nothing to write back and no host-held line completes within
+2 x SetsPerSlice + 64 cycles of its start. A slice reports its part done
+only after its walk has ended and every tracker entry and write-back that
+was in flight when the walk ended has drained, so a line evicted just ahead
+of the walker is in memory before DONE.
+
+A pass starts at most one piece of work: an invalidate of the clean lines of
+one partition, one write-back, or the back-invalidates or downgrade of one
+host-held line. The walker returns to a set while it has work left there or
+while a way that it must still handle is pending or held by a transaction.
+The work of a set is bounded by the first pass that leaves work there,
+which records the ways that then hold a line:
+
+- A way that held no line at that pass, a way whose line the walker has
+  written back or dropped, and a way that became pending after that pass
+  hold lines allocated during the operation, and the walker leaves them.
+- The walker snoops the holders of a way at most once. A host request for
+  the line after that is one made during the operation, so the walker then
+  writes back the line's dirty data, keeping it resident if a host holds it,
+  and sends no further back-invalidate or downgrade.
+
+Each way therefore takes at most two passes that start work, and a set at
+most 2 x NumWays + 1 = 33 passes besides those that find a recorded way
+pending or held, or find no tracker entry or buffer for a write-back. Each
+such wait lasts no longer than the fill, write, grant or snoop that holds
+the way. In the cases above a recorded way is held by the transaction in
+flight when the walker first saw it, by the walker's own back-invalidates or
+downgrade, and by one grant to an agent that asks for the line again. Under
+a saturating load each pass waits at most 64 cycles for its slot and its
+outcome steers the walker 4 cycles after it leaves the pipeline, so an
+operation completes within 2 x SetsPerSlice + 64 cycles plus 72 cycles for
+every pass that revisits a set, plus the time the walker waits for those
+transactions, and then the drain. A recorded line that further client
+writes or requests of other agents keep held at every pass of the walker
+still delays it, for as long as they do, because the walker cannot write
+back or drop a line that a transaction holds. A set with one host-held line of work
+takes at most two revisits besides the waits: one after the back-invalidate
+or downgrade and one that writes the line back or drops it.
+
+During a CLEAN, client accesses to a line being written back wait for its
+write response. The address lock of the write-back is what keeps any later
+write of that line to memory, by an eviction or another write-back, behind
+it, so the lock must cover the line until memory has taken the data.
 
 Walker passes are not counted as hits or misses. A line that an operation
 removes leaves the occupancy of its partition. Errors found during a walk
