@@ -892,9 +892,19 @@ time, and then clears the error-set table and the error log.
    * - host_override_at_max
      - 64
      - An agent's partition is at its maximum with no line in a set whose
-       ways all belong to a protected partition. The request must wait
-       without an override or an allocation, and must override and allocate
-       once the maximum is raised
+       ways all belong to a protected partition, and no other traffic runs.
+       The request must take one protected way, count one override and be
+       granted no later than an override below the maximum in a set of the
+       same shape
+   * - host_at_max_bound
+     - 65
+     - An agent's partition is at its maximum with no line in a set that
+       holds lines of a partition at its maximum, one below it and a
+       protected one, and no other traffic runs. The request must take a way
+       of the partition at its maximum, count one override and be granted no
+       later than a miss below the maximum in a set of the same shape. A
+       second request in that set must replace the agent's own line without
+       an override
    * - host_poison
      - 63 (reduced), 67 (full)
      - Sixteen lines taken to M by an agent that then poisons one half and
@@ -955,10 +965,10 @@ stand for a block that misbehaves at its pins.
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
-The 17 maintenance tests below from maint_clean_range to maint_range_edges
+The 18 maintenance tests below from maint_clean_range to maint_rerequest_bound
 are in their own file of the test folder, and maint_smoke is in a file of
 its own. The slice unit test has maintenance cases of its own as well,
-among them ``maint_drain`` for DR8. The 17 tests drive
+among them ``maint_drain`` for DR8. The 18 tests drive
 the MAINT registers over APB and poll MAINT_STATUS with back-to-back reads,
 so DONE is located to within two cycles.
 
@@ -1082,6 +1092,14 @@ or if every line of it was touched during the operation.
        of the decoded space, and a line named with address bits above
        PaWidth set), then CLEAN_INV of the whole address space, after which
        the tag arrays hold no line
+   * - maint_rerequest_bound
+     - 87
+     - CLEAN_INV by range over 16 host-held lines, 12 of which agent 0 asks
+       for again after every back-invalidate. DONE within 2 x SetsPerSlice
+       + 64 cycles plus, per line of the busiest slice, two revisits of 72
+       cycles and three host round trips (measured in the test), plus two
+       memory latencies. Memory holds the data from before the start, and
+       the four lines that are not asked for again leave the cache
 
 We applied three deliberate test bugs to a copy of the test file, outside
 the tree and not scripted, to see that the checks can fail against the

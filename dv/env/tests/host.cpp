@@ -1414,54 +1414,170 @@ void test_host_snoop_bound(Tb& tb) {
   expect_host_errors(tb, "host_snoop_bound", 0, 0);
 }
 
+// Cycles from a RdShared to the agent's S copy, or 0 when the agent holds nothing after limit cycles.
+uint64_t time_grant(Tb& tb, int agent, uint64_t line, uint64_t limit, const char* name) {
+  uint64_t start = tb.cycle;
+  if (!tb.host.read_shared(agent, line)) {
+    Log::get().error("%s: the host model refused the RdShared of agent %d", name, agent);
+    return 0;
+  }
+  while (!tb.stop && tb.cycle - start < limit) {
+    tb.step();
+    if (tb.host.state(agent, line) == HostState::kS) return tb.cycle - start;
+  }
+  return 0;
+}
+
 // An agent's partition is at its maximum and holds no line in a set whose sixteen ways belong to a protected
-// partition. The agent's request takes no way, counts no override and waits. Once the maximum is raised, the
-// request overrides the protected partition and allocates.
+// partition. With no other traffic the request overrides the protected partition on its first pass, so it is
+// granted as fast as a host miss of a partition below its maximum in a set of the same shape, and one protected line
+// leaves the set.
 void test_host_override_at_max(Tb& tb) {
+  const char* name = "host_override_at_max";
   if (!host_up(tb)) return;
   const int kAgentPart = 9;
+  const int kControlPart = 10;
   const int kProtected = 7;
   const int slice = 3;
   const uint64_t set = 44;
+  const uint64_t control_set = 45;
   tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(0)), kAgentPart);
-  write_quota(tb, kProtected, kNumWays, PartModel::kQuotaMaxReset);
+  tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(1)), kControlPart);
+  write_quota(tb, kProtected, 2 * kNumWays, PartModel::kQuotaMaxReset);
   write_quota(tb, kAgentPart, 0, 0);
   auto lines = set_lines(tb, slice, set, kNumWays + 1, 0x7700);
+  auto control = set_lines(tb, slice, control_set, kNumWays + 1, 0x7700);
   for (int w = 0; w < kNumWays; w++) {
-    tb.client[w % 4]->push(tb.traffic.full_line(true, lines[w], 1, (1 << kUserDirectBit) | kProtected));
+    tb.client[w % 4]->push(tb.traffic.full_line(false, lines[w], 1, (1 << kUserDirectBit) | kProtected));
+    tb.client[4 + w % 4]->push(tb.traffic.full_line(false, control[w], 1, (1 << kUserDirectBit) | kProtected));
   }
   tb.drain(50000);
+  tb.steps(100);
   uint64_t overrides = read_quota_override(tb);
-  const uint64_t host_line = lines[kNumWays];
-  if (!tb.host.read_shared(0, host_line)) Log::get().error("host_override_at_max: the host model refused the request");
-  tb.steps(3000);
-  if (tb.find_way(host_line) >= 0) {
-    Log::get().error("host_override_at_max: the request of a partition at its maximum allocated");
+
+  // the control request takes a protected way through the override below the maximum
+  const uint64_t kLimit = 5000;
+  uint64_t control_time = time_grant(tb, 1, control[kNumWays], kLimit, name);
+  host_drain(tb);
+  tb.steps(100);
+  uint64_t after_control = read_quota_override(tb);
+  uint64_t at_max_time = time_grant(tb, 0, lines[kNumWays], kLimit, name);
+  std::printf("%s: granted after %llu cycles at the maximum, %llu cycles for the control request below it\n", name,
+              ull(at_max_time), ull(control_time));
+  if (control_time == 0) Log::get().error("%s: the control request was not granted within %llu cycles", name, ull(kLimit));
+  if (at_max_time == 0) {
+    Log::get().error("%s: the request of a partition at its maximum was not granted within %llu cycles", name,
+                     ull(kLimit));
+  } else if (control_time != 0 && at_max_time > control_time) {
+    Log::get().error("%s: the request at its maximum took %llu cycles, more than the %llu of a plain override", name,
+                     ull(at_max_time), ull(control_time));
   }
-  if (tb.host.state(0, host_line) != HostState::kI) {
-    Log::get().error("host_override_at_max: the request was granted while its partition was at its maximum");
-  }
-  if (read_quota_override(tb) != overrides) {
-    Log::get().error("host_override_at_max: an override was counted while the partition was at its maximum");
+  host_drain(tb);
+  if (tb.find_way(lines[kNumWays]) < 0) Log::get().error("%s: the request did not allocate its line", name);
+  if (after_control != overrides + 1 || read_quota_override(tb) != overrides + 2) {
+    Log::get().error("%s: the override counters went from %llu to %llu and %llu for two overriding requests", name,
+                     ull(overrides), ull(after_control), ull(read_quota_override(tb)));
   }
   int kept = 0;
   for (int w = 0; w < kNumWays; w++) kept += tb.find_way(lines[w]) >= 0;
-  if (kept != kNumWays) Log::get().error("host_override_at_max: %d protected lines left the set", kNumWays - kept);
+  if (kept != kNumWays - 1) Log::get().error("%s: %d protected lines left the set, expected 1", name, kNumWays - kept);
+  uint32_t occ = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(kAgentPart))) & IA_LLC_OCC_MASK;
+  if (occ != 1) Log::get().error("%s: OCC[%d] reads %u with a maximum of 0, expected 1", name, kAgentPart, occ);
+  tb.cover.hit("host.override_at_max_protected");
+  check_host_quiet(tb, name);
+  expect_host_errors(tb, name, 0, 0);
+}
 
-  write_quota(tb, kAgentPart, 0, PartModel::kQuotaMaxReset);
-  host_drain(tb);
-  if (tb.find_way(host_line) < 0) Log::get().error("host_override_at_max: the request did not allocate its line");
-  if (tb.host.state(0, host_line) != HostState::kS) {
-    Log::get().error("host_override_at_max: agent 0 holds the line in %s after its RdShared",
-                     state_name(tb.host.state(0, host_line)));
+// An agent's partition is at its maximum and the set holds none of its lines. The set holds lines of a partition at
+// its maximum, of one below it and of a protected one. With no other traffic the request takes a way of the
+// partition at its maximum on its first pass and is granted as fast as a host miss below its maximum in a set of the
+// same shape. A second request of the agent in that set then replaces the agent's own line and counts no override.
+void test_host_at_max_bound(Tb& tb) {
+  const char* name = "host_at_max_bound";
+  if (!host_up(tb)) return;
+  const int kAgentPart = 9;
+  const int kControlPart = 10;
+  const int kFullPart = 4;       // at its maximum
+  const int kOpenPart = 5;       // below its maximum
+  const int kProtected = 7;
+  const int kFullLines = 6;
+  const int kProtectedLines = 4;
+  const int slice = 2;
+  const uint64_t set = 30;
+  const uint64_t control_set = 31;
+  tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(0)), kAgentPart);
+  tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(1)), kControlPart);
+  write_quota(tb, kAgentPart, 0, 0);
+  write_quota(tb, kProtected, 2 * kNumWays, PartModel::kQuotaMaxReset);
+  auto lines = set_lines(tb, slice, set, kNumWays + 2, 0x5500);
+  auto control = set_lines(tb, slice, control_set, kNumWays + 1, 0x5500);
+  std::vector<int> part_of(kNumWays);
+  for (int w = 0; w < kNumWays; w++) {
+    part_of[w] = w < kFullLines ? kFullPart : (w < kFullLines + kProtectedLines ? kProtected : kOpenPart);
+    tb.client[w % 4]->push(tb.traffic.full_line(false, lines[w], 1, (1 << kUserDirectBit) | part_of[w]));
+    tb.client[4 + w % 4]->push(tb.traffic.full_line(false, control[w], 1, (1 << kUserDirectBit) | part_of[w]));
   }
+  tb.drain(50000);
+  // partition 4 holds 12 lines, above its maximum, and stays at it after the control request takes one
+  write_quota(tb, kFullPart, 0, 2 * kFullLines - 1);
+  tb.steps(100);
+  uint64_t overrides = read_quota_override(tb);
+
+  const uint64_t kLimit = 5000;
+  uint64_t control_time = time_grant(tb, 1, control[kNumWays], kLimit, name);
+  host_drain(tb);
+  tb.steps(100);
+  if (read_quota_override(tb) != overrides) {
+    Log::get().error("%s: the control request below its maximum counted an override", name);
+  }
+  uint64_t at_max_time = time_grant(tb, 0, lines[kNumWays], kLimit, name);
+  std::printf("%s: granted after %llu cycles at the maximum, %llu cycles for the control request below it\n", name,
+              ull(at_max_time), ull(control_time));
+  if (control_time == 0) Log::get().error("%s: the control request was not granted within %llu cycles", name, ull(kLimit));
+  if (at_max_time == 0) {
+    Log::get().error("%s: the request of a partition at its maximum was not granted within %llu cycles", name,
+                     ull(kLimit));
+  } else if (control_time != 0 && at_max_time > control_time) {
+    Log::get().error("%s: the request at its maximum took %llu cycles, more than the %llu of a plain miss", name,
+                     ull(at_max_time), ull(control_time));
+  }
+  host_drain(tb);
+  tb.steps(100);
   if (read_quota_override(tb) != overrides + 1) {
-    Log::get().error("host_override_at_max: the override counters went from %llu to %llu for one host request",
+    Log::get().error("%s: the override counters went from %llu to %llu for one request at its maximum", name,
                      ull(overrides), ull(read_quota_override(tb)));
   }
-  tb.cover.hit("host.override_waited_at_max");
-  check_host_quiet(tb, "host_override_at_max");
-  expect_host_errors(tb, "host_override_at_max", 0, 0);
+  int left = -1;
+  for (int w = 0; w < kNumWays; w++) {
+    if (tb.find_way(lines[w]) >= 0) continue;
+    if (left >= 0) Log::get().error("%s: lines %d and %d both left the set", name, left, w);
+    left = w;
+  }
+  if (left < 0) {
+    Log::get().error("%s: no line left the set for the request", name);
+  } else if (part_of[left] != kFullPart) {
+    Log::get().error("%s: the victim was a line of partition %d, expected one of partition %d at its maximum", name,
+                     part_of[left], kFullPart);
+  }
+  uint32_t occ = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(kAgentPart))) & IA_LLC_OCC_MASK;
+  if (occ != 1) Log::get().error("%s: OCC[%d] reads %u with a maximum of 0, expected 1", name, kAgentPart, occ);
+
+  // the set now holds a line of the agent's partition, which the next request replaces
+  uint64_t again_time = time_grant(tb, 0, lines[kNumWays + 1], kLimit, name);
+  if (again_time == 0) Log::get().error("%s: the second request was not granted within %llu cycles", name, ull(kLimit));
+  host_drain(tb);
+  tb.steps(100);
+  if (read_quota_override(tb) != overrides + 1) {
+    Log::get().error("%s: the second request counted an override although the set held its partition's line", name);
+  }
+  if (tb.find_way(lines[kNumWays]) >= 0 || tb.host.state(0, lines[kNumWays]) != HostState::kI) {
+    Log::get().error("%s: the second request did not replace the partition's own line", name);
+  }
+  occ = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(kAgentPart))) & IA_LLC_OCC_MASK;
+  if (occ != 1) Log::get().error("%s: OCC[%d] reads %u after the second request, expected 1", name, kAgentPart, occ);
+  tb.cover.hit("host.at_max_bound");
+  check_host_quiet(tb, name);
+  expect_host_errors(tb, name, 0, 0);
 }
 
 const TestTable kTests = {
@@ -1491,6 +1607,7 @@ const TestTable kTests = {
     {"host_rand_full", test_host_rand_full},
     {"host_snoop_bound", test_host_snoop_bound},
     {"host_override_at_max", test_host_override_at_max},
+    {"host_at_max_bound", test_host_at_max_bound},
 };
 
 }  // namespace

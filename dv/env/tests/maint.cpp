@@ -1337,6 +1337,101 @@ void test_maint_range_edges(Tb& tb) {
   read_back(tb, lines, lines.size());
 }
 
+// HOST RE-REQUESTS
+// Agent 0 asks for each line of its group again as soon as the walker's BISnpInv has taken it away, while CLEAN_INV
+// runs over the range. Each set then costs the walker at most two revisits besides its waits for the back-invalidate
+// and for one grant of the line again, so DONE comes within the bound of the specification. Lines that agent 1 holds
+// and does not ask for again leave the cache as usual.
+void test_maint_rerequest_bound(Tb& tb) {
+  const char* name = "maint_rerequest_bound";
+  if (!bring_up(tb) || !link_up(tb)) return;
+  for (int a = 0; a < kNumAgents; a++) tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(a)), kPartHost);
+  const uint64_t base = 0x4800000 >> 6;
+  const int kAsked = 12;
+  const int kLines = 16;
+  std::vector<uint64_t> lines = lines_of(base, base + kLines - 1);
+
+  // a host round trip: RdShared of a resident clean line until the agent holds it
+  const uint64_t probe = base + 4096;
+  read_line(tb, 0, probe);
+  tb.drain(20000);
+  uint64_t asked = tb.cycle;
+  tb.host.read_shared(2, probe);
+  while (!tb.stop && tb.host.state(2, probe) != HostState::kS && tb.cycle - asked < 5000) tb.step();
+  const uint64_t round_trip = tb.cycle - asked;
+  if (!host_settle(tb, 20000)) return;
+
+  for (int i = 0; i < kLines; i++) {
+    uint64_t line = lines[static_cast<size_t>(i)];
+    int agent = i < kAsked ? 0 : 1;
+    if (i % 3 == 0) {
+      tb.host.read_own(agent, line);
+      if (!host_settle(tb, 20000)) return;
+      tb.host.store(agent, (line << 6) + static_cast<uint64_t>(i), static_cast<uint8_t>(0x40 + i));
+    } else {
+      if (i % 3 == 1) {
+        write_line(tb, 1, line);
+      } else {
+        read_line(tb, 1, line);
+      }
+      tb.drain(20000);
+      tb.host.read_shared(agent, line);
+    }
+  }
+  if (!host_settle(tb, 20000)) return;
+
+  std::array<int, kNumSlices> per_slice{};
+  for (int i = 0; i < kLines; i++) per_slice[static_cast<size_t>(slice_of(lines[static_cast<size_t>(i)]))]++;
+  const int busiest = *std::max_element(per_slice.begin(), per_slice.end());
+  const uint64_t sets = static_cast<uint64_t>(tb.build.sets_per_slice);
+  const uint64_t mem_latency = static_cast<uint64_t>(tb.mem[0]->latency);
+  // two revisits of 72 cycles a line, waits for the snoop, the grant and its GOAck, and the drain of a write-back
+  const uint64_t bound = 2 * sets + 64 + static_cast<uint64_t>(busiest) * (2 * 72 + 3 * round_trip) + 2 * mem_latency;
+
+  MaintCheck check(tb, kOpCleanInv, name);
+  check.before_start(lines);
+  Scope scope;
+  scope.first = base;
+  scope.last = base + kLines - 1;
+  std::vector<int> again(kAsked, 0);
+  auto ask_again = [&]() {
+    for (int i = 0; i < kAsked; i++) {
+      uint64_t line = lines[static_cast<size_t>(i)];
+      if (tb.host.state(0, line) == HostState::kI && !tb.host.busy(0, line)) {
+        if (tb.host.read_shared(0, line)) again[static_cast<size_t>(i)]++;
+      }
+    }
+  };
+  uint64_t start = start_op(tb, kOpCleanInv, scope);
+  const uint64_t begin = start + 3;
+  DoneTime done = wait_done(tb, 8 * bound + 20000, ask_again, name);
+  if (!done.seen) return;
+  uint64_t low = done.not_before > begin ? done.not_before - begin : 0;
+  std::printf("%s: CLEAN_INV over %d lines (%d asked for again, up to %d in a slice) done between %llu and %llu cycles "
+              "after its start, bound %llu with a host round trip of %llu cycles\n",
+              name, kLines, kAsked, busiest, ull(low), ull(done.at - begin), ull(bound), ull(round_trip));
+  if (low > bound) {
+    Log::get().error("%s: the operation took at least %llu cycles, more than %llu", name, ull(low), ull(bound));
+  }
+  int asked_lines = 0;
+  for (int n : again) asked_lines += n > 0;
+  if (asked_lines != kAsked) {
+    Log::get().error("%s: invalid load, only %d of %d lines were back-invalidated and asked for again", name,
+                     asked_lines, kAsked);
+  }
+  check.check_memory(start, true);
+  if (!host_settle(tb, 20000)) return;
+  std::unordered_set<uint64_t> kept(lines.begin(), lines.begin() + kAsked);
+  check.check_tags([&](uint64_t line) { return kept.count(line) > 0; });
+  check.release();
+  clear_status(tb);
+  tb.host.check_single_writer();
+  tb.host.check_copies(tb.cycle);
+  tb.cover.hit("maint.rerequest_bound");
+  read_back(tb, lines, lines.size());
+  compare_recount(tb, name);
+}
+
 }  // namespace
 
 const TestTable kMaintTests = {
@@ -1357,6 +1452,7 @@ const TestTable kMaintTests = {
     {"maint_reset_mid", test_maint_reset_mid},
     {"maint_reset_start", test_maint_reset_start},
     {"maint_range_edges", test_maint_range_edges},
+    {"maint_rerequest_bound", test_maint_rerequest_bound},
 };
 
 }  // namespace ia
