@@ -80,44 +80,10 @@ module ia_part_repl
   assign override   = host_req_i && (eligible == '0) && (base_ok != '0)
                       && (below_max || (own_line == '0));
 
-  always_comb begin
-    if (!override) begin
-      candidate = eligible;
-    end else if (unshielded != '0) begin
-      candidate = unshielded;
-    end else begin
-      candidate = base_ok;
-    end
-  end
-
   // NARROWING
   // Each step keeps the preferred subset when it is not empty, so the
   // chain is a few levels of 16-bit reductions and no search loop.
-  logic [NumWays-1:0] class_inv;
-  logic [NumWays-1:0] class_over;
-  logic [NumWays-1:0] by_class;
-  logic [NumWays-1:0] by_holder;
   logic [NumWays-1:0] rrpv_is[RrpvMax+1];
-  logic [NumWays-1:0] rrpv_3;
-  logic [NumWays-1:0] rrpv_2;
-  logic [NumWays-1:0] rrpv_1;
-  logic [NumWays-1:0] by_rrpv;
-  logic [NumWays-1:0] pick;
-
-  assign class_inv  = candidate & invalid;
-  assign class_over = candidate & ~invalid & over_max;
-
-  always_comb begin
-    if (class_inv != '0) begin
-      by_class = class_inv;
-    end else if (class_over != '0) begin
-      by_class = class_over;
-    end else begin
-      by_class = candidate;
-    end
-  end
-
-  assign by_holder = ((by_class & not_held) != '0) ? (by_class & not_held) : by_class;
 
   always_comb begin
     for (int unsigned r = 0; r <= RrpvMax; r++) begin
@@ -127,24 +93,58 @@ module ia_part_repl
     end
   end
 
-  assign rrpv_3 = by_holder & rrpv_is[3];
-  assign rrpv_2 = by_holder & rrpv_is[2];
-  assign rrpv_1 = by_holder & rrpv_is[1];
+  function automatic logic [NumWays-1:0] narrow(input logic [NumWays-1:0] cand,
+                                                input logic [NumWays-1:0] invalid_ways,
+                                                input logic [NumWays-1:0] over_ways,
+                                                input logic [NumWays-1:0] free_ways,
+                                                input logic [NumWays-1:0] rrpv_3_ways,
+                                                input logic [NumWays-1:0] rrpv_2_ways,
+                                                input logic [NumWays-1:0] rrpv_1_ways);
+    logic [NumWays-1:0] class_inv;
+    logic [NumWays-1:0] class_over;
+    logic [NumWays-1:0] by_class;
+    logic [NumWays-1:0] by_holder;
+    logic [NumWays-1:0] by_rrpv;
 
-  always_comb begin
-    if (rrpv_3 != '0) begin
-      by_rrpv = rrpv_3;
-    end else if (rrpv_2 != '0) begin
-      by_rrpv = rrpv_2;
-    end else if (rrpv_1 != '0) begin
-      by_rrpv = rrpv_1;
+    class_inv  = cand & invalid_ways;
+    class_over = cand & ~invalid_ways & over_ways;
+    if (class_inv != '0) begin
+      by_class = class_inv;
+    end else if (class_over != '0) begin
+      by_class = class_over;
+    end else begin
+      by_class = cand;
+    end
+
+    by_holder = ((by_class & free_ways) != '0) ? (by_class & free_ways) : by_class;
+
+    if ((by_holder & rrpv_3_ways) != '0) begin
+      by_rrpv = by_holder & rrpv_3_ways;
+    end else if ((by_holder & rrpv_2_ways) != '0) begin
+      by_rrpv = by_holder & rrpv_2_ways;
+    end else if ((by_holder & rrpv_1_ways) != '0) begin
+      by_rrpv = by_holder & rrpv_1_ways;
     end else begin
       by_rrpv = by_holder;
     end
-  end
 
-  // lowest way wins a tie
-  assign pick = by_rrpv & ~(by_rrpv - 1'b1);
+    // lowest way wins a tie
+    return by_rrpv & ~(by_rrpv - 1'b1);
+  endfunction
+
+  // The override choice is narrowed beside the quota choice and selected
+  // last, so the override decision is not in series with the narrowing.
+  logic [NumWays-1:0] override_candidate;
+  logic [NumWays-1:0] pick_quota;
+  logic [NumWays-1:0] pick_override;
+  logic [NumWays-1:0] pick;
+
+  assign override_candidate = (unshielded != '0) ? unshielded : base_ok;
+  assign pick_quota         = narrow(eligible, invalid, over_max, not_held, rrpv_is[3], rrpv_is[2], rrpv_is[1]);
+  assign pick_override      = narrow(override_candidate, invalid, over_max, not_held, rrpv_is[3], rrpv_is[2],
+                                     rrpv_is[1]);
+  assign candidate          = override ? override_candidate : eligible;
+  assign pick               = override ? pick_override : pick_quota;
 
   always_comb begin
     victim_way_o = '0;
