@@ -255,8 +255,10 @@ pass (``host_req_i``) that finds no eligible way while some way is usable
 raises ``override_o`` and takes new candidates, except when its partition is
 at its maximum and the set holds a line of that partition, which it then
 waits to replace. The candidates are the usable ways that are not
-protected, or every usable way when all of them are protected, and the
-usual narrowing picks among them. Below the maximum the first mask is
+protected, or every usable way when all of them are protected. The same
+narrowing runs on these candidates beside the narrowing of the eligible
+ways, and ``override_o`` selects between the two picks last, so the
+override decision is not in series with the narrowing. Below the maximum the first mask is
 always empty, because such ways would have been eligible. The pipeline
 counts an override only when the pass allocates, through the same
 QUOTA_OVERRIDE event in both cases.
@@ -411,7 +413,12 @@ resident and clean. The pass that leaves no work clears the record, and a
 pass of a lower set takes it over. A client stream to one line or an agent
 that asks for a line after every back-invalidate can therefore no longer
 hold the walker at one set. The record adds 1 + SetBits + 4 x 16 flops to
-each slice.
+each slice. ``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,287
+flops in the slice with the record and the host override at the maximum,
+and estimated -31.7 ps of setup slack on a path from the quota flags into
+the tag array write data, against -27.5 ps for the slice before these
+changes in the same kind of run. That run places the quota flags at the
+slice ports, so its slack is not that of the whole block.
 
 When the last outcome is in, the walker takes a snapshot of the busy tracker
 entries and pulses done once each of them has been released, which its
