@@ -172,18 +172,22 @@ its row says so.
      - The host request takes the best protected way and the override is
        counted. The specification states this as the only case in which a
        partition drops below its minimum. A request whose own partition is
-       at its maximum never overrides and waits until the partition falls
-       below its maximum, so the override keeps to the guard band above a
-       maximum. A way per set reserved for host partitions would cost
-       capacity in every set and was not taken.
+       at its maximum and has no line in the set also overrides, preferring
+       ways that are not protected, so its wait is bounded and its partition
+       goes at most one line per set above its maximum beyond the guard
+       band. A way per set reserved for host partitions would cost capacity
+       in every set and was not taken.
      - Unit test ``part_repl`` (a host request below its maximum whose
        usable ways are all protected takes the best of them and raises the
-       override, a client request in the same set and a host request at its
-       maximum do not). Top-level tests ``quota_override`` (a client read
-       and write are refused the set, a host request takes a protected way
-       and the override counter rises) and ``host_override_at_max`` (the
-       request at its maximum waits without an override, and overrides once
-       the maximum is raised), which pass.
+       override, a host request at its maximum with no line in the set takes
+       the best way that is not protected, or a protected one when no other
+       is usable, and a client request in the same set does not). Top-level
+       tests ``quota_override`` (a client read and write are refused the set,
+       a host request takes a protected way and the override counter rises),
+       ``host_override_at_max`` (the request at its maximum in a protected
+       set overrides on its first pass) and ``host_at_max_bound`` (the
+       request at its maximum takes a way of a partition at its maximum and
+       a second request replaces its own line).
    * - DR10
      - high
      - A single-ported pool is touched four times per stash beat (ingress,

@@ -1237,17 +1237,18 @@ pending or held, or find no tracker entry or buffer for a write-back. Each
 such wait lasts no longer than the fill, write, grant or snoop that holds
 the way. In the cases above a recorded way is held by the transaction in
 flight when the walker first saw it, by the walker's own back-invalidates or
-downgrade, and by one grant to an agent that asks for the line again. Under
-a saturating load each pass waits at most 64 cycles for its slot and its
-outcome steers the walker 4 cycles after it leaves the pipeline, so an
-operation completes within 2 x SetsPerSlice + 64 cycles plus 72 cycles for
-every pass that revisits a set, plus the time the walker waits for those
-transactions, and then the drain. A recorded line that further client
-writes or requests of other agents keep held at every pass of the walker
-still delays it, for as long as they do, because the walker cannot write
-back or drop a line that a transaction holds. A set with one host-held line of work
-takes at most two revisits besides the waits: one after the back-invalidate
-or downgrade and one that writes the line back or drops it.
+downgrade, and by one grant to an agent that asks for the line again. A set
+with one host-held line of work needs at most two revisits besides the
+waits.
+
+Under a saturating load a revisit waits at most 64 cycles for its slot and
+takes at most 8 more cycles through the pipeline and back to the walker, so
+an operation completes within 2 x SetsPerSlice + 64 cycles plus 72 cycles
+for every revisit, plus the time the walker waits for those transactions,
+and then the drain. A recorded line that further client writes or requests
+of other agents keep held at every pass of the walker still delays it, for
+as long as they do, because the walker cannot write back or drop a line
+that a transaction holds.
 
 During a CLEAN, client accesses to a line being written back wait for its
 write response. The address lock of the write-back is what keeps any later
