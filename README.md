@@ -132,6 +132,8 @@ most tests use.
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.484 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.957 in all (0.227 to 0.265 per port) | 0.5 each; see Known issues for the eight-port floor | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
+| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 445 to 448 | at most 1,398 (the bound of Maintenance operations with the test's measured host round trip of 13 cycles) | `make test` (maint_rerequest_bound) |
+| Grant of a host request whose partition is at its maximum, no other traffic, cycles | 75 | no later than a host miss below its maximum in the same kind of set (75) | `make test` (host_at_max_bound) |
 | Flops outside macros per slice, full build | 19,209 | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,879 (14,481 + 1,443 + 3,955) | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.6 ps | 0 or more | `make synth` |
