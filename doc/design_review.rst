@@ -187,7 +187,7 @@ its row says so.
        ``host_override_at_max`` (the request at its maximum in a protected
        set overrides on its first pass) and ``host_at_max_bound`` (the
        request at its maximum takes a way of a partition at its maximum and
-       a second request replaces its own line).
+       a second request replaces its own line), which pass.
    * - DR10
      - high
      - A single-ported pool is touched four times per stash beat (ingress,
