@@ -1099,7 +1099,9 @@ or if every line of it was touched during the operation.
        + 64 cycles plus, per line of the busiest slice, two revisits of 72
        cycles and three host round trips (measured in the test), plus two
        memory latencies. Memory holds the data from before the start, and
-       the four lines that are not asked for again leave the cache
+       the four lines that are not asked for again leave the cache. The
+       test also passed on the design before the walker record (511 to 514
+       cycles), so it does not show the unbounded case
 
 We applied three deliberate test bugs to a copy of the test file, outside
 the tree and not scripted, to see that the checks can fail against the

@@ -202,24 +202,26 @@ as a known issue without failing the run.
   estimate, on a slice pipeline path into the tag array write data, and a
   65-cell one-cycle path from a front-end write register into a data array
   macro address meets with little margin.
-- Maintenance: the walker's work per set is bounded by a record of the
-  set it revisits (at most one snoop and one write-back or drop per way),
-  and maint_rerequest_bound runs CLEAN_INV under an agent that asks for
-  every line again after each BISnpInv. The walker still waits for a
-  recorded way while a transaction holds it, so a line that further client
-  writes or requests of several agents keep held at every walker pass can
-  still delay an operation (found by reasoning, no test). No test runs a
-  stream of client writes to one line during an operation. A write-back of a
-  line that a host holds again after the walker's snoop, or owns again
-  during a CLEAN, is new behaviour that only maint_rerequest_bound covers,
-  and only for RdShared. During a CLEAN, client accesses to a line being
-  written back still wait for its write response, because the write-back's
-  address lock keeps later writes of the line to memory behind it. INVAL
-  writes dirty data back, which the specification allows, so the allowance
-  for dropped data has never run against a design that drops it. The
-  maintenance tests run on the reduced build only, each drain test covers
-  one line in one slice, and no deliberate test bugs were run against the
-  slice unit cases.
+- Maintenance: the walker's work per set is bounded by a record of the set
+  it revisits (at most one snoop and one write-back or drop per way).
+  maint_rerequest_bound runs CLEAN_INV under an agent that asks for every
+  line again after each BISnpInv and meets its bound, but it also passed on
+  the design before this change (511 to 514 cycles against 445 to 448), most
+  likely because with the link model's 13-cycle round trip the walker drops
+  each line before the agent's request reaches the slice, which was not
+  probed. No test therefore shows the unbounded case, or runs the record's
+  write-back of a line that a host holds again after the walker's snoop. The
+  walker still waits for a recorded way while a transaction holds it, so a
+  line that further client writes or requests of several agents keep held at
+  every walker pass can still delay an operation (found by reasoning, no
+  test). No test runs a stream of client writes to one line during an
+  operation. During a CLEAN, client accesses to a line being written back
+  still wait for its write response, because the write-back's address lock
+  keeps later writes of the line to memory behind it. INVAL writes dirty
+  data back, which the specification allows, so the allowance for dropped
+  data has never run against a design that drops it. The maintenance tests
+  run on the reduced build only, each drain test covers one line in one
+  slice, and no deliberate test bugs were run against the slice unit cases.
 - Host side: a host request whose partition is at its maximum and whose set
   holds none of its lines takes a way and counts QUOTA_OVERRIDE, so a
   partition can exceed its maximum by up to one line per set of the cache
