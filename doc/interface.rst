@@ -871,11 +871,16 @@ the line also clears the bit, and host requests leave it alone.
 
 When no way is eligible, a client read is answered from memory without
 allocating and a client write or stash is written through to memory. A host
-request is the exception, because inclusion needs the allocation. It is
-held in the block and retried until a way of its set becomes eligible, and
-it never bypasses the cache. A miss that needs a victim buffer or
-back-invalidate credits while none is free also waits, for every kind of
-requester.
+request is the exception, because inclusion needs the allocation. It takes
+a way outside the quota rules (see Partitions and quotas) and never
+bypasses the cache. It is held in the block and retried only while no way
+of its set is usable, that is while every way is disabled, pending or used
+by an older operation, or while its partition is at its maximum and its
+only lines in the set are pending or used. Each of those ways is released
+when its fill, snoop or other transaction ends, so the wait is bounded by
+the fills and back-invalidates in flight in the slice. A miss that needs a
+victim buffer or back-invalidate credits while none is free also waits, for
+every kind of requester.
 
 Partitions and quotas
 ~~~~~~~~~~~~~~~~~~~~~
@@ -916,17 +921,30 @@ Victim choice follows these rules:
 - A host request of a partition *p* that is not at its maximum, for which
   no way is eligible and whose usable ways all hold lines of protected
   partitions, takes the best of those ways in the same order, and the slice
-  reports a quota override. This is the only case in which a partition drops
-  below its minimum. Because *p* is not at its maximum, the override keeps
-  *p* within the guard band above its maximum like any other allocation.
-- A host request whose partition is at its maximum and has none of its lines
-  among the usable ways of the set finds no eligible way and never
-  overrides. It is held and retried (see Replacement) until its partition
-  falls below its maximum, which takes an eviction of one of its lines in
-  another set or a higher QUOTA_MAX. Its wait has no other bound.
-- A partition can exceed its maximum by at most the guard band through
-  allocation. Its lines are then in the second class of every set, so
-  replacement takes the excess back first.
+  reports a quota override. This is one of the two cases in which a
+  partition drops below its minimum. Because *p* is not at its maximum, the
+  override keeps *p* within the guard band above its maximum like any other
+  allocation.
+- A host request of a partition *p* that is at its maximum, when the set
+  holds no line of *p* (pending, clean or dirty), takes the best usable way
+  of the set that is not protected, in the order of Replacement (invalid
+  ways, then ways of partitions at their maximum, then the rest). When every
+  usable way holds a line of a protected partition it takes the best of
+  those, which is the other case in which a partition drops below its
+  minimum. Either way the slice reports a quota override and *p* goes one
+  line further above its maximum. Invalid ways come first because the
+  request adds a line to *p* whichever way it takes, and an invalid way
+  costs no other partition a line.
+- A host request of a partition at its maximum whose set holds lines of its
+  partition, none of them usable, waits until one of them is usable and
+  then replaces it (see Replacement).
+- A partition can exceed its maximum by the guard band through allocation
+  and, through host requests at its maximum, by one more line in each set
+  that held none of its lines. The excess is therefore at most 7 lines plus
+  one line per set of the cache (4 x SetsPerSlice). The lines above the
+  maximum are in the second class of every set, so replacement takes the
+  excess back first, and a host request at the maximum replaces a line of
+  its own partition whenever the set holds a usable one.
 - The first client read of a stashed line (see Replacement) moves the line
   to the read's partition when the two differ, the read's partition is not at
   its maximum and the line's partition is not protected. Both counters change
@@ -1179,21 +1197,64 @@ so is every earlier write to the line in the slice order. Memory holds that
 data for CLEAN and CLEAN_INV, no agent holds such a line as owner after
 CLEAN, and no agent holds it at all after INVAL or CLEAN_INV. The block may
 handle a line that is written or allocated while the operation runs, or
-leave it, and either outcome is correct. The same holds for a line with a
-host RdOwn ordered after the start, so after CLEAN the requester of that
-RdOwn can own the line when DONE is set. Client and host traffic goes on
-during an operation, and every access to a line in the scope keeps the
-ordering rules of Ordering and outcomes. A line that is invalidated is
-simply read again from memory by a later access.
+leave it, and either outcome is correct. The same holds for a line that a
+host agent requests after the start, before or after the block's
+back-invalidate or downgrade of it for the operation. Such a line can stay
+resident and held after INVAL or CLEAN_INV, and the agent whose RdOwn was
+ordered after the start can own it when CLEAN sets DONE, but for CLEAN and
+CLEAN_INV the data that the line held before that request is in memory at
+DONE. Client and host traffic goes on during an operation, and every access
+to a line in the scope keeps the ordering rules of Ordering and outcomes. A
+line that is invalidated is simply read again from memory by a later
+access.
 
 Each slice walks its own sets in order through its request pipeline. A
 walker pass waiting for a slot gets one at least once every 64 cycles,
-whatever the client and host load, so an operation always completes. On an
-idle block an operation that finds nothing to write back and no host-held
-line completes within 2 x SetsPerSlice + 64 cycles of its start. A slice
-reports its part done only after its walk has ended and every tracker entry
-and write-back that was in flight when the walk ended has drained, so a line
-evicted just ahead of the walker is in memory before DONE.
+whatever the client and host load. On an idle block an operation that finds
+nothing to write back and no host-held line completes within
+2 x SetsPerSlice + 64 cycles of its start. A slice reports its part done
+only after its walk has ended and every tracker entry and write-back that
+was in flight when the walk ended has drained, so a line evicted just ahead
+of the walker is in memory before DONE.
+
+A pass starts at most one piece of work: an invalidate of the clean lines of
+one partition, one write-back, or the back-invalidates or downgrade of one
+host-held line. The walker returns to a set while it has work left there or
+while a way that it must still handle is pending or held by a transaction.
+The work of a set is bounded by the first pass that leaves work there,
+which records the ways that then hold a line:
+
+- A way that held no line at that pass, a way whose line the walker has
+  written back or dropped, and a way that became pending after that pass
+  hold lines allocated during the operation, and the walker leaves them.
+- The walker snoops the holders of a way at most once. A host request for
+  the line after that is one made during the operation, so the walker then
+  writes back the line's dirty data, keeping it resident if a host holds it,
+  and sends no further back-invalidate or downgrade.
+
+Each way therefore takes at most two passes that start work, and a set at
+most 2 x NumWays + 1 = 33 passes besides those that find a recorded way
+pending or held, or find no tracker entry or buffer for a write-back. Each
+such wait lasts no longer than the fill, write, grant or snoop that holds
+the way. In the cases above a recorded way is held by the transaction in
+flight when the walker first saw it, by the walker's own back-invalidates or
+downgrade, and by one grant to an agent that asks for the line again. A set
+with one host-held line of work needs at most two revisits besides the
+waits.
+
+Under a saturating load a revisit waits at most 64 cycles for its slot and
+takes at most 8 more cycles through the pipeline and back to the walker, so
+an operation completes within 2 x SetsPerSlice + 64 cycles plus 72 cycles
+for every revisit, plus the time the walker waits for those transactions,
+and then the drain. A recorded line that further client writes or requests
+of other agents keep held at every pass of the walker still delays it, for
+as long as they do, because the walker cannot write back or drop a line
+that a transaction holds.
+
+During a CLEAN, client accesses to a line being written back wait for its
+write response. The address lock of the write-back is what keeps any later
+write of that line to memory, by an eviction or another write-back, behind
+it, so the lock must cover the line until memory has taken the data.
 
 Walker passes are not counted as hits or misses. A line that an operation
 removes leaves the occupancy of its partition. Errors found during a walk
@@ -1605,7 +1666,9 @@ Kind Name              Event
                        its maximum and the set held none of its lines
 3    STASH_WT_NO_WAY   Stash written through because the set had no eligible
                        way
-4    QUOTA_OVERRIDE    Host request that took a protected way
+4    QUOTA_OVERRIDE    Host request that took a way outside the quota rules,
+                       either a protected way or any way while its partition
+                       was at its maximum (see Partitions and quotas)
 ==== ================= =====================================================
 
 An access that meets its line pending a fill, such as a later beat of a

@@ -12,7 +12,7 @@ module ia_part_repl
   input  quota_flags_t                 quota_i,
   input  logic                         host_req_i,     // host request pass
   output logic                         victim_valid_o,
-  output logic                         override_o,     // victim taken from a protected partition
+  output logic                         override_o,     // host victim taken outside the quota rules
   output way_t                         victim_way_o,
   output logic         [NumWays-1:0]   age_mask_o,     // ways whose RRPV is aged by the row write
   output logic         [RrpvBits-1:0]  age_amount_o,
@@ -40,13 +40,15 @@ module ia_part_repl
   logic [NumWays-1:0] not_held;
   logic [NumWays-1:0] shielded;
   logic [NumWays-1:0] eligible;
+  logic [NumWays-1:0] disabled;
   logic               below_max;
 
   assign below_max = !quota_i.at_max[part_i];
 
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
-      base_ok[w]   = !excl_i[w] && !row_i[w].disabled && (row_i[w].state != StP);
+      disabled[w]  = row_i[w].disabled;
+      base_ok[w]   = !excl_i[w] && !disabled[w] && (row_i[w].state != StP);
       invalid[w]   = (row_i[w].state == StI);
       own[w]       = (row_i[w].part == part_i);
       over_max[w]  = quota_i.at_max[row_i[w].part];
@@ -62,45 +64,26 @@ module ia_part_repl
   end
 
   // HOST OVERRIDE
-  // Inclusion needs the allocation of a host request, so when every usable
-  // way is held by protected partitions it takes the best of those ways.
-  // A partition at its maximum never overrides, so the override keeps to the
-  // guard band above a maximum and waits instead.
+  // Inclusion needs the allocation of a host request, so a host request
+  // with no eligible way takes a usable way all the same: below its maximum
+  // when the usable ways all hold protected lines, and at its maximum when
+  // the set holds no line of its partition. At its maximum it prefers ways
+  // that are not protected. A partition at its maximum with a line in the
+  // set waits until that line is usable and then replaces it.
   logic [NumWays-1:0] candidate;
+  logic [NumWays-1:0] unshielded;
+  logic [NumWays-1:0] own_line;
   logic               override;
 
-  assign override  = host_req_i && below_max && (eligible == '0) && (base_ok != '0)
-                     && ((base_ok & ~shielded) == '0);
-  assign candidate = override ? base_ok : eligible;
+  assign own_line   = own & ~invalid & ~disabled;
+  assign unshielded = base_ok & ~shielded;
+  assign override   = host_req_i && (eligible == '0) && (base_ok != '0)
+                      && (below_max || (own_line == '0));
 
   // NARROWING
   // Each step keeps the preferred subset when it is not empty, so the
   // chain is a few levels of 16-bit reductions and no search loop.
-  logic [NumWays-1:0] class_inv;
-  logic [NumWays-1:0] class_over;
-  logic [NumWays-1:0] by_class;
-  logic [NumWays-1:0] by_holder;
   logic [NumWays-1:0] rrpv_is[RrpvMax+1];
-  logic [NumWays-1:0] rrpv_3;
-  logic [NumWays-1:0] rrpv_2;
-  logic [NumWays-1:0] rrpv_1;
-  logic [NumWays-1:0] by_rrpv;
-  logic [NumWays-1:0] pick;
-
-  assign class_inv  = candidate & invalid;
-  assign class_over = candidate & ~invalid & over_max;
-
-  always_comb begin
-    if (class_inv != '0) begin
-      by_class = class_inv;
-    end else if (class_over != '0) begin
-      by_class = class_over;
-    end else begin
-      by_class = candidate;
-    end
-  end
-
-  assign by_holder = ((by_class & not_held) != '0) ? (by_class & not_held) : by_class;
 
   always_comb begin
     for (int unsigned r = 0; r <= RrpvMax; r++) begin
@@ -110,24 +93,58 @@ module ia_part_repl
     end
   end
 
-  assign rrpv_3 = by_holder & rrpv_is[3];
-  assign rrpv_2 = by_holder & rrpv_is[2];
-  assign rrpv_1 = by_holder & rrpv_is[1];
+  function automatic logic [NumWays-1:0] narrow(input logic [NumWays-1:0] cand,
+                                                input logic [NumWays-1:0] invalid_ways,
+                                                input logic [NumWays-1:0] over_ways,
+                                                input logic [NumWays-1:0] free_ways,
+                                                input logic [NumWays-1:0] rrpv_3_ways,
+                                                input logic [NumWays-1:0] rrpv_2_ways,
+                                                input logic [NumWays-1:0] rrpv_1_ways);
+    logic [NumWays-1:0] class_inv;
+    logic [NumWays-1:0] class_over;
+    logic [NumWays-1:0] by_class;
+    logic [NumWays-1:0] by_holder;
+    logic [NumWays-1:0] by_rrpv;
 
-  always_comb begin
-    if (rrpv_3 != '0) begin
-      by_rrpv = rrpv_3;
-    end else if (rrpv_2 != '0) begin
-      by_rrpv = rrpv_2;
-    end else if (rrpv_1 != '0) begin
-      by_rrpv = rrpv_1;
+    class_inv  = cand & invalid_ways;
+    class_over = cand & ~invalid_ways & over_ways;
+    if (class_inv != '0) begin
+      by_class = class_inv;
+    end else if (class_over != '0) begin
+      by_class = class_over;
+    end else begin
+      by_class = cand;
+    end
+
+    by_holder = ((by_class & free_ways) != '0) ? (by_class & free_ways) : by_class;
+
+    if ((by_holder & rrpv_3_ways) != '0) begin
+      by_rrpv = by_holder & rrpv_3_ways;
+    end else if ((by_holder & rrpv_2_ways) != '0) begin
+      by_rrpv = by_holder & rrpv_2_ways;
+    end else if ((by_holder & rrpv_1_ways) != '0) begin
+      by_rrpv = by_holder & rrpv_1_ways;
     end else begin
       by_rrpv = by_holder;
     end
-  end
 
-  // lowest way wins a tie
-  assign pick = by_rrpv & ~(by_rrpv - 1'b1);
+    // lowest way wins a tie
+    return by_rrpv & ~(by_rrpv - 1'b1);
+  endfunction
+
+  // The override choice is narrowed beside the quota choice and selected
+  // last, so the override decision is not in series with the narrowing.
+  logic [NumWays-1:0] override_candidate;
+  logic [NumWays-1:0] pick_quota;
+  logic [NumWays-1:0] pick_override;
+  logic [NumWays-1:0] pick;
+
+  assign override_candidate = (unshielded != '0) ? unshielded : base_ok;
+  assign pick_quota         = narrow(eligible, invalid, over_max, not_held, rrpv_is[3], rrpv_is[2], rrpv_is[1]);
+  assign pick_override      = narrow(override_candidate, invalid, over_max, not_held, rrpv_is[3], rrpv_is[2],
+                                     rrpv_is[1]);
+  assign candidate          = override ? override_candidate : eligible;
+  assign pick               = override ? pick_override : pick_quota;
 
   always_comb begin
     victim_way_o = '0;
@@ -199,10 +216,12 @@ module ia_part_repl
   `IA_ASSERT(PickWhenCandidate, choice_known |-> (candidate != '0) == (pick != '0))
   `IA_ASSERT(PickIsCandidate, choice_known |-> (pick & ~candidate) == '0)
   `IA_ASSERT(OverrideOnlyForHost, choice_known && override_o |-> host_req_i)
-  `IA_ASSERT(OverrideTakesProtected, choice_known && override_o |-> (pick & ~shielded) == '0)
-  `IA_ASSERT(OverrideBelowMaximum, choice_known && override_o |-> below_max)
+  `IA_ASSERT(OverrideBelowMaximumTakesProtected, choice_known && override_o && below_max |-> (pick & ~shielded) == '0)
+  `IA_ASSERT(OverrideProtectedLast, choice_known && override_o && (unshielded != '0) |-> (pick & shielded) == '0)
+  `IA_ASSERT(OverrideAtMaximumWithoutOwnLine, choice_known && override_o && !below_max |-> own_line == '0)
+  `IA_ASSERT(HostAllocatesWithoutOwnLine, choice_known && host_req_i && (base_ok != '0) && (own_line == '0) |-> pick != '0)
   `IA_ASSERT(ClientKeepsMinimum, choice_known && !host_req_i |-> (pick & shielded & ~own) == '0)
-  `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max |-> (pick & invalid) == '0)
+  `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max && !override_o |-> (pick & invalid) == '0)
 `endif
   `IA_ASSERT(NoCounterUnderflow,
              dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i)

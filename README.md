@@ -132,6 +132,8 @@ most tests use.
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.484 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.957 in all (0.227 to 0.265 per port) | 0.5 each; see Known issues for the eight-port floor | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
+| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 445 to 448 | at most 1,398 (the bound of Maintenance operations with the test's measured host round trip of 13 cycles) | `make test` (maint_rerequest_bound) |
+| Grant of a host request whose partition is at its maximum, no other traffic, cycles | 75 | no later than a host miss below its maximum in the same kind of set (75) | `make test` (host_at_max_bound) |
 | Flops outside macros per slice, full build | 19,209 | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,879 (14,481 + 1,443 + 3,955) | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.6 ps | 0 or more | `make synth` |
@@ -200,18 +202,33 @@ as a known issue without failing the run.
   estimate, on a slice pipeline path into the tag array write data, and a
   65-cell one-cycle path from a front-end write register into a data array
   macro address meets with little margin.
-- Maintenance: a host agent that requests a line again after every
-  BISnpInv, or a continuous stream of client writes to one line in scope,
-  can keep the walker revisiting that set, so there is no bound on the
-  operation's length in that case (found by reasoning, no test). During a
-  CLEAN, client accesses to a line being written back wait for its write
-  response. INVAL writes dirty data back, which the specification allows,
-  so the allowance for dropped data has never run against a design that
-  drops it. The maintenance tests run on the reduced build only, each drain
-  test covers one line in one slice, and no deliberate test bugs were run
-  against the slice unit cases.
-- Host side: a host request whose partition is at its maximum with none of
-  its lines in the set waits with no bound of its own. One slice sends at
+- Maintenance: the walker's work per set is bounded by a record of the set
+  it revisits (at most one snoop and one write-back or drop per way).
+  maint_rerequest_bound runs CLEAN_INV under an agent that asks for every
+  line again after each BISnpInv and meets its bound, but it also passed on
+  the design before this change (511 to 514 cycles against 445 to 448), most
+  likely because with the link model's 13-cycle round trip the walker drops
+  each line before the agent's request reaches the slice, which was not
+  probed. No test therefore shows the unbounded case, or runs the record's
+  write-back of a line that a host holds again after the walker's snoop. The
+  walker still waits for a recorded way while a transaction holds it, so a
+  line that further client writes or requests of several agents keep held at
+  every walker pass can still delay an operation (found by reasoning, no
+  test). No test runs a stream of client writes to one line during an
+  operation. During a CLEAN, client accesses to a line being written back
+  still wait for its write response, because the write-back's address lock
+  keeps later writes of the line to memory behind it. INVAL writes dirty
+  data back, which the specification allows, so the allowance for dropped
+  data has never run against a design that drops it. The maintenance tests
+  run on the reduced build only, each drain test covers one line in one
+  slice, and no deliberate test bugs were run against the slice unit cases.
+- Host side: a host request whose partition is at its maximum and whose set
+  holds none of its lines takes a way and counts QUOTA_OVERRIDE, so a
+  partition can exceed its maximum by up to one line per set of the cache
+  beyond the guard band, which no test drives to its limit. A request at
+  its maximum whose only lines in the set are pending or locked still waits
+  for them, and a host request waits while every way of its set is pending
+  or locked. One slice sends at
   most one message every other cycle per outbound channel. The per-cycle
   inclusion check has not yet been seen to fail, victims waiting for
   back-invalidates were seen by one test only and their data is not
