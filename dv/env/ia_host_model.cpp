@@ -331,6 +331,7 @@ void HostModel::answer_snoop(int agent, const HostMsg& snoop, uint64_t cycle) {
   Line& l = entry(agent, snoop.line);
   bool dirty = (l.state == HostState::kM);
   bool keep = snoop.op == kSnpData && l.state != HostState::kI && rng_.chance(0.5);
+  if (on_snoop) on_snoop(agent, snoop.line, dirty);
   int op;
   if (snoop.op == kSnpInv) {
     op = dirty ? kRspIFwdM : kRspI;

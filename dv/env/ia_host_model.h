@@ -144,6 +144,7 @@ class HostModel {
 
   uint64_t requests_done = 0;
   std::function<void(int agent, uint64_t line)> on_grant;  // sees every completed host request
+  std::function<void(int agent, uint64_t line, bool dirty)> on_snoop;  // sees every back-invalidate answered
   uint64_t writebacks_done = 0;
   uint64_t snoops_answered = 0;
   uint64_t wrong_answers_sent = 0;
