@@ -807,6 +807,172 @@ void run_drain(Tb& tb, bool hold_b, const char* name) {
 void test_maint_drain_aw(Tb& tb) { run_drain(tb, false, "maint_drain_aw"); }
 void test_maint_drain_b(Tb& tb) { run_drain(tb, true, "maint_drain_b"); }
 
+// DRAIN OF SEVERAL SLICES
+// Three dirty lines in each of three slices are evicted just before the start. Slices 0 and 1 hold AW and W of
+// their write-backs until 2,000 cycles after the start, and slice 2 holds B for 12,000 cycles with the data stored
+// only at B. Slice 3 runs free. DONE may come only after every write-back is in memory.
+void test_maint_drain_multi(Tb& tb) {
+  const char* name = "maint_drain_multi";
+  if (!bring_up(tb)) return;
+  const int kPerSlice = 3;
+  std::vector<uint64_t> targets;
+  std::vector<std::vector<uint64_t>> fillers;
+  for (int slice = 0; slice < 3; slice++) {
+    for (int n = 0; n < kPerSlice; n++) {
+      auto lines = set_lines(tb, slice, static_cast<uint64_t>(17 + 5 * n), 40, 0x340);
+      targets.push_back(lines[0]);
+      fillers.emplace_back(lines.begin() + 1, lines.end());
+    }
+  }
+  for (size_t k = 0; k < targets.size(); k++) tb.client[k % 4]->push(tb.traffic.full_line(true, targets[k], 1));
+  tb.drain(20000);
+  for (int slice = 0; slice < 2; slice++) {
+    tb.mem[slice]->p_aw_ready = 0.0;
+    tb.mem[slice]->p_w_ready = 0.0;
+  }
+  tb.mem[2]->commit_at_b = true;
+  tb.mem[2]->write_latency = 12000;
+
+  // reads of each target's set until the target leaves it
+  for (size_t k = 0; k < targets.size() && !tb.stop; k++) {
+    for (size_t i = 0; i < fillers[k].size() && tb.find_way(targets[k]) >= 0 && !tb.stop; i++) {
+      read_line(tb, 4 + static_cast<int>(k % 4), fillers[k][i]);
+      tb.steps(10);
+    }
+    if (tb.find_way(targets[k]) >= 0) {
+      Log::get().error("%s: line %09llx was not evicted by %zu reads of its set", name, ull(targets[k]),
+                       fillers[k].size());
+      return;
+    }
+  }
+  int held = 0;
+  std::vector<uint32_t> found;
+  for (uint64_t target : targets) {
+    uint64_t la = tb.golden.mask(target << 6);
+    const auto& data = tb.store.line(la).data;
+    bool in_memory = true;
+    for (int b = 0; b < kLineBytes; b++) {
+      tb.golden.matching_writes(la + static_cast<uint64_t>(b), data[b], tb.cycle, tb.cycle, &found);
+      in_memory = in_memory && !found.empty();
+    }
+    held += !in_memory;
+  }
+  if (held != static_cast<int>(targets.size())) {
+    Log::get().error("%s: %d of %zu write-backs are held at memory at the start", name, held, targets.size());
+    return;
+  }
+  tb.cover.hit("maint.drain_multi");
+
+  Scope scope;
+  scope.first = *std::min_element(targets.begin(), targets.end());
+  scope.last = *std::max_element(targets.begin(), targets.end());
+  MaintCheck check(tb, kOpCleanInv, name);
+  check.before_start(targets);
+  uint64_t start = start_op(tb, kOpCleanInv, scope);
+  uint64_t release = start + 2000;
+  DoneTime done = wait_done(
+      tb, 30000,
+      [&]() {
+        if (tb.cycle != release) return;
+        for (int slice = 0; slice < 2; slice++) {
+          tb.mem[slice]->p_aw_ready = 1.0;
+          tb.mem[slice]->p_w_ready = 1.0;
+        }
+      },
+      name);
+  if (!done.seen) return;
+  int wrong = check.check_memory(start, true);
+  std::printf("%s: %zu write-backs held in three slices, DONE %llu cycles after the start, %d lines wrong in memory\n",
+              name, targets.size(), ull(done.at - start), wrong);
+  if (done.at <= release) {
+    Log::get().error("%s: DONE at %llu while slices 0 and 1 held AW and W until %llu", name, ull(done.at),
+                     ull(release));
+  }
+  tb.steps(64);
+  check.check_tags(nullptr);
+  check.release();
+  tb.mem[2]->commit_at_b = false;
+  tb.mem[2]->write_latency = -1;
+  read_back(tb, targets, targets.size());
+  compare_recount(tb, name);
+}
+
+// HOST RDOWN JUST AFTER THE WALKER'S PASS
+// A dirty line A is cleaned by a range CLEAN while agent 0 asks for it with RdOwn. A first round finds the cycle at
+// which the walker's write-back of A reaches memory, and later rounds send the RdOwn at offsets around it, so that it
+// reaches the slice just before or just after the pass over A's set. The RdOwn is ordered after the start, so at
+// DONE agent 0 may own A, and no other agent may. Memory must hold the data written before the start in every round.
+void test_maint_clean_rdown_after_walk(Tb& tb) {
+  const char* name = "maint_clean_rdown_after_walk";
+  const uint64_t line = set_lines(tb, 0, 40, 1, 0x380).front();
+  const std::vector<int64_t> offsets = {-48, -32, -24, -16, -12, -8, -6, -4, -2, 0, 2, 4, 8, 16};
+  int64_t write_back = -1;
+  int owned_at_done = 0, written_back = 0;
+  for (int round = -1; round < static_cast<int>(offsets.size()) && !tb.stop; round++) {
+    if (!bring_up(tb) || !link_up(tb)) return;
+    write_line(tb, 2, line);
+    tb.steps(100);
+    int64_t commit = -1;
+    tb.store.on_commit = [&](uint64_t line_addr, const Golden::BaseLine&) {
+      if (line_addr == tb.golden.mask(line << 6) && commit < 0) commit = static_cast<int64_t>(tb.cycle);
+    };
+    Scope scope;
+    scope.first = line;
+    scope.last = line;
+    MaintCheck check(tb, kOpClean, name);
+    check.before_start({line});
+    uint64_t start = start_op(tb, kOpClean, scope);
+    uint64_t send = round < 0 ? 0 : static_cast<uint64_t>(static_cast<int64_t>(start) + write_back + offsets[round]);
+    bool sent = false;
+    DoneTime done = wait_done(
+        tb, 20000,
+        [&]() {
+          if (round >= 0 && !sent && tb.cycle >= send) sent = tb.host.read_own(0, line);
+        },
+        name);
+    if (!done.seen) return;
+    if (round >= 0 && !sent) {
+      Log::get().error("%s: offset %lld, the RdOwn was not sent before DONE", name,
+                       static_cast<long long>(offsets[round]));
+    }
+    tb.store.on_commit = nullptr;
+    check.check_memory(start, false);
+    HostState owner = tb.host.state(0, line);
+    bool owns = owner == HostState::kE || owner == HostState::kM;
+    for (int a = 1; a < kNumAgents; a++) {
+      if (tb.host.state(a, line) != HostState::kI) {
+        Log::get().error("%s: agent %d holds line %09llx at DONE without asking for it", name, a, ull(line));
+      }
+    }
+    if (round < 0) {
+      if (commit < 0) {
+        Log::get().error("%s: the dirty line was not written back before DONE", name);
+        return;
+      }
+      write_back = commit - static_cast<int64_t>(start);
+      std::printf("%s: write-back reached memory %lld cycles after the start, DONE %llu cycles after it\n", name,
+                  static_cast<long long>(write_back), ull(done.at - start));
+    } else {
+      owned_at_done += owns;
+      written_back += commit >= 0;
+      std::printf("%s: RdOwn at offset %lld, write-back at memory %s, agent 0 %s the line at DONE\n", name,
+                  static_cast<long long>(offsets[round]), commit >= 0 ? "before DONE" : "not seen",
+                  owns ? "owns" : "does not own");
+    }
+    check.release();
+    clear_status(tb);
+    if (!host_settle(tb, 20000)) return;
+    tb.host.check_single_writer();
+    tb.host.check_copies(tb.cycle);
+    tb.host.evict(0, line);
+    if (!host_settle(tb, 20000)) return;
+    read_line(tb, 4, line);
+  }
+  std::printf("%s: %zu offsets, agent 0 owned the line at DONE in %d, the walker wrote it back in %d\n", name,
+              offsets.size(), owned_at_done, written_back);
+  if (owned_at_done > 0) tb.cover.hit("maint.clean_owner_after_walk");
+}
+
 // REFUSALS
 struct LineSnap {
   uint64_t line;
@@ -1350,6 +1516,8 @@ const TestTable kMaintTests = {
     {"maint_host", test_maint_host},
     {"maint_drain_aw", test_maint_drain_aw},
     {"maint_drain_b", test_maint_drain_b},
+    {"maint_drain_multi", test_maint_drain_multi},
+    {"maint_clean_rdown_after_walk", test_maint_clean_rdown_after_walk},
     {"maint_refuse", test_maint_refuse},
     {"maint_status_irq", test_maint_status_irq},
     {"maint_idle_bound", test_maint_idle_bound},
