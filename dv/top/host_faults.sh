@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Deliberate test bugs in copies of the harness, to show that the host checks fail. Each fault is applied to a copy
-# of the tracked tree under BUILD_DIR and run against three host tests, all of which must fail. Outside CI.
+# of the tracked tree under BUILD_DIR and run against four host tests, all of which must fail. Outside CI.
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
@@ -33,6 +33,15 @@ edits = {
                   '    hrsp_q_.push_back(msg);\n'
                   '    return;\n'
                   '  }\n'),
+    # the twentieth GO_S also gives the agent a copy of a far line that the block never granted or recorded
+    'phantom_copy': ('dv/env/ia_host_model.cpp', '  golden_.host_hold(line << 6, agent, exclusive, cycle);\n',
+                     '  golden_.host_hold(line << 6, agent, exclusive, cycle);\n'
+                     '  static int planted = 0;\n'
+                     '  if (!exclusive && ++planted == 20) {\n'
+                     '    Line& ghost = entry(agent, line ^ (1ULL << 29));\n'
+                     '    ghost.state = HostState::kS;\n'
+                     '    ghost.data = l.data;\n'
+                     '  }\n'),
 }
 path, old, new = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -42,10 +51,12 @@ open(f'{src}/{path}', 'w').write(text.replace(old, new))
 PY
 }
 
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy}
 status=0
 list=$BUILD_DIR/tests.list
-printf 'reduced host_rand_mix 41\nreduced host_rand_hot 43\nreduced host_set_all_bi 52\n' > "$list"
-for fault in ddat_byte go_op keep_copy; do
+printf 'reduced host_rand_mix 41\nreduced host_rand_hot 43\nreduced host_set_all_bi 52\nreduced host_victims 92\n' > "$list"
+count=$(wc -l < "$list")
+for fault in $FAULTS; do
   src=$BUILD_DIR/$fault/src
   rm -rf "$src"
   mkdir -p "$src"
@@ -55,16 +66,43 @@ for fault in ddat_byte go_op keep_copy; do
     status=1
     continue
   fi
-  (cd "$src" && BUILD_DIR=$BUILD_DIR/$fault/build JOBS=$JOBS TESTS=$list \
+  stage=all
+  if [ -n "${PREBUILT:-}" ]; then
+    # The faults change harness files only, so a reduced build of the unchanged tree is copied and just the changed
+    # file is compiled again, with the command of the copied makefile, and linked.
+    out=$BUILD_DIR/$fault/build/reduced
+    rm -rf "$out"
+    mkdir -p "$(dirname "$out")"
+    cp -a "$PREBUILT" "$out"
+    path=$(python3 -c "import re,sys; t=open(sys.argv[1]).read(); print(re.search(r\"'$fault': \\('([^']+)'\", t).group(1))" "$0")
+    object=$(basename "$path" .cpp).o
+    command=$(cd "$out" && make -n -B -f Vtb_top.mk "$object" | grep -E -- "-o $object [^ ]*/$path\$" | tail -1)
+    if [ -z "$command" ]; then
+      echo "fault $fault: no compile command for $object in the prebuilt makefile"
+      status=1
+      continue
+    fi
+    (cd "$out" && eval "${command% *} $src/$path" && make -f Vtb_top.mk tb_top) > "$BUILD_DIR/$fault.build.log" 2>&1 || {
+      echo "fault $fault: the relink failed, see $BUILD_DIR/$fault.build.log"
+      status=1
+      continue
+    }
+    stage=run
+  fi
+  (cd "$src" && BUILD_DIR=$BUILD_DIR/$fault/build JOBS=$JOBS TESTS=$list STAGE=$stage \
     bash dv/top/run.sh > "$BUILD_DIR/$fault.out" 2>&1)
   results=$(grep -c '^TEST ' "$BUILD_DIR/$fault.out")
   caught=$(grep -c '^TEST .*: FAIL cycles' "$BUILD_DIR/$fault.out")
   grep '^TEST ' "$BUILD_DIR/$fault.out" | sed "s/^/  $fault: /"
-  if [ "$results" -ne 3 ] || [ "$caught" -ne 3 ]; then
-    echo "fault $fault: caught by $caught of 3 tests ($results results)"
+  # the first error of each test names the check that caught the fault
+  for log in "$BUILD_DIR/$fault/build/logs"/*.log; do
+    [ -f "$log" ] && echo "  $fault: $(basename "$log" .log): $(grep -m1 '^ERROR' "$log")"
+  done
+  if [ "$results" -ne "$count" ] || [ "$caught" -ne "$count" ]; then
+    echo "fault $fault: caught by $caught of $count tests ($results results)"
     status=1
   else
-    echo "fault $fault: caught by 3 of 3 tests"
+    echo "fault $fault: caught by $count of $count tests"
   fi
 done
 exit $status
