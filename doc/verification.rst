@@ -927,36 +927,49 @@ time, and then clears the error-set table and the error log.
        its partition's counter
 
 ``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
-copies of the tree and runs host_rand_mix, host_rand_hot and host_set_all_bi
-against each copy. Every test must fail, and the script exits non-zero when
-one passes. It is not part of CI. The bugs sit in the harness, where they
-stand for a block that misbehaves at its pins.
+copies of the tree and runs host_rand_mix, host_rand_hot, host_set_all_bi
+and host_victims against each copy. Every test must fail, and the script
+exits non-zero when one passes. It is not part of CI. The bugs sit in the
+harness, where they stand for a block that misbehaves at its pins. With
+``PREBUILT`` naming a reduced build of the unchanged tree, the script copies
+that build and compiles only the changed harness file again. The table
+gives the check that fired first in each test, from the last run of all
+four bugs.
 
-.. list-table::
+.. list-table:: Deliberate test bugs of the host checks
    :header-rows: 1
-   :widths: 16 44 40
+   :widths: 14 40 46
 
    * - Test bug
-     - Change in the copy
-     - Caught by
+     - File and change in the copy
+     - Check that fired first
    * - ddat_byte
-     - One bit of the twentieth DDAT beat is flipped
-     - GO data against the golden memory, in all three tests
+     - ``ia_tb.cpp``: one bit of the twentieth DDAT beat is flipped
+     - GO data against the golden memory, in all four tests
    * - go_op
-     - The tenth GO_S arrives as GO_E
-     - The GO check at the pins, in all three tests
+     - ``ia_tb.cpp``: the tenth GO_S arrives as GO_E
+     - The GO check at the pins, in all four tests
    * - keep_copy
-     - Every fourth BISnpInv to an S copy is answered with RspI while the
-       agent keeps its copy
-     - The per-cycle single-writer check at a later GO_E in host_rand_mix
-       and host_rand_hot, and the test's own residency check in
-       host_set_all_bi
+     - ``ia_host_model.cpp``: every fourth BISnpInv to an S copy is answered
+       with RspI while the agent keeps its copy, as if the block had lost a
+       sharer bit
+     - The per-cycle single-writer check at a later GO_E in host_rand_mix,
+       host_rand_hot and host_victims, and the test's own residency check
+       in host_set_all_bi
+   * - phantom_copy
+     - ``ia_host_model.cpp``: the twentieth GO_S also gives the agent a copy
+       of a far line that the block never granted or recorded
+     - The per-cycle inclusion check in host_victims (the line is neither
+       resident nor back-invalidated, 1,000 cycles after the grant), and
+       the copy check that runs every 64 cycles in the other three
 
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
-The 17 maintenance tests below from maint_clean_range to maint_range_edges
-are in their own file of the test folder, and maint_smoke is in a file of
+The 17 maintenance tests below from maint_clean_range to maint_range_edges,
+with maint_drain_multi and maint_clean_rdown_after_walk (see Stash
+hand-over, victims and occupancy under traffic), are in their own file of
+the test folder, and maint_smoke is in a file of
 its own. The slice unit test has maintenance cases of its own as well,
 among them ``maint_drain`` for DR8. The 17 tests drive
 the MAINT registers over APB and poll MAINT_STATUS with back-to-back reads,
@@ -1125,6 +1138,162 @@ one. It checks what holds in any slice order:
 part_counters keeps the exact per-access comparison on traffic that never
 overlaps on a line.
 
+We read the tally in ``ia_count_model.h`` against the Event counters
+section of the specification, case by case. Each row says what the
+specification counts and what the tally adds to the requests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Case
+     - Specification
+     - Tally
+   * - Burst over several lines
+     - One line access, and so one HIT or MISS, per line the burst touches
+     - One request per distinct line of the burst
+   * - WRAP burst that returns to its first line
+     - One line access per line, the return included in the first
+     - The returning beats join the first line's request
+   * - FIXED burst
+     - One line access per beat. Later beats meet the line pending its fill
+       and count as hits
+     - One request per beat
+   * - Beats without strobes
+     - The line is still touched, so still a line access
+     - Counted, the strobes are not looked at
+   * - Access that meets a pending fill
+     - HIT
+     - Part of HIT plus MISS, which the tally compares as a sum
+   * - Write or stash written through, read served around the cache
+     - MISS of the request's partition. A stash also counts its reason
+     - One request. STASH_WT_NO_WAY is bounded by the full-line stashes of
+       ports 0 and 1
+   * - Stash on ports 2 to 7, or a partial stash
+     - An ordinary write, counted as one
+     - One request, not counted as a stash
+   * - Host request
+     - One HIT or MISS for the agent's partition, however long it waits for
+       a way
+     - One request per GO received, with AGENT_PART of the agent
+   * - Host writeback, snoop answer, walker pass
+     - Not counted
+     - Not counted
+
+The tally agrees with the specification in every row. It reads QUEUE_PART
+and AGENT_PART once, at the comparison, so a test that changes either table
+during traffic would be scored wrongly. No counter test does so. The tally
+is not cleared by a reset of the block, and no counter test resets.
+
+Stash hand-over, victims and occupancy under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests close gaps that the earlier plan left open. Each has a file of
+its own in the test folder, except the two maintenance tests, which share
+the maintenance file and its operation model.
+
+The stash tests drive the partition model and the block through the same
+line accesses, one at a time, so the model sees them in slice order. After
+each step they read the tag entry of the line by backdoor (partition, spare
+bit, re-reference value), every OCC register against the model, and the
+recount of the tag arrays against OCC.
+
+The victim tests crowd six sets of every slice with 22 host lines each, so
+host requests and client accesses keep evicting lines that agents hold.
+Agents read shared and owned, store, give up lines and, in the poison test,
+corrupt one half of an owned copy before it leaves. At the quiet point
+after each round every line not in the tag arrays is held by no agent, so
+memory must hold its newest data. Each byte of such a line must equal the
+last write of the golden memory, and each half must carry poison exactly
+when the golden memory knows it poisoned. Halves whose poison is uncertain
+and bytes that poison may have destroyed are left out. The run ends by
+reading every host line back through the client ports, which back-invalidates
+owners and scores data and SLVERR. A victim is recorded when a
+back-invalidate reaches an agent for a line that is no longer in the tag
+arrays, and the tests fail below 50 victims, or without a victim held by
+two agents or more, or without one held modified.
+
+Because the golden memory poisons a half when the agent's write closes, a
+client read of that half already on its way could rightly return the older
+data with OKAY and would be flagged. In host_victims_poison the clients
+therefore access only other lines of the crowded sets until the read-back.
+
+The occupancy invariant can be observed only at a quiet point. Tag writes
+wait in a write buffer before they reach the arrays, and the specification
+gives the counters no fixed delay against the arrays, so a recount taken
+while traffic runs may see a way that the counter already holds, or the
+other way round. Under traffic the specification gives two bounds that hold
+in every cycle: a partition passes its maximum by at most the guard band,
+and a partition that has reached its minimum stays at or above it under
+client traffic. occupancy_live reads OCC of a random limited partition every
+32 cycles and holds it to both bounds, and stops the traffic 16 times, after
+every 1,000 cycles of traffic, each time waiting for every client to finish
+and 400 cycles more before the recount.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - What it checks
+   * - stash_kept_at_max
+     - 90
+     - The reader's partition holds exactly its maximum (8 lines), so the
+       first read of a header leaves it in the header partition with the
+       spare bit clear and re-reference value 3. With the maximum one
+       higher the next header moves, and the reader is then at its maximum
+       again, so the third header stays. A second read of the kept header
+       with room keeps it and sets the value to 0. HIT and MISS of both
+       partitions must equal the model's
+   * - stash_kept_protected
+     - 91
+     - The header partition has a minimum of 4 and holds 11 headers, the top
+       of the guard band, so a first read keeps its header. A twelfth stash
+       takes the partition out of the band and the next first read moves a
+       header, which brings it back, so the read after that keeps its
+       header. With the minimum cleared, the kept header stays on its
+       second read and an unread header moves
+   * - host_victims
+     - 92
+     - Two rounds of 180 bursts per port with the clients on the host
+       lines 60% of the time, link and memory at normal rates
+   * - host_victims_tight
+     - 93
+     - Two rounds of 200 bursts per port with one to three outbound credits
+       per channel, a slow link and memory ready half of the cycles
+   * - host_victims_poison
+     - 94
+     - host_victims with agents that poison a half of an owned copy in 12%
+       of their actions, so RspIFwdM, RspSFwdM and DirtyEvict carry poison.
+       At least 4 poisoned halves must be found in memory where the golden
+       memory expects them
+   * - occupancy_live
+     - 95
+     - Random traffic over 24,000 lines in six partitions with maxima of
+       90, 300, 500 and 700 lines and minima of 120 and 400, stashes on
+       ports 0 and 1 that the other ports' reads move. Each maximum and
+       minimum must be reached, or the bounds checked nothing
+   * - maint_drain_multi
+     - 96
+     - Three dirty lines in each of slices 0 to 2 are evicted just before a
+       CLEAN_INV. Slices 0 and 1 hold AW and W of the write-backs until
+       2,000 cycles after the start, slice 2 holds B for 12,000 cycles and
+       stores the data only with B. DONE must come after the release and
+       memory must hold every line at DONE
+   * - maint_clean_inv_range
+     - 97 (full)
+     - The reduced-build test of that name on the full build, under random
+       traffic
+   * - maint_clean_rdown_after_walk
+     - 98
+     - A range CLEAN of one dirty line while agent 0 sends RdOwn for it at 14
+       offsets around the cycle at which the walker's write-back reaches
+       memory (measured in a first round). Memory must hold the data written
+       before the start at DONE, and no agent other than agent 0 may hold
+       the line. Agent 0 may own it, because its RdOwn is ordered after the
+       start
+
 Measured targets
 ----------------
 
@@ -1195,8 +1364,9 @@ fell back would show as a core read miss or as a write-through with no
 eligible way. The first read of each header moves it to the cores'
 partition, so in this test the header partition holds only unread headers
 and stays under its maximum. The test therefore no longer runs at the header
-maximum, and no test covers the hand-over when the reader's partition is at
-its maximum or the line's partition is protected.
+maximum. The hand-over when the reader's partition is at its maximum or the
+line's partition is protected is tested by stash_kept_at_max and
+stash_kept_protected.
 
 The victim partition target takes the full build and streams 524,288 write
 misses, far past the time a CI test may take, so ``make victim-partition``
@@ -1501,6 +1671,17 @@ Known failures
 These tests fail against the merged design and are listed in
 ``dv/top/known_issues.list``, so they do not fail the run.
 
+- host_victims_tight (seed 93): from about cycle 29,600, just after the
+  second quiet point, where every host credit was back and OCC agreed with
+  the tags, the block answers none of the eight client ports, and the stall
+  watchdog ends the test at cycle 49,599. The read-back waits on slice 0
+  set 100: two lines shared in S, a line that agent 5 owns, for which no
+  back-invalidate reaches the agent although the block holds DBI credits,
+  and a miss. A longer version of the test, with a third round of traffic
+  in place of the read-back, stopped at the same cycle with a request of
+  agent 0 for a shared line of slice 0 unanswered. The cause has not been
+  probed.
+
 - The eight counter tests (rand_rw_counters, rand_hot_counters,
   rand_bp_counters, stash_counters and host_rand_mix_counters to
   host_rand_evict_counters, on the seeds of the plain tests): in the run on
@@ -1518,34 +1699,41 @@ Not yet tested
 - An evicted host-held line that waits for its back-invalidates is accepted
   by the inclusion check on the strength of the back-invalidates at the
   pins. Its data in the block is not looked at, because the victim records
-  are out of the backdoor's reach. In host_rand_mix, host_rand_bp,
-  host_rand_hot, host_rand_evict and host_rand_full no back-invalidate was
-  seen whose line was already gone from the tag arrays when it reached the
-  pins, against 52 in host_part_map, where a partition at its maximum
-  replaces its own host-held lines. The victim side of the check is
-  therefore exercised by that one test only. Why the random tests show no
+  are out of the backdoor's reach. The host_victims tests check the data of
+  such victims once it reaches memory or is read back, at quiet points
+  only. In host_rand_mix, host_rand_bp, host_rand_hot, host_rand_evict and
+  host_rand_full no back-invalidate was seen whose line was already gone
+  from the tag arrays when it reached the pins. Why these tests show no
   such victim has not been probed.
 - The host model answers a back-invalidate from its own state only, so a
   block that sent BISnpData where BISnpInv was due would be caught only
-  through a later stale copy. Poison from agents is sent only in
-  host_poison, with no client access to the line in flight, because the
-  golden memory poisons the half when the agent's write closes and a client
-  read already on its way could still rightly return the older data.
+  through a later stale copy. Poison from agents is sent in host_poison and
+  host_victims_poison, with no client access to a host line in flight,
+  because the golden memory poisons the half when the agent's write closes
+  and a client read already on its way could still rightly return the
+  older data. Client reads of poisoned host lines are checked only in the
+  read-back at the end of host_victims_poison.
 - The host checks were shown to fail only with the deliberate test bugs of
   the harness (see Host coherence tests), not with faults planted in the
-  design. In the last
-  run of ``dv/top/host_faults.sh`` no test bug was caught first by the
-  per-cycle inclusion check, so that check has not yet been seen to fail.
+  design. The per-cycle inclusion check was seen to fail first only with
+  phantom_copy in host_victims. A lost sharer bit (keep_copy) was always
+  caught first by the single-writer check or a residency check, so the
+  inclusion check's verdict for a resident line without the agent's sharer
+  bit has not been seen to fire.
 - The maintenance tests check lines touched during an operation only
   through memory and later reads, not through their tag state, because the
   block may handle such a line or leave it.
 - The counter tests check sums and bounds under overlapping traffic. The
   split between hits and misses is exact only in part_counters.
-- The maintenance tests run on the reduced build only. The idle bound was
-  not measured on the full build.
-- The first read of a stashed line moves it to the reader's partition. No
-  test covers the cases in which the reader's partition is at its maximum or
-  the line's partition is protected, where the line must stay.
+- Of the maintenance tests only maint_clean_inv_range runs on the full
+  build. The idle bound was not measured on the full build.
+- The stash hand-over tests keep one header in each set, so a first read
+  that ages the other lines of a full set is not checked for the values it
+  leaves.
+- The occupancy invariant is compared with the recount at quiet points
+  only, because the specification gives the counters no fixed delay
+  against the tag arrays. Under traffic OCC is held to the maximum and
+  minimum bounds, not to the recount.
 - The pool allocator's property (no entry handed out twice) is checked in
   simulation only, by the ``props`` unit test (see Formal proofs).
 - Errors that meet traffic to the same set are not injected. Buffer errors

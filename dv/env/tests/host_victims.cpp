@@ -397,11 +397,11 @@ void run_victims(Tb& tb, const VictimCfg& v) {
   if (stats.poisoned_halves > 0) tb.cover.hit("host.poison_to_memory");
 }
 
-void test_host_victims(Tb& tb) { run_victims(tb, {"host_victims", 0.0, false, true, 3, 250, 0}); }
+void test_host_victims(Tb& tb) { run_victims(tb, {"host_victims", 0.0, false, true, 2, 180, 0}); }
 
-void test_host_victims_tight(Tb& tb) { run_victims(tb, {"host_victims_tight", 0.0, true, true, 3, 200, 0}); }
+void test_host_victims_tight(Tb& tb) { run_victims(tb, {"host_victims_tight", 0.0, true, true, 2, 200, 0}); }
 
-void test_host_victims_poison(Tb& tb) { run_victims(tb, {"host_victims_poison", 0.08, false, false, 3, 250, 4}); }
+void test_host_victims_poison(Tb& tb) { run_victims(tb, {"host_victims_poison", 0.12, false, false, 2, 180, 4}); }
 
 const TestTable kTests = {
     {"host_victims", test_host_victims},

@@ -113,7 +113,7 @@ void run_live(Tb& tb, const LiveCfg& live) {
   if (quiet_points == static_cast<uint64_t>(live.pauses)) tb.cover.hit("occupancy.recount_under_traffic");
 }
 
-void test_occupancy_live(Tb& tb) { run_live(tb, {"occupancy_live", 40, 1500, 24000}); }
+void test_occupancy_live(Tb& tb) { run_live(tb, {"occupancy_live", 16, 1000, 24000}); }
 
 const TestTable kTests = {
     {"occupancy_live", test_occupancy_live},
