@@ -1284,7 +1284,13 @@ and 400 cycles more before the recount.
    * - maint_clean_inv_range
      - 97 (full)
      - The reduced-build test of that name on the full build, under random
-       traffic
+       traffic. In the last run the operation over 697 lines, 405 of them
+       dirty, was done within 6,028 cycles, and the test took 13.8 s of
+       processor time
+   * - maint_drain_multi
+     - 99 (full)
+     - The reduced-build test of that name on the full build, 13.8 s of
+       processor time in the last run
    * - maint_clean_rdown_after_walk
      - 98
      - A range CLEAN of one dirty line while agent 0 sends RdOwn for it at 14
@@ -1725,8 +1731,9 @@ Not yet tested
   block may handle such a line or leave it.
 - The counter tests check sums and bounds under overlapping traffic. The
   split between hits and misses is exact only in part_counters.
-- Of the maintenance tests only maint_clean_inv_range runs on the full
-  build. The idle bound was not measured on the full build.
+- Of the maintenance tests only maint_clean_inv_range and
+  maint_drain_multi run on the full build. The idle bound was not measured
+  on the full build.
 - The stash hand-over tests keep one header in each set, so a first read
   that ages the other lines of a full set is not checked for the values it
   leaves.
