@@ -1685,8 +1685,9 @@ These tests fail against the merged design and are listed in
   back-invalidate reaches the agent although the block holds DBI credits,
   and a miss. A longer version of the test, with a third round of traffic
   in place of the read-back, stopped at the same cycle with a request of
-  agent 0 for a shared line of slice 0 unanswered. The cause has not been
-  probed.
+  agent 0 for a shared line of slice 0 unanswered. Outside the list, seed
+  101 stalls in its first round with a RdShared of agent 0 unanswered for
+  20,000 cycles, and seed 102 passes. The cause has not been probed.
 
 - The eight counter tests (rand_rw_counters, rand_hot_counters,
   rand_bp_counters, stash_counters and host_rand_mix_counters to
