@@ -507,6 +507,7 @@ module ia_mem_if (
   always_comb begin
     int unsigned place;
     engine_t     engine;
+    reader_order = '0;  // every entry is set below, but some tools cannot see it
     place = 0;
     for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
       engine = engine_t'(engine_step) ^ engine_t'(engine_turn_q);
