@@ -16,11 +16,11 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab formal mutants mutant-proofs model coverage victim-partition clean
+.PHONY: all ci lint test elab formal mutants mutant-proofs model coverage coverage-full victim-partition clean
 
-all: lint elab formal mutants test
+all: lint elab formal mutants test coverage
 
-ci: lint elab formal mutants test
+ci: lint elab formal mutants test coverage
 
 # LINT
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
@@ -86,9 +86,14 @@ victim-partition: | $(BUILD)
 	@SIM_VERILATE="$(SIM_VERILATE)" BUILD_DIR=$(CURDIR)/$(BUILD)/victim TESTS=dv/top/tests_victim.list \
 	  TEST_TIMEOUT=14400 bash dv/top/run.sh
 
-# COVERAGE (outside CI)
+# COVERAGE
+# Line and branch coverage of the reduced-build tests, checked against the targets and the test plan's cover points
 coverage: | $(BUILD)
-	@bash dv/coverage.sh $(BUILD)/coverage
+	@JOBS=$(JOBS) bash dv/coverage.sh $(BUILD)/coverage
+
+# The same with the full-build tests added (outside CI)
+coverage-full: | $(BUILD)
+	@JOBS=$(JOBS) COVERAGE_BUILDS="reduced full" bash dv/coverage.sh $(BUILD)/coverage-full
 
 clean:
 	rm -rf $(BUILD)
