@@ -1,0 +1,68 @@
+#!/usr/bin/env python3
+"""Writes dv/coverage_skip.tsv from a coverage run of every test (COVERAGE_SKIP=none).
+
+Tests are kept greedily by new points per simulated cycle until the kept tests hit every design point and every
+test plan cover point that the whole list hits. The others are written to the skip list.
+
+    dv/coverage_select.py BUILD_FOLDER/coverage > dv/coverage_skip.tsv
+"""
+import os
+import re
+import sys
+
+
+def points_of(dat):
+    hit = set()
+    with open(dat, errors="replace") as stream:
+        for line in stream:
+            if not line.startswith("C '"):
+                continue
+            body, count = line.rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
+            if fields.get("f", "").startswith("rtl/") and int(count) > 0:
+                hit.add((fields["f"], fields["l"], fields.get("n", ""), fields["t"], fields.get("o", "")))
+    return hit
+
+
+def plan_points_and_cycles(log):
+    hit, cycles = set(), 0
+    with open(log, errors="replace") as stream:
+        for line in stream:
+            words = line.split()
+            if len(words) == 4 and words[0] == "cover" and int(words[3]) > 0:
+                hit.add(("cover", words[2]))
+            match = re.match(r"TEST .* cycles (\d+)", line)
+            if match:
+                cycles = int(match.group(1))
+    if cycles == 0:
+        sys.exit(f"coverage_select: {log} has no closing TEST line")
+    return hit, cycles
+
+
+def main():
+    out = sys.argv[1]
+    tests = [line.split()[:3] for line in open(os.path.join(out, "tests.list")) if line.strip()]
+    runs = {}
+    for build, test, seed in tests:
+        stem = os.path.join(out, "top", "logs", f"{build}.{test}.{seed}")
+        plan, cycles = plan_points_and_cycles(stem + ".log")
+        runs[(build, test, seed)] = (points_of(stem + ".dat") | plan, cycles)
+
+    wanted = set().union(*(points for points, _ in runs.values()))
+    kept, covered = [], set()
+    while covered != wanted:
+        key = max(runs, key=lambda k: len(runs[k][0] - covered) / runs[k][1])
+        kept.append(key)
+        covered |= runs[key][0]
+
+    print("# build\ttest\tseed\treason")
+    print("# Written by dv/coverage_select.py from a coverage run of the whole list")
+    for key in tests:
+        key = tuple(key)
+        if key not in kept:
+            print(f"{key[0]}\t{key[1]}\t{key[2]}\tHits no design or plan cover point that the kept tests miss "
+                  f"({runs[key][1]} cycles)")
+
+
+if __name__ == "__main__":
+    main()
