@@ -333,7 +333,7 @@ cores, while the simulator's C++ flow builds them in seconds. With the
 simulator the whole list, builds included, took 9 minutes with four jobs on
 a shared, heavily loaded machine. Both times were measured before the
 maintenance, counter and newer host tests were added to the list. The per-landing run therefore uses the
-simulator, and Verilator serves the coverage run.
+simulator, and Verilator serves the coverage run (see Line and branch coverage).
 
 .. list-table::
    :header-rows: 1
@@ -1435,18 +1435,80 @@ both builds). The logs still count the event as
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds the top-level testbench with Verilator's line and
-user coverage, runs the whole test list, merges the results and reports
-them per unit folder of ``rtl/``, counting each point once per source
-position. It is not part of CI and takes about 40 minutes on a loaded
-eight-core machine, most of it compiling the full build. No exclusion is
-made.
+``make coverage`` builds the top-level testbench of the reduced build with
+Verilator's line and user coverage, runs the reduced-build tests of
+``dv/top/tests.list`` less those of ``dv/coverage_skip.tsv``, merges the
+results and reports them per unit folder of ``rtl/``. A point is counted once
+per source position, so the parameter variants of a module and the two
+builds share it. ``make ci`` runs it after ``make test``. It fails when, after
+the exclusions below, fewer than 90% of the line points or fewer than 90% of
+the branch points of ``rtl/`` are hit, when a cover point of
+``dv/top/cover_points.list`` is not hit, and when a tool or a file is missing,
+a line of the coverage data does not parse, a test that is not a known issue
+fails, or a test writes no coverage file. SV cover properties are reported
+but not judged. The build and the run each print their wall and processor
+time. ``make coverage-full`` adds the full-build tests and runs outside CI.
 
-Coverage was not re-measured after the host port, the directory engine, the
-quota unit, the stash engine, the front end and data path changes and
-maintenance were added. The figures below come from a run before all of
-them. They leave out the new units and predate the host, quota and
-maintenance tests that now pass.
+The script leaves the annotated sources, the points not hit
+(``uncovered.txt``) and the excluded points (``excluded.txt``) in
+``build/coverage``. ``COVERAGE_STAGE=report`` reads the data of the last run
+again, for example after a change to the exclusions.
+
+Test set
+~~~~~~~~
+
+We keep the coverage run short enough for CI on two cores by leaving out the
+tests that add nothing to it. ``dv/coverage_select.py`` reads a run of the
+whole list (``COVERAGE_SKIP=none make coverage``) and keeps tests greedily by
+new points per simulated cycle, until the kept tests hit every line, branch
+and cover property point of ``rtl/`` and every plan cover point that the
+whole list hits. The tests it does not keep go into ``dv/coverage_skip.tsv``
+with their cycle counts. They still run in ``make test``. A new test in
+``dv/top/tests.list`` runs under coverage until the list is chosen again.
+
+In the run that chose the list, 43 of the 95 reduced-build tests were kept,
+with 31% of the simulated cycles and 37% of the test time under coverage. The
+long performance and random tests (``stash_rate_steady``,
+``wb_then_read``, ``quota_guard``, ``scrub_saturated``,
+``occupancy_backdoor`` and the counter tests, among others) add no point of
+their own. The four ``host_case_*`` tests are kept, at about 13 minutes of
+the run's test time, because each is the only one to hit its plan cover
+point. The set was chosen on the RTL of that run, so a later change to the
+RTL can move points between tests, and the list should be chosen again when
+the figures drop.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.tsv`` names source lines whose points cannot be hit
+by design, each with its reason. A row gives the file, the lines (a number, a
+range, a regular expression, or a block from one expression to the next) and
+the reason, and every point on those lines leaves the figures. The script
+prints the number of excluded points, and a row that names no point fails
+the run, so that a stale row is noticed when the RTL moves. The ten rows
+remove 66 line and 44 branch points:
+
+- Functions that run at elaboration only: the macro tiling functions of the
+  RAM wrapper, the SECDED check matrix, and the width function of the error
+  log's event counts.
+- The case arms of two error log functions that are called with the index of
+  an unrolled loop over the four slice sources every cycle. Verilator records
+  no run-time count for those arms.
+- The RAM wrapper's error injection backdoor, which is testbench code outside
+  synthesis.
+- Inputs tied off in every instance: the FIFO clear and the reset
+  synchronizer's scan test mode.
+- Default arms of three case statements whose listed arms already cover
+  every value their selector can take.
+
+Figures
+~~~~~~~
+
+The figures come from the run of all 95 reduced-build tests that chose the
+skip list, made before the two tests below were added and before the skip
+list existed, and reported again with the exclusions by ``make coverage``
+with ``COVERAGE_STAGE=report``. The kept tests hit the same points by
+construction.
 
 .. list-table::
    :header-rows: 1
@@ -1456,44 +1518,110 @@ maintenance tests that now pass.
      - Branch points
      - SV cover properties
    * - rtl/fe
-     - 81 of 81
-     - 166 of 168
-     - 9 of 11
+     - 70 of 70
+     - 168 of 170
+     - 16 of 18
    * - rtl/slice
-     - 304 of 306
-     - 623 of 626
-     - 14 of 16
+     - 463 of 467
+     - 847 of 856
+     - 19 of 21
    * - rtl/cfg
-     - 40 of 40
-     - 50 of 56
-     - 2 of 5
+     - 117 of 118
+     - 132 of 142
+     - 10 of 20
    * - rtl/common
-     - 23 of 72
-     - 34 of 72
-     - none
+     - 40 of 40
+     - 56 of 56
+     - 2 of 2
    * - rtl/top
-     - 3 of 3
-     - 7 of 12
+     - 54 of 54
+     - 49 of 50
+     - none
+   * - rtl/macros
+     - 8 of 8
+     - 32 of 32
      - none
    * - All of rtl/
-     - 457 of 508 (90.0%)
-     - 904 of 958 (94.4%)
-     - 25 of 32
+     - 752 of 757 (99.3%)
+     - 1,284 of 1,306 (98.3%)
+     - 47 of 61
 
-Most misses in ``rtl/common`` are the macro tiling functions of the RAM
-wrapper and the matrix function of the SECDED encoder, which run only at
-elaboration. Verilator 5.052 never counts the taken branch of an early
-``return`` inside a function (seen on a small module), which accounts for
-four branch misses in the crossbar, the data array and the RAM wrapper's
-backdoor. The real gaps of that run are unexpected host messages
-(``ErrHostProto``), a saturating error counter, ``ERR_IRQ_EN`` writes and
-partial ``CTRL`` writes, a correctable error on a write-back read-out, a
-client pass that finds its line pending, RRPV saturation, a victim from a
-partition over its maximum (the quota unit was not merged then), the FIFO
-clear and the reset synchronizer's test mode (both tied off), and the cover
-properties of the data array's read and write waits, the reorder buffer's
-corrected beat and parity starvation, and the configuration unit's
-clear-meets-event cases.
+Without the exclusions the same run hit 756 of 823 line points (91.9%) and
+1,288 of 1,350 branch points (95.4%). Every one of the 119 plan cover points
+was hit. The full-build tests were not run under coverage this time, so
+``make coverage-full`` has no figures yet. Its four tests repeat tests of the
+reduced build at the larger size.
+
+Tests written for coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points left over by the first run on the merged design included the
+register decode and the error count saturation. Two tests were written for
+them from the interface specification, in ``dv/env/tests/cov_*.cpp``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Test
+     - Seed
+     - What it checks
+   * - cov_registers
+     - 90
+     - Reset value of every register, PSLVERR and zero data on unmapped
+       addresses and reserved windows, PSLVERR on writes to read-only
+       registers with their values kept, each byte strobe of every
+       read-write register, W1C, WC and W1P registers with nothing to clear,
+       and OCC after traffic
+   * - cov_err_count_saturate
+     - 91
+     - Four rounds of a single-bit flip in every tag entry, corrected by the
+       patrol scrubber: ERR_COUNT of TAG_CORR counts each event exactly until
+       it stops at 0xFFFF, every entry is rewritten clean, a write with byte
+       strobes 2 and 3 keeps the count and one with byte 1 clears it, and no
+       interrupt is raised
+
+The points still missed after the two tests are reachable, and they are
+test gaps:
+
+- In the host directory engine: a host request or response for a line that
+  was lost to a tag error while it was snooped, a clean orphan or illegal
+  writeback, a clean writeback absorbed by an evicted line, an unexpected
+  response that carries data, a client read that finds its line locked, and
+  an eviction of a locked line or of one with no sharers.
+- A miss whose victim is held by host agents while no host resources are
+  free (slice decision stage), and an HRSP message dropped by the host port.
+- Three branches of early returns in functions of the crossbar and the data
+  array. An earlier note attributes these to Verilator, which did not count
+  the taken branch of such a return in a small trial. That was not checked
+  again here.
+- SV cover properties of the counter unit (read waits, a read beside a
+  write, a clear during a flush), of the error log (a clear that meets an
+  event), of the maintenance sequencer (done meeting a clear), of the read
+  path (parity starvation, a queue at its slot limit) and of the data array
+  (a read and a write waiting for each other).
+
+Time in CI
+~~~~~~~~~~
+
+``bash .ci/run`` took 15.5 minutes on an eight-core machine before the
+coverage target was added. That run cannot have used more than 8 x 15.5 =
+124 minutes of processor time, and each of its phases takes at most four
+times as long on two cores, so it needs at most 62 minutes there.
+
+The run of all 95 reduced-build tests under coverage used 5,771 s of
+processor time (96 minutes) and took 81 minutes with two jobs on a loaded
+shared machine. Its build took 21 of those minutes. Splitting the processor
+time in the same proportion gives about 25 minutes for the build and 71
+minutes for the tests. The kept tests took 37% of the test time, which is
+about 27 minutes of processor time with the two new tests. The coverage
+target therefore needs about 52 minutes of processor time. On two cores the
+single-threaded Verilator front end takes about 4 minutes and the rest runs
+on both cores, so we expect about 28 minutes. The whole of ``make ci`` is
+then at most about 90 minutes on two cores, against the limit of 120. Both
+numbers are estimates: neither ``make ci`` as a whole nor the coverage target
+with its skip list has been timed on two cores. The coverage build peaked at
+7.4 GB of memory.
 
 Known failures
 --------------

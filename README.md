@@ -37,7 +37,7 @@ plan `doc/verification.rst`. The C register header is `sw/ia_llc_regs.h`.
 ## Building and testing
 
 ```
-make ci        # lint, elab, formal, mutants and test, as CI runs them
+make ci        # lint, elab, formal, mutants, test and coverage, as CI runs them
 make lint      # Verilator -Wall and slang on the full and the reduced build
 make elab      # structural check: no latch, loop, undriven or multiply driven net
 make formal    # SymbiYosys proofs of small units (dv/formal)
@@ -45,7 +45,8 @@ make test      # unit and top-level tests; closes with "N passed, N failed"
 make model     # Murphi model checks (outside CI; needs the rumur package)
 make synth     # synthesis of the full build, flop counts and slack (outside CI)
 make pnr       # place and route of one slice at 256 KiB with the front end (outside CI)
-make coverage  # line and branch coverage under Verilator (outside CI)
+make coverage  # line and branch coverage of the reduced-build tests under Verilator
+make coverage-full  # the same with the full-build tests added (outside CI)
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch (outside CI)
 make victim-partition  # victim partition target on the full build (outside CI, about an hour)
 ```
@@ -138,10 +139,11 @@ most tests use.
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed: stopped in global routing with 4,944 tracks of overflow; at the clock-tree stage -37.2 ps setup at the slow corner (input paths), hold met | all routed, no DRC violation, no negative slack | `make pnr` steps |
 | Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved (before the directory engine was built) | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved (before the directory engine was built) | | `make model` |
+| Line and branch points of rtl/ hit by the reduced-build tests, after 66 line and 44 branch points excluded (10 rows) | 99.3% of lines (752 of 757), 98.3% of branches (1,284 of 1,306), 119 of 119 plan cover points, before the two cov_ tests | at least 90% each, every plan cover point | `make coverage` |
 | Formal proofs | 4 of 4 proved, unbounded | all | `make formal` |
 | Mutants: 43 rows (27 in control logic), caught or proved equivalent | 36 killed, 6 proved equivalent (proofs not rerun), 1 known survivor (M048), 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
-`make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage`
+`make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage-full`
 and `make victim-partition` run outside CI. `make pnr` places and routes one
 slice at 256 KiB with its macros and the front end
 (`rtl/top/ia_llc_pnr_top.sv`), from the same constraints as synthesis,
@@ -221,12 +223,16 @@ as a known issue without failing the run.
   margin (a worst case of about 26 events against 31) is argued, the
   largest seen in the unit testbench is 24, and an assertion checks for
   wrap.
-- Line and branch coverage was not re-measured after these changes (last
-  90.0% of lines and 94.4% of branches, before the host, quota, stash and
-  maintenance units were merged). Every unit now runs at the top level, so
-  coverage should be part of CI; it is not yet, because a coverage run
-  (about 40 minutes, most of it compiling the full build) has not been
-  fitted into the CI time on two cores.
+- Line and branch coverage runs in CI on the reduced build only, over the
+  43 tests that together hit every point the whole list hits (the others are
+  in `dv/coverage_skip.tsv`). The full-build tests have not been run under
+  coverage (`make coverage-full`). Its time on two cores is an estimate
+  (about 28 minutes, and at most about 90 for the whole of `make ci`), not a
+  measurement. The points still missed are reachable host directory corner
+  cases (a line lost to a tag error while snooped, clean orphan and illegal
+  writebacks, a locked line met by a client read or an eviction), a host
+  victim with no host resources free, an HRSP drop at the host port, and 14
+  SV cover properties (see the test plan).
 - The pool allocator's property (no entry handed out twice) runs in
   simulation only: neither an unbounded proof nor k-induction finished
   within 20 minutes.
