@@ -58,12 +58,14 @@ awk -F'\t' -v builds=" $builds " -v list="$list" '
 echo "coverage: $(wc -l < "$tests") tests of the builds '$builds' from $list, $(grep -cvE '^(#|\s*$)' "$skip_list") left out by the skip list"
 
 # BUILD AND RUN
-# Each phase reports its wall and processor time, which the CI time estimate is based on.
+# Each phase reports its wall and processor time, which the CI time estimate is based on. The run's total is
+# reworded on the console, so that the total of make test stays the closing count of make ci.
 run_phase() {
   local phase=$1
   TIMEFORMAT="coverage: $phase took %0R s wall, %0U s user and %0S s system processor time"
   { time COVERAGE=1 STAGE=$phase SIM_VERILATE="$verilate" BUILD_DIR="$out/top" TESTS="$tests" \
-      bash "$root/dv/top/run.sh" 2>&1 | tee "$out/$phase.out"; } 2>&1
+      bash "$root/dv/top/run.sh" 2>&1 | tee "$out/$phase.out" |
+      sed 's/^\([0-9]*\) passed, \([0-9]*\) failed$/tests under coverage: \1 passed and \2 failed/'; } 2>&1
 }
 # COVERAGE_STAGE=report reads the runs of the last call again, after a change to the exclusions.
 start=$(date +%s)
