@@ -1504,11 +1504,12 @@ remove 66 line and 44 branch points:
 Figures
 ~~~~~~~
 
-The figures come from the run of all 95 reduced-build tests that chose the
-skip list, made before the two tests below were added and before the skip
-list existed, and reported again with the exclusions by ``make coverage``
-with ``COVERAGE_STAGE=report``. The kept tests hit the same points by
-construction.
+The figures below are those of the CI test set: the 43 kept tests and the
+two tests written for coverage. They were taken from the run of all 95
+reduced-build tests that chose the skip list (made before the skip list and
+the new tests existed) and from a coverage build of the two new tests, and
+merged and reported with the exclusions by ``make coverage`` with
+``COVERAGE_STAGE=report``. The CI set has not yet been run on its own.
 
 .. list-table::
    :header-rows: 1
@@ -1526,9 +1527,9 @@ construction.
      - 847 of 856
      - 19 of 21
    * - rtl/cfg
-     - 117 of 118
-     - 132 of 142
-     - 10 of 20
+     - 118 of 118
+     - 142 of 142
+     - 12 of 20
    * - rtl/common
      - 40 of 40
      - 56 of 56
@@ -1542,13 +1543,14 @@ construction.
      - 32 of 32
      - none
    * - All of rtl/
-     - 752 of 757 (99.3%)
-     - 1,284 of 1,306 (98.3%)
-     - 47 of 61
+     - 753 of 757 (99.5%)
+     - 1,294 of 1,306 (99.1%)
+     - 49 of 61
 
-Without the exclusions the same run hit 756 of 823 line points (91.9%) and
-1,288 of 1,350 branch points (95.4%). Every one of the 119 plan cover points
-was hit. The full-build tests were not run under coverage this time, so
+The 95 tests alone hit 752 of 757 line points and 1,284 of 1,306 branch
+points after the exclusions, and 756 of 823 line points (91.9%) and 1,288
+of 1,350 branch points (95.4%) without them. Every one of the 120 plan cover
+points is hit, the new ``error.count_saturated`` included. The full-build tests were not run under coverage this time, so
 ``make coverage-full`` has no figures yet. Its four tests repeat tests of the
 reduced build at the larger size.
 
@@ -1557,7 +1559,8 @@ Tests written for coverage
 
 The points left over by the first run on the merged design included the
 register decode and the error count saturation. Two tests were written for
-them from the interface specification, in ``dv/env/tests/cov_*.cpp``:
+them from the interface specification, in ``dv/env/tests/cov_*.cpp``. Both
+pass, and together they close every line and branch point of ``rtl/cfg``:
 
 .. list-table::
    :header-rows: 1
@@ -1595,11 +1598,12 @@ test gaps:
   array. An earlier note attributes these to Verilator, which did not count
   the taken branch of such a return in a small trial. That was not checked
   again here.
-- SV cover properties of the counter unit (read waits, a read beside a
-  write, a clear during a flush), of the error log (a clear that meets an
-  event), of the maintenance sequencer (done meeting a clear), of the read
-  path (parity starvation, a queue at its slot limit) and of the data array
-  (a read and a write waiting for each other).
+- Twelve SV cover properties: counter reads that wait, a counter read beside
+  a write, a half-full accumulator and a clear during a flush (counter
+  unit), a status or capture clear that meets an event (error log), done
+  meeting a clear (maintenance sequencer), parity starvation and a queue at
+  its slot limit (read path), and a read and a write waiting for each other
+  (data array).
 
 Time in CI
 ~~~~~~~~~~
@@ -1614,7 +1618,9 @@ processor time (96 minutes) and took 81 minutes with two jobs on a loaded
 shared machine. Its build took 21 of those minutes. Splitting the processor
 time in the same proportion gives about 25 minutes for the build and 71
 minutes for the tests. The kept tests took 37% of the test time, which is
-about 27 minutes of processor time with the two new tests. The coverage
+about 27 minutes of processor time with the two new tests (the coverage
+build of the two new tests and their runs took 9 minutes of processor
+time, but that build reused most objects of a build that had been stopped). The coverage
 target therefore needs about 52 minutes of processor time. On two cores the
 single-threaded Verilator front end takes about 4 minutes and the rest runs
 on both cores, so we expect about 28 minutes. The whole of ``make ci`` is
