@@ -1471,7 +1471,7 @@ with 31% of the simulated cycles and 37% of the test time under coverage. The
 long performance and random tests (``stash_rate_steady``,
 ``wb_then_read``, ``quota_guard``, ``scrub_saturated``,
 ``occupancy_backdoor`` and the counter tests, among others) add no point of
-their own. The four ``host_case_*`` tests are kept, at about 13 minutes of
+their own. The four ``host_case_*`` tests are kept, at about 14 minutes of
 the run's test time, because each is the only one to hit its plan cover
 point. The set was chosen on the RTL of that run, so a later change to the
 RTL can move points between tests, and the list should be chosen again when
