@@ -1509,7 +1509,9 @@ two tests written for coverage. They were taken from the run of all 95
 reduced-build tests that chose the skip list (made before the skip list and
 the new tests existed) and from a coverage build of the two new tests, and
 merged and reported with the exclusions by ``make coverage`` with
-``COVERAGE_STAGE=report``. The CI set has not yet been run on its own.
+``COVERAGE_STAGE=report``. A later run of the 45 tests of the CI set by
+``dv/coverage.sh``, on a build already made, gave the same figures, with
+all 45 passing in 13 minutes with two jobs and 25 minutes of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1625,8 +1627,9 @@ target therefore needs about 52 minutes of processor time. On two cores the
 single-threaded Verilator front end takes about 4 minutes and the rest runs
 on both cores, so we expect about 28 minutes. The whole of ``make ci`` is
 then at most about 90 minutes on two cores, against the limit of 120. Both
-numbers are estimates: neither ``make ci`` as a whole nor the coverage target
-with its skip list has been timed on two cores. The coverage build peaked at
+numbers are estimates. The test run of the CI set took 25 minutes of
+processor time when measured, close to the estimate, but its build was not
+timed and neither was ``make ci`` as a whole on two cores. The coverage build peaked at
 7.4 GB of memory.
 
 Known failures
