@@ -89,18 +89,19 @@ run_synth() {
   for cell in "${dont_use[@]}"; do args+=(-dont_use "$cell"); done
 
   rm -f "$synth_dir"/{results,cells,paths,endpoints,estimate,memories,design_rules}.txt "$netlist"
-  rm -rf "$synth_dir/stages"
+  rm -rf "$synth_dir/stages" "$synth_dir/words.v"
   echo "synthesis of $top into $synth_dir"
   local start status
   start=$(date +%s)
   set +e
-  PNR_STAGES=$synth_dir/stages gatesyn tools/pnr_synth.tcl "${args[@]}" > "$synth_dir/synth.log" 2>&1
+  PNR_STAGES=$synth_dir/stages PNR_WORDS=$synth_dir/words.v gatesyn tools/pnr_synth.tcl "${args[@]}" > "$synth_dir/synth.log" 2>&1
   status=$?
   set -e
   echo "$(( $(date +%s) - start ))" > "$synth_dir/seconds.txt"
   grep -E '^(ERROR|Warning)|FLOW-04[0-2]' "$synth_dir/synth.log" || true
   [[ $status -eq 0 ]] || fail "synthesis exited with $status, see $synth_dir/synth.log"
   [[ -s $netlist ]] || fail "synthesis wrote no netlist"
+  [[ -s $synth_dir/words.v ]] || fail "synthesis wrote no word-level reference (FLOW-057 in $synth_dir/synth.log tells why)"
 }
 
 # LAYOUT
@@ -220,37 +221,68 @@ run_report() {
 # EQUIVALENCE
 # eqcheck refuses inputs in its own folder and paths through links, so each
 # job runs in a real folder with copies of its inputs one folder below. Only
-# exit 0 passes. The designs are compared after reset. The netlist lacks
-# about 3,000 of the reference's registers, and without the reset the checker
-# found no relation between the rest.
+# exit 0 passes. Three jobs:
+#   words        the synthesized netlist against synthesis's word-level
+#                reference, registers paired one to one, control rule on
+#   rtl          the synthesized netlist against gatesyn ref's reading of the
+#                RTL after reset, registers free, control rule off
+#   routed       the routed netlist against the same word-level reference as
+#                the first job, registers paired, control rule on
+# With free registers the checker finds no partner of its own in the RTL
+# reference for the reset synchronizer's second flop, so the control rule
+# cannot be met in the rtl job. That rule is checked in the paired jobs,
+# where every flop has a partner by name.
 eq_budget=${PNR_EQ_BUDGET:-2400}
 
+eq_libs_line() {
+  local lib first=1
+  printf 'liberty_files: ['
+  for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
+    [[ $first -eq 1 ]] || printf ', '
+    printf "'%s'" "$lib"
+    first=0
+  done
+  echo "]"
+}
+
 run_eq_job() {
-  local name=$1 candidate=$2 dir=$out/eq/$1
+  local name=$1 kind=$2 candidate=$3 dir=$out/eq/$1
   rm -rf "$dir"
   mkdir -p "$dir/in"
-  cp "$out/eq/ref.v" "$out/eq/ref.v.boxes" "$dir/in/"
   cp "$candidate" "$dir/in/net.v"
   cp -r "$synth_dir/stages" "$dir/in/stages"
-  local lib first=1
   {
     echo "input_paths:"
-    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    case $kind in
+      words)
+        cp "$synth_dir/words.v" "$dir/in/words.v"
+        echo "  - 'in/words.v'"
+        echo "  - 'in/net.v'"
+        ;;
+      rtl)
+        cp "$out/eq/ref.v" "$out/eq/ref.v.boxes" "$dir/in/"
+        echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+        echo "  - ['in/net.v', 'in/ref.v.boxes']"
+        ;;
+    esac
     echo "verilog_design1_top: '$top'"
     echo "verilog_design2_top: '$top'"
-    printf 'liberty_files: ['
-    for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
-      [[ $first -eq 1 ]] || printf ', '
-      printf "'%s'" "$lib"
-      first=0
-    done
-    echo "]"
-    echo "mode: reset"
-    echo "reset: {rst_ni: 0}"
-    echo "reset_cycles: 3"
+    eq_libs_line
+    case $kind in
+      words)
+        echo "registers: paired"
+        echo "coarse_cells: words"
+        echo "controls: plain"
+        ;;
+      rtl)
+        echo "mode: reset"
+        echo "reset: {rst_ni: 0}"
+        echo "reset_cycles: 3"
+        echo "coarse_cells: true"
+        echo "control_rule: off"
+        ;;
+    esac
     echo "golden_x: free"
-    echo "coarse_cells: true"
     echo "clock: ['clk_i']"
     echo "hints: ['in/stages']"
     echo "threads: $threads"
@@ -264,30 +296,43 @@ run_eq_job() {
   (cd "$dir" && eqcheck --config job.yaml > run.log 2>&1)
   status=$?
   set -e
-  printf '%-40s exit %s after %s s (%s)\n' "equivalence, $name netlist" "$status" \
+  printf '%-40s exit %s after %s s (%s)\n' "equivalence, $name" "$status" \
     "$(( $(date +%s) - start ))" "$dir/run.log" | tee -a "$out/eq/result.txt"
+  grep -o 'Verdict: .*' "$dir/run.log" | tail -n 1 | cut -c 1-400 | tee -a "$out/eq/result.txt" || true
   return "$status"
 }
 
 run_eqcheck() {
   command -v eqcheck > /dev/null || fail "eqcheck is not on PATH"
   [[ -s $netlist && -d $synth_dir/stages ]] || fail "no netlist with stages in $synth_dir; run the synth step first"
+  [[ -s $synth_dir/words.v ]] || fail "no word-level reference $synth_dir/words.v; run the synth step first"
   local flow_netlist=$flow_dir/results/asap7/ia_llc_pnr/base/6_final.v
+  local jobs=${PNR_EQ_JOBS:-words rtl routed}
   mkdir -p "$out/eq"
   rm -f "$out/eq/result.txt"
-  local lib_args=() lib
-  for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
-  gatesyn ref --top "$top" "${lib_args[@]}" -I rtl/common --threads "$threads" \
-    --findings "$out/eq/findings.txt" -o "$out/eq/ref.v" $(cat "$synth_dir/sources.txt") \
-    > "$out/eq/ref.log" 2>&1 || fail "the reference could not be written, see $out/eq/ref.log"
-  local failed=0
-  run_eq_job synthesized "$netlist" || failed=1
-  if [[ -s $flow_netlist ]]; then
-    run_eq_job routed "$flow_netlist" || failed=1
-  else
-    echo "equivalence, routed netlist: no $flow_netlist, so the routed netlist is not checked" | tee -a "$out/eq/result.txt"
-    failed=1
-  fi
+  local failed=0 job
+  for job in $jobs; do
+    case $job in
+      words) run_eq_job words words "$netlist" || failed=1 ;;
+      rtl)
+        local lib_args=() lib
+        for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do lib_args+=(--lib "$lib"); done
+        gatesyn ref --top "$top" "${lib_args[@]}" -I rtl/common --threads "$threads" \
+          --findings "$out/eq/findings.txt" -o "$out/eq/ref.v" $(cat "$synth_dir/sources.txt") \
+          > "$out/eq/ref.log" 2>&1 || fail "the reference could not be written, see $out/eq/ref.log"
+        run_eq_job rtl rtl "$netlist" || failed=1
+        ;;
+      routed)
+        if [[ -s $flow_netlist ]]; then
+          run_eq_job routed words "$flow_netlist" || failed=1
+        else
+          echo "equivalence, routed: no $flow_netlist, so the routed netlist is not checked" | tee -a "$out/eq/result.txt"
+          failed=1
+        fi
+        ;;
+      *) fail "unknown equivalence job $job" ;;
+    esac
+  done
   [[ $failed -eq 0 ]] || fail "an equivalence check did not pass"
 }
 
