@@ -1,10 +1,10 @@
-PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+PNR_SETTINGS_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NAME     = ia_llc_pnr_top
 export DESIGN_NICKNAME = ia_llc_pnr
 export PLATFORM        = asap7
 
-export SDC_FILE = $(PNR_DIR)../ia_llc.sdc
+export SDC_FILE = $(PNR_SETTINGS_DIR)../ia_llc.sdc
 
 # MACROS
 # Data and tag arrays, the data array write entries, the memory interface
@@ -21,7 +21,11 @@ PNR_MACROS = fakeram7_256x256 \
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Every macro has all its pins on one edge on M4 and blocks M1 to M4, so
+# the wires of a macro leave through the passage beside that edge or over
+# its neighbours on M5 to M7. With 2 um halos the passages were too narrow
+# and global routing overflowed. 6 um leaves room for the pins' wires.
+export MACRO_PLACE_HALO = 6 6
 
 # CORNERS
 export CORNER       = WC
@@ -30,15 +34,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The 210 macros take about 202,000 um2 and the standard cells about 38,000.
-# The ten write-entry macros of the data array add about 6,600 um2 to the
-# earlier trial, whose standard cell area has not been measured since.
-export DIE_AREA      = 0 0 640 640
-export CORE_AREA     = 5 5 635 635
+# The 218 macros take about 206,000 um2 and the standard cells about
+# 39,000 um2. The die is sized for the macros with their halos and the
+# passages between them, not for the cells.
+export DIE_AREA      = 0 0 760 760
+export CORE_AREA     = 5 5 755 755
 export PLACE_DENSITY = 0.60
 
 # RESET TIMING
 # The reset tree is built by the first repair after global placement, so the
 # stages before it time data pins only.
-export PRE_FLOORPLAN_TCL    = $(PNR_DIR)data_pins_only.tcl
-export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)data_pins_only.tcl
+export PRE_FLOORPLAN_TCL    = $(PNR_SETTINGS_DIR)data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_SETTINGS_DIR)data_pins_only.tcl
