@@ -6,17 +6,20 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 # IO CLOCK
 # Port delays are timed against a virtual clock that arrives as late as the
 # block's own clock tree. Once the tree is built, clk_i is propagated and
-# reaches the sinks of the trial layout 245 to 980 ps after the edge. Against
-# an ideal clock every input then looks that much early at its capturing
-# flop, which the router answered with hold buffers, and every output that
-# much late. In the chip a neighbour sits on the same balanced tree and sees
-# about the same insertion delay, so the virtual clock carries it as source
-# latency, which survives the tree build. clk_i carries the same figure as
-# ideal network latency until then, so the port budgets of synthesis and
-# placement do not move. Register-to-register paths see clk_i alone and are
-# not eased. io_clock_latency is the middle of the trial layout's range and
-# should follow the mean insertion delay of a later layout.
-set io_clock_latency 610
+# reaches the sinks of the trial layout 785 to 1,064 ps after the edge.
+# Against an ideal clock every input then looks that much early at its
+# capturing flop, which the router answers with hold buffers, and every
+# output that much late. In the chip a neighbour sits on the same balanced
+# tree and sees about the same insertion delay, so the virtual clock carries
+# it as source latency, which survives the tree build. clk_i carries the same
+# figure as ideal network latency until then, so the port budgets of
+# synthesis and placement do not move. Register-to-register paths see clk_i
+# alone and are not eased. io_clock_latency is the middle of the trial
+# layout's range and should follow the mean insertion delay of a later
+# layout. The earlier 640 um die had a shallower tree (245 to 980 ps), and
+# its figure of 610 ps left inputs short of hold by up to 403 ps at the far
+# sinks of the 760 um die.
+set io_clock_latency 925
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $io_clock_latency [get_clocks clk_io]
 set_clock_latency $io_clock_latency [get_clocks clk_i]
