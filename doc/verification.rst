@@ -1265,9 +1265,11 @@ macros.
      - 0 ps
      - +22.4 ps, synthesis estimate
 
-The second layout attempt of the trial block (``make pnr``) stopped in
-global routing with 4,944 tracks of overflow, so there is still no
-post-route timing, area or DRC count. The figures it reached are these.
+The third layout attempt of the trial block (``make pnr``) used 6 um macro
+halos on a 760 um die and got through global routing, but detailed routing
+had not finished when the session ended, so there is still no post-route
+timing, area or DRC count. To reach routing in the time left, that run
+skipped the timing repairs after the clock tree and after global routing.
 
 .. list-table::
    :header-rows: 1
@@ -1275,20 +1277,23 @@ post-route timing, area or DRC count. The figures it reached are these.
 
    * - Measure (``make pnr``)
      - Result
+   * - Passages between macros, wires over their room, as the macro placer
+       counts them
+     - 48 (56 with the earlier 2 um halos on the 640 um die)
    * - Global routing
-     - stopped, 4,944 tracks of overflow
-   * - Setup slack at the clock-tree stage, slow corner
-     - -37.2 ps, on input paths from ``quota_i`` to the tag array write data
-   * - Register to register setup slack at the same stage
-     - +11.8 ps
-   * - Hold
-     - met at both corners, with 29,085 hold buffers
-   * - Equivalence of the synthesized netlist
-     - undecided, the control rule failed on the second flop of the reset
-       synchronizer
+     - every net routed, 2,027 tracks over the derated capacity on 2,005
+       gcell edges, none short of real tracks
+   * - Setup slack after global routing, slow corner, repairs skipped
+     - -325.4 ps (TNS -145,628 ps)
+   * - Clock tree latency
+     - 785 to 1,064 ps with the repairs, 712 to 884 ps in the run above
+   * - Equivalence of the synthesized netlist, registers paired with the
+       word-level reference
+     - undecided, out of budget after 1,493 s with 57,885 compare points
+       open; the control rule no longer stops it
    * - Gate-level reset check of the synthesized netlist
-     - passes, started from X it leaves reset with every control output
-       known
+     - passes in the earlier run, started from X it leaves reset with every
+       control output known; not rerun
 
 The gate-level step runs ``syn/gate/ia_gate_reset_tb.sv`` on the trial
 block's netlists: every valid, ready, occupancy count, error valid and the
@@ -1297,9 +1302,9 @@ must rise within 2,000 cycles. A copy of the netlist with the reset of one
 tag-clear counter bit cut was run as a deliberate test bug and failed, so
 the check can fail.
 
-Two fixes came after that run, registers on the trial block's configuration
-inputs and the retry queue's head selection. Neither has been through a
-layout, so the figures above do not show them.
+The layout ran on the tag array with two write buffer rows. The third row,
+which keeps the miss bandwidth of pool_bandwidth, came after it and has not
+been through a layout.
 
 Front-end unit testbench
 ------------------------

@@ -124,18 +124,18 @@ most tests use.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | First read-data beat of a hit, cycles after the AR handshake, no contention | 10 | within 14 | `make test` (hit_latency) |
-| All-hit random reads on all eight ports, lines per cycle | 3.08 sustained, 2.97 over the whole run | at least 3.0 | `make test` (throughput) |
+| All-hit random reads on all eight ports, lines per cycle | 3.10 sustained, 3.01 over the whole run | at least 3.0 | `make test` (throughput) |
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.994 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.977 | at least 0.939 | `make test` (stash_rate_steady) |
 | Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.971; 100.0% of 21,388 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
 | Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 515,986 reads under 524,288 aggressor write misses), measured before the last merge | at least 98% | `make victim-partition` |
-| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.484 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
+| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.957 in all (0.227 to 0.265 per port) | 0.5 each; see Known issues for the eight-port floor | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
-| Flops outside macros per slice, full build | 19,209 | at most 20,000 | `make synth` |
+| Flops outside macros per slice, full build | 19,209 before the tag array's third write buffer row; 19,883 after it | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
 | Flops of front end, host port and configuration unit, full build | 19,879 (14,481 + 1,443 + 3,955) | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.6 ps | 0 or more | `make synth` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed: stopped in global routing with 4,944 tracks of overflow; at the clock-tree stage -37.2 ps setup at the slow corner (input paths), hold met | all routed, no DRC violation, no negative slack | `make pnr` steps |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.6 ps before the tag array's write buffer change, not rerun since; one slice at full size after it: +46.2 ps | 0 or more | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed in full: global routing passes with every net routed (2,027 tracks over the derated capacity, none short of real tracks); detailed routing not finished; -325.4 ps setup at the slow corner after global routing with the timing repairs skipped | all routed, no DRC violation, no negative slack | `make pnr` (layout step) |
 | Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved (before the directory engine was built) | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved (before the directory engine was built) | | `make model` |
 | Formal proofs | 4 of 4 proved, unbounded | all | `make formal` |
@@ -182,24 +182,57 @@ as a known issue without failing the run.
   unread headers and the test no longer runs at the header maximum. No test
   covers a first read that is kept in the header partition because the
   reader is at its maximum or the header partition is protected.
-- Layout: this was the second attempt at the layout target, and it missed.
-  `make pnr` was stopped in global routing with 4,944 tracks of overflow, so
-  there is no routed area, DRC count or routed timing. At the clock-tree
-  stage the slow corner had -37.2 ps of setup slack on input paths (quota
-  flags into the tag array write data), +11.8 ps register to register, and
-  hold was met at both corners with 29,085 hold buffers. Registers on the
-  trial block's configuration inputs and a faster retry-queue head choice
-  were added after that run and have not been through a layout. The
-  equivalence check of the synthesized netlist was undecided (the reset
-  synchronizer's second flop has no partner in the reference), the routed
-  netlist was never checked or simulated, and no top-level test has run on a
-  netlist (`make synth-gate-test` exists and has not been run). The
-  synthesized trial netlist started from X leaves reset with every control
-  output known.
-- Timing margins are thin: +26.6 ps for the full build by the synthesis
-  estimate, on a slice pipeline path into the tag array write data, and a
+- Layout: this was the third attempt at the layout target, and it has not
+  reached a routed result. The macros' wires were the cause of the earlier
+  overflow: every macro has all its pins on one edge on M4 and blocks M1 to
+  M4, and the macro placer counted 56 wires too many in the passages between
+  macros with the old 2 um halos on the 640 um die. With 6 um halos on a
+  760 um die it counted 48, and `make pnr` now gets through global routing
+  with every net routed, 2,027 tracks over the derated capacity on 2,005
+  gcell edges but none short of real tracks; the tightest spot is at the
+  top edge among the port pins (108% of what detailed routing can fill,
+  0.1% of the die over 100%). Detailed routing was still running at the end
+  of the session, so there is no DRC count, routed area or routed timing.
+  To reach routing in the time left, that run skipped the timing repairs
+  after the clock tree and after global routing, and the slow corner was
+  -325.4 ps short by global-route parasitics (TNS -145,628 ps). An earlier
+  run of the same settings with its repairs started the repairs at -469 ps
+  on the data array's address and enable pins, which the larger die
+  lengthens. The layout ran on the version of the tag array with two write
+  buffer rows; the third row came after it.
+- The IO clock latency of the constraints was raised from 610 to 925 ps,
+  the middle of the 760 um die's tree (785 to 1,064 ps). With 610 ps the
+  inputs missed hold by up to 403 ps at 6,018 endpoints. With 925 ps the
+  next tree came out at 712 to 884 ps, so outputs then face the hold
+  padding instead, and the figure must follow the tree of the layout that
+  is kept.
+- Equivalence: the reset synchronizer's second flop has no partner of its
+  own in the RTL reference when registers are free, so the equivalence
+  checker stops on its control rule (see `tools/README.rst`). `make pnr` now also checks the synthesized and routed
+  netlists against synthesis's word-level reference with every register
+  paired, which passed on a small design with the same synchronizer. On the
+  trial block's synthesized netlist that job passed the control rule but
+  ran out of its budget (exit 2 after 1,493 s on one thread, 57,885 compare
+  points undecided), so no proof has passed. The job against the RTL
+  reference with the control rule off was not run in this attempt, and the
+  routed netlist was not reached.
+- `make synth-gate-test` has still not run: the reduced build's synthesis
+  was started, stopped to stay within the machine's share and then dropped
+  because the RTL changed under it, so no top-level test has run on a
+  netlist. The synthesized trial netlist started from X leaves reset with
+  every control output known (earlier run).
+- Timing margins are thin. The slice pipeline path into the tag array write
+  data is gone, because every row write now goes through the write buffer.
+  One slice at full size meets by +46.2 ps by the synthesis estimate
+  (`make synth-unit UNIT=ia_slice UNIT_SIZE=full`), on a quota flag into
+  the write buffer's stall flag, and the trial block by +64 ps, on the
   65-cell one-cycle path from a front-end write register into a data array
-  macro address meets with little margin.
+  macro enable. The full build has not been synthesized since the change.
+  Synthesis warns that the buffer's three rows are read at an index
+  that could pass the end; the arbiter never grants a fourth row, but a
+  read by the one-hot grant would remove the warning.
+- The slice now holds 19,883 flops outside macros at full size, 117 under
+  the limit of 20,000, after the third write buffer row of the tag array.
 - Maintenance: a host agent that requests a line again after every
   BISnpInv, or a continuous stream of client writes to one line in scope,
   can keep the walker revisiting that set, so there is no bound on the
