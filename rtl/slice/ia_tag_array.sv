@@ -135,7 +135,15 @@ module ia_tag_array
     .valid_o    (drain_valid)
   );
 
-  assign drain_key  = buffer_key_q[drain_idx];
+  // Rows are picked by the one-hot grant, which never points past the last
+  // entry.
+  always_comb begin
+    drain_key = '0;
+    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
+      if (drain_grant[entry]) drain_key = buffer_key_q[entry];
+    end
+  end
+
   assign drain_bank = drain_key.bank;
 
   // WRITE STEERING
@@ -228,7 +236,13 @@ module ia_tag_array
   logic        forward_q;
   buffer_idx_t forward_idx_q;
 
-  assign drain_row   = buffer_row_q[drain_idx];
+  always_comb begin
+    drain_row = '0;
+    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
+      if (drain_grant[entry]) drain_row = buffer_row_q[entry];
+    end
+  end
+
   assign forward_row = buffer_row_q[forward_idx_q];
 
   for (genvar way = 0; way < NumWays; way++) begin : gen_way_enc
@@ -365,6 +379,7 @@ module ia_tag_array
   `IA_ASSERT(NoWriteBeforeInit, wr_valid_i |-> init_done_q)
   `IA_ASSERT(NoReadWhileStalled, rd_valid_i |-> !stall_q)
   `IA_ASSERT(BufferNoOverflow, wr_push |-> alloc_ok)
+  `IA_ASSERT(DrainIndexInRange, drain_valid |-> drain_idx < buffer_idx_t'(BufferEntries))
   `IA_ASSERT(InitDoneSticky, init_done_q |=> init_done_q)
   `IA_ASSERT(ReadKeyKnown, rd_valid_i |-> !$isunknown(rd_key))
   `IA_ASSERT(WriteKeyKnown, wr_valid_i |-> !$isunknown(wr_key))

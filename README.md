@@ -228,9 +228,6 @@ as a known issue without failing the run.
   the write buffer's stall flag, and the trial block by +64 ps, on the
   65-cell one-cycle path from a front-end write register into a data array
   macro enable. The full build has not been synthesized since the change.
-  Synthesis warns that the buffer's three rows are read at an index
-  that could pass the end; the arbiter never grants a fourth row, but a
-  read by the one-hot grant would remove the warning.
 - The slice now holds 19,883 flops outside macros at full size, 117 under
   the limit of 20,000, after the third write buffer row of the tag array.
 - Maintenance: a host agent that requests a line again after every
