@@ -1266,10 +1266,9 @@ macros.
      - +22.4 ps, synthesis estimate
 
 The third layout attempt of the trial block (``make pnr``) used 6 um macro
-halos on a 760 um die and got through global routing, but detailed routing
-had not finished when the session ended, so there is still no post-route
-timing, area or DRC count. To reach routing in the time left, that run
-skipped the timing repairs after the clock tree and after global routing.
+halos on a 760 um die and routed with no DRC violation. To reach routing in
+the time left, that run skipped the timing repairs after the clock tree and
+after global routing, so it misses timing.
 
 .. list-table::
    :header-rows: 1
@@ -1283,17 +1282,25 @@ skipped the timing repairs after the clock tree and after global routing.
    * - Global routing
      - every net routed, 2,027 tracks over the derated capacity on 2,005
        gcell edges, none short of real tracks
-   * - Setup slack after global routing, slow corner, repairs skipped
-     - -325.4 ps (TNS -145,628 ps)
+   * - Detailed routing
+     - 0 unrouted nets of 374,961, 0 DRC violations
+   * - Die and cells
+     - 760 x 760 um, 341,222 standard cells, 218 macros
+   * - Setup slack, repairs skipped
+     - -166.9 ps at WC, +863.6 ps at BC
+   * - Hold slack, repairs skipped
+     - -104.3 ps at WC and -452.3 ps at BC, on outputs; register to
+       register +63.3 ps and +14.2 ps
    * - Clock tree latency
-     - 785 to 1,064 ps with the repairs, 712 to 884 ps in the run above
+     - 785 to 1,064 ps in a run with the repairs, 712 to 884 ps in the
+       routed run
    * - Equivalence of the synthesized netlist, registers paired with the
        word-level reference
      - undecided, out of budget after 1,493 s with 57,885 compare points
        open; the control rule no longer stops it
-   * - Gate-level reset check of the synthesized netlist
-     - passes in the earlier run, started from X it leaves reset with every
-       control output known; not rerun
+   * - Gate-level reset check of the synthesized and the routed netlist
+     - both pass, started from X they leave reset with every control output
+       known
 
 The gate-level step runs ``syn/gate/ia_gate_reset_tb.sv`` on the trial
 block's netlists: every valid, ready, occupancy count, error valid and the

@@ -135,7 +135,7 @@ most tests use.
 | Flops outside macros per slice, full build | 19,209 before the tag array's third write buffer row; 19,883 after it | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
 | Flops of front end, host port and configuration unit, full build | 19,879 (14,481 + 1,443 + 3,955) | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.6 ps before the tag array's write buffer change, not rerun since; one slice at full size after it: +46.2 ps | 0 or more | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed in full: global routing passes with every net routed (2,027 tracks over the derated capacity, none short of real tracks); detailed routing not finished; -325.4 ps setup at the slow corner after global routing with the timing repairs skipped | all routed, no DRC violation, no negative slack | `make pnr` (layout step) |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
 | Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved (before the directory engine was built) | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved (before the directory engine was built) | | `make model` |
 | Formal proofs | 4 of 4 proved, unbounded | all | `make formal` |
@@ -182,30 +182,31 @@ as a known issue without failing the run.
   unread headers and the test no longer runs at the header maximum. No test
   covers a first read that is kept in the header partition because the
   reader is at its maximum or the header partition is protected.
-- Layout: this was the third attempt at the layout target, and it has not
-  reached a routed result. The macros' wires were the cause of the earlier
+- Layout: this was the third attempt at the layout target. It routes, but
+  it misses timing. The macros' wires were the cause of the earlier
   overflow: every macro has all its pins on one edge on M4 and blocks M1 to
   M4, and the macro placer counted 56 wires too many in the passages between
   macros with the old 2 um halos on the 640 um die. With 6 um halos on a
-  760 um die it counted 48, and `make pnr` now gets through global routing
-  with every net routed, 2,027 tracks over the derated capacity on 2,005
-  gcell edges but none short of real tracks; the tightest spot is at the
-  top edge among the port pins (108% of what detailed routing can fill,
-  0.1% of the die over 100%). Detailed routing was still running at the end
-  of the session, so there is no DRC count, routed area or routed timing.
-  To reach routing in the time left, that run skipped the timing repairs
-  after the clock tree and after global routing, and the slow corner was
-  -325.4 ps short by global-route parasitics (TNS -145,628 ps). An earlier
-  run of the same settings with its repairs started the repairs at -469 ps
-  on the data array's address and enable pins, which the larger die
-  lengthens. The layout ran on the version of the tag array with two write
-  buffer rows; the third row came after it.
+  760 um die it counted 48, global routing ended with every net routed and
+  2,027 tracks over the derated capacity on 2,005 gcell edges but none short
+  of real tracks (the tightest spot at the top edge among the port pins),
+  and detailed routing finished with no DRC violation. To reach routing in
+  the time left, that run skipped the timing repairs after the clock tree
+  and after global routing, so its slack says little about what the repairs
+  would reach: setup -166.9 ps at WC on the front-end write allocation path
+  into the data array's enables, hold -104.3 ps at WC and -452.3 ps at BC on
+  outputs, register-to-register hold met. An earlier run of the same
+  settings with its repairs started the repairs at -469 ps on the data
+  array's address and enable pins, which the larger die lengthens. The
+  layout ran on the version of the tag array with two write buffer rows;
+  the third row came after it. The routed netlist was not checked for
+  equivalence.
 - The IO clock latency of the constraints was raised from 610 to 925 ps,
   the middle of the 760 um die's tree (785 to 1,064 ps). With 610 ps the
   inputs missed hold by up to 403 ps at 6,018 endpoints. With 925 ps the
-  next tree came out at 712 to 884 ps, so outputs then face the hold
-  padding instead, and the figure must follow the tree of the layout that
-  is kept.
+  next tree came out at 712 to 884 ps, so the outputs missed hold instead
+  in the routed run, which had no hold repair, and the figure must follow
+  the tree of the layout that is kept.
 - Equivalence: the reset synchronizer's second flop has no partner of its
   own in the RTL reference when registers are free, so the equivalence
   checker stops on its control rule (see `tools/README.rst`). `make pnr` now also checks the synthesized and routed
@@ -215,12 +216,13 @@ as a known issue without failing the run.
   ran out of its budget (exit 2 after 1,493 s on one thread, 57,885 compare
   points undecided), so no proof has passed. The job against the RTL
   reference with the control rule off was not run in this attempt, and the
-  routed netlist was not reached.
+  routed netlist was not checked for lack of time.
 - `make synth-gate-test` has still not run: the reduced build's synthesis
   was started, stopped to stay within the machine's share and then dropped
   because the RTL changed under it, so no top-level test has run on a
-  netlist. The synthesized trial netlist started from X leaves reset with
-  every control output known (earlier run).
+  netlist. The trial block's synthesized and routed netlists, started from
+  X, leave reset with every control output known (`make pnr`, gatesim
+  step).
 - Timing margins are thin. The slice pipeline path into the tag array write
   data is gone, because every row write now goes through the write buffer.
   One slice at full size meets by +46.2 ps by the synthesis estimate
