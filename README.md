@@ -186,8 +186,9 @@ as a known issue without failing the run.
   it misses timing. The macros' wires were the cause of the earlier
   overflow: every macro has all its pins on one edge on M4 and blocks M1 to
   M4, and the macro placer counted 56 wires too many in the passages between
-  macros with the old 2 um halos on the 640 um die. With 6 um halos on a
-  760 um die it counted 48, global routing ended with every net routed and
+  macros with the old 2 um halos on the 640 um die (a run of the same flow
+  with the old settings). With 6 um halos on a 760 um die it counted 48
+  (`make pnr`, layout step), global routing ended with every net routed and
   2,027 tracks over the derated capacity on 2,005 gcell edges but none short
   of real tracks (the tightest spot at the top edge among the port pins),
   and detailed routing finished with no DRC violation. To reach routing in
@@ -209,9 +210,10 @@ as a known issue without failing the run.
   the tree of the layout that is kept.
 - Equivalence: the reset synchronizer's second flop has no partner of its
   own in the RTL reference when registers are free, so the equivalence
-  checker stops on its control rule (see `tools/README.rst`). `make pnr` now also checks the synthesized and routed
-  netlists against synthesis's word-level reference with every register
-  paired, which passed on a small design with the same synchronizer. On the
+  checker stops on its control rule (see `tools/README.rst`). `make pnr`
+  now also checks the synthesized and routed netlists against synthesis's
+  word-level reference with every register paired, which passed on a small
+  design with the same synchronizer. On the
   trial block's synthesized netlist that job passed the control rule but
   ran out of its budget (exit 2 after 1,493 s on one thread, 57,885 compare
   points undecided), so no proof has passed. The job against the RTL
@@ -227,8 +229,8 @@ as a known issue without failing the run.
   data is gone, because every row write now goes through the write buffer.
   One slice at full size meets by +46.2 ps by the synthesis estimate
   (`make synth-unit UNIT=ia_slice UNIT_SIZE=full`), on a quota flag into
-  the write buffer's stall flag, and the trial block by +64 ps, on the
-  65-cell one-cycle path from a front-end write register into a data array
+  the write buffer's stall flag, and the trial block by +64 ps (`make pnr`,
+  synth step, with two write buffer rows), on the 65-cell one-cycle path from a front-end write register into a data array
   macro enable. The full build has not been synthesized since the change.
 - The slice now holds 19,883 flops outside macros at full size, 117 under
   the limit of 20,000, after the third write buffer row of the tag array.
