@@ -200,8 +200,7 @@ as a known issue without failing the run.
   settings with its repairs started the repairs at -469 ps on the data
   array's address and enable pins, which the larger die lengthens. The
   layout ran on the version of the tag array with two write buffer rows;
-  the third row came after it. The routed netlist was not checked for
-  equivalence.
+  the third row came after it.
 - The IO clock latency of the constraints was raised from 610 to 925 ps,
   the middle of the 760 um die's tree (785 to 1,064 ps). With 610 ps the
   inputs missed hold by up to 403 ps at 6,018 endpoints. With 925 ps the
@@ -214,11 +213,11 @@ as a known issue without failing the run.
   now also checks the synthesized and routed netlists against synthesis's
   word-level reference with every register paired, which passed on a small
   design with the same synchronizer. On the
-  trial block's synthesized netlist that job passed the control rule but
-  ran out of its budget (exit 2 after 1,493 s on one thread, 57,885 compare
-  points undecided), so no proof has passed. The job against the RTL
-  reference with the control rule off was not run in this attempt, and the
-  routed netlist was not checked for lack of time.
+  trial block it passed the control rule but ran out of its budget every
+  time, so no proof has passed: the synthesized netlist with 57,885 compare
+  points open after 1,493 s on one thread and 9,929 after 1,065 s on two,
+  the routed netlist with 23,012 open after 1,069 s on two. The job against
+  the RTL reference with the control rule off was not run in this attempt.
 - `make synth-gate-test` has still not run: the reduced build's synthesis
   was started, stopped to stay within the machine's share and then dropped
   because the RTL changed under it, so no top-level test has run on a
