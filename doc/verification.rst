@@ -1294,10 +1294,10 @@ after global routing, so it misses timing.
    * - Clock tree latency
      - 785 to 1,064 ps in a run with the repairs, 712 to 884 ps in the
        routed run
-   * - Equivalence of the synthesized netlist, registers paired with the
-       word-level reference
-     - undecided, out of budget after 1,493 s with 57,885 compare points
-       open; the control rule no longer stops it
+   * - Equivalence, registers paired with the word-level reference
+     - undecided, out of budget: synthesized netlist 9,929 compare points
+       open after 1,065 s, routed netlist 23,012 after 1,069 s; the control
+       rule no longer stops either
    * - Gate-level reset check of the synthesized and the routed netlist
      - both pass, started from X they leave reset with every control output
        known
