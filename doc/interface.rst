@@ -696,9 +696,11 @@ block's space. The block drops it and logs ErrHostProto, and the credits of
 that channel are unchanged. Because a credit can only be used from the cycle
 after its pulse, a message that arrives in the cycle of the pulse is an
 overrun too. A credit pulse that would give the block more than 63 credits
-of an outbound channel is dropped and logged in the same way. All drops of
-one cycle are logged as one event, which carries the line of one of the
-dropped messages or beats, or zero when only credit pulses were dropped.
+of an outbound channel is dropped and logged in the same way. Every dropped
+message, data beat and credit pulse is one event, so up to seven are logged
+in one cycle. The host port reports the drops of one cycle as one batch. Its
+line is that of the first dropped message or beat in the order HREQ, HWB,
+HRSP, HDAT, and zero when only credit pulses were dropped.
 
 Host agent rules
 ~~~~~~~~~~~~~~~~
@@ -1059,7 +1061,10 @@ is known, the line address. A source may report several events of one kind
 together in a batch, and all of them are counted. The set, way and address
 are then those of the oldest of them. The tag path and the data array send
 batches of up to four events, the memory interface and the front end up to
-eight, and the host directory and the host port one event at a time.
+eight, the host directory up to two and the host port up to seven. The host
+directory of a slice can meet two events in one cycle, one of a pass and one
+of a data beat lost for want of room, and it takes the pass's event as the
+older.
 
 .. list-table::
    :header-rows: 1

@@ -65,7 +65,7 @@ module ia_cfg_errlog
   endfunction
 
   function automatic int unsigned block_batch(int unsigned block);
-    return (block == 0) ? ErrBatchHost : ErrBatchFe;
+    return (block == 0) ? ErrBatchHostPort : ErrBatchFe;
   endfunction
 
   // most events of one kind in a cycle

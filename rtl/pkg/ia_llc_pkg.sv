@@ -333,7 +333,8 @@ package ia_llc_pkg;
   localparam int unsigned ErrBatchTag  = 4;
   localparam int unsigned ErrBatchData = 4;
   localparam int unsigned ErrBatchMem  = 8;
-  localparam int unsigned ErrBatchHost = 1;
+  localparam int unsigned ErrBatchHost = 2;      // host directory: a pass and a lost beat
+  localparam int unsigned ErrBatchHostPort = 8;  // seven drops at most, a power of two
   localparam int unsigned ErrBatchFe   = 8;
 
   localparam int unsigned NumErrKinds = 12;

@@ -515,25 +515,45 @@ module ia_host_port
   end
 
   // PROTOCOL ERRORS
-  // Drops of one cycle make one event, with the line of the first dropped
-  // message in the order HREQ, HWB, HRSP, HDAT.
-  logic  hreq_drop;
-  logic  hwb_drop;
-  logic  hrsp_drop;
-  logic  hdat_drop;
-  logic  credit_drop;
-  logic  drop;
-  line_t drop_line;
-  logic  err_valid_q;
-  line_t err_line_q;
+  // Every dropped message, beat and credit pulse is one event. The drops of
+  // one cycle go out as one batch with the line of the first dropped message
+  // in the order HREQ, HWB, HRSP, HDAT, or zero when only credits dropped.
+  localparam int unsigned DropKinds = 7;
+  localparam int unsigned DropBits = $clog2(DropKinds + 1);
+
+  logic                  hreq_drop;
+  logic                  hwb_drop;
+  logic                  hrsp_drop;
+  logic                  hdat_drop;
+  logic                  dbi_credit_lost;
+  logic                  drsp_credit_lost;
+  logic                  ddat_credit_lost;
+  logic [DropKinds-1:0]  drops;
+  logic [ DropBits-1:0]  drop_count;
+  logic                  drop;
+  line_t                 drop_line;
+  logic                  err_valid_q;
+  logic [ErrMoreBits-1:0] err_more_q;
+  line_t                 err_line_q;
 
   assign hreq_drop = hreq_valid_i && !hreq_accept;
   assign hwb_drop = hwb_valid_i && !hwb_accept;
   assign hrsp_drop = hrsp_valid_i && !hrsp_accept;
   assign hdat_drop = hdat_valid_i && !hdat_accept;
-  assign credit_drop = (!link_up && (dbi_credit_i || drsp_credit_i || ddat_credit_i)) ||
-                       dbi_credit_drop || drsp_credit_drop || ddat_credit_drop;
-  assign drop = hreq_drop || hwb_drop || hrsp_drop || hdat_drop || credit_drop;
+  assign dbi_credit_lost = dbi_credit_i && (!link_up || dbi_credit_drop);
+  assign drsp_credit_lost = drsp_credit_i && (!link_up || drsp_credit_drop);
+  assign ddat_credit_lost = ddat_credit_i && (!link_up || ddat_credit_drop);
+  assign drops = {
+    ddat_credit_lost, drsp_credit_lost, dbi_credit_lost, hdat_drop, hrsp_drop, hwb_drop, hreq_drop
+  };
+  assign drop = (drops != '0);
+
+  always_comb begin
+    drop_count = '0;
+    for (int unsigned i = 0; i < DropKinds; i++) begin
+      drop_count += DropBits'(drops[i]);
+    end
+  end
 
   always_comb begin
     drop_line = '0;
@@ -546,10 +566,14 @@ module ia_host_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
+      err_more_q  <= '0;
       err_line_q  <= '0;
     end else begin
       err_valid_q <= drop && init_done_i;
-      if (drop) err_line_q <= drop_line;
+      if (drop) begin
+        err_more_q <= ErrMoreBits'(drop_count - 1'b1);
+        err_line_q <= drop_line;
+      end
     end
   end
 
@@ -557,6 +581,7 @@ module ia_host_port
     err_o       = '0;
     err_o.valid = err_valid_q;
     err_o.kind  = err_valid_q ? ErrHostProto : ErrNone;
+    err_o.more  = err_valid_q ? err_more_q : '0;
     err_o.line  = widen(err_line_q);
   end
 
@@ -602,6 +627,8 @@ module ia_host_port
              (hreq_accept || hwb_accept || hrsp_accept || hdat_accept) |-> link_up)
   `IA_ASSERT(OutboundOnlyWhenUp, (dbi_valid_o || drsp_valid_o || ddat_valid_o) |-> $past(link_up))
   `IA_ASSERT(ErrorOnlyAfterInit, err_o.valid |-> $past(init_done_i))
+  `IA_ASSERT_INIT(DropsFitBatch, DropKinds <= ErrBatchHostPort && ErrBatchHostPort <= ErrMaxBatch)
+  `IA_COVER(SeveralDropsInOneCycle, err_o.valid && (err_o.more != '0))
   `IA_ASSERT_KNOWN(LinkReadyKnown, host_link_ready_o)
   `IA_ASSERT_KNOWN(LinkUpKnown, link_up_o)
   `IA_ASSERT_KNOWN(InboundCreditsKnown, {hreq_credit_o, hwb_credit_o, hrsp_credit_o, hdat_credit_o})

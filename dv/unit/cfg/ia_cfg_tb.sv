@@ -772,7 +772,8 @@ module ia_cfg_tb
       0: return ErrBatchTag;
       1: return ErrBatchData;
       2: return ErrBatchMem;
-      3, 4: return ErrBatchHost;
+      3: return ErrBatchHost;
+      4: return ErrBatchHostPort;
       default: return ErrBatchFe;
     endcase
   endfunction

@@ -170,8 +170,10 @@ module ia_host_port_tb;
   rec_t exp_beats[$];
   rec_t exp_out[NumOut][NumSlices][$];
   logic exp_err_valid[ErrLatency+1];
-  logic exp_err_any_line[ErrLatency+1];
-  logic [33:0] exp_err_lines[ErrLatency+1][$];
+  int exp_err_count[ErrLatency+1];  // events of the report
+  logic [33:0] exp_err_line[ErrLatency+1];
+  longint drops_logged;  // drops the specification has the block log
+  longint events_seen;  // events the reports carried
 
   // slices
   int slots_owed[NumSlices];  // data-carrying messages taken whose slot is not yet freed
@@ -232,6 +234,9 @@ module ia_host_port_tb;
     CovOutCreditsHigh,
     CovCreditBeyondLimit,
     CovDrain,
+    CovSeveralDrops,
+    CovAllSevenDrops,
+    CovInboundAndCreditDrops,
     NumCov
   } cov_e;
 
@@ -261,7 +266,10 @@ module ia_host_port_tb;
       "dbi_without_credits_while_drsp_or_ddat_send",
       "outbound_credits_above_48",
       "credit_pulse_beyond_63_dropped",
-      "drained_with_all_credits_back"
+      "drained_with_all_credits_back",
+      "several_drops_logged_in_one_cycle",
+      "seven_drops_logged_in_one_cycle",
+      "message_and_credit_dropped_in_one_cycle"
   };
 
   function automatic void fail(string what);
@@ -435,10 +443,14 @@ module ia_host_port_tb;
         presenting[c][s] = 0;
       end
     end
+    // a report still on its way is lost with the reset
+    for (int i = 0; i < ErrLatency; i++) begin
+      if (exp_err_valid[i]) drops_logged -= exp_err_count[i];
+    end
     for (int i = 0; i <= ErrLatency; i++) begin
       exp_err_valid[i] = 0;
-      exp_err_any_line[i] = 0;
-      exp_err_lines[i].delete();
+      exp_err_count[i] = 0;
+      exp_err_line[i]  = '0;
     end
     for (int s = 0; s < NumSlices; s++) begin
       slots_owed[s] = 0;
@@ -472,7 +484,9 @@ module ia_host_port_tb;
 
   task automatic drive_link();
     bit up;
+    bit burst;  // every channel and every credit at once while a level is low
     up = levels_high();
+    burst = inject_on && !up && chance(init_done ? 20 : 3);
     for (int c = 0; c < NumIn; c++) begin
       send_valid[c] = 0;
       send_legal[c] = 0;
@@ -481,7 +495,7 @@ module ia_host_port_tb;
           ) || (first_credit_seen[c] && !first_use_done[c]))) begin
         send_valid[c] = 1;
         send_legal[c] = 1;
-      end else if (inject_on && !up && chance(10)) begin
+      end else if (burst || (inject_on && !up && chance(10))) begin
         send_valid[c] = 1;
       end else if (inject_on && up && link_credits[c] == 0 && chance(1)) begin
         send_valid[c] = 1;
@@ -517,7 +531,7 @@ module ia_host_port_tb;
       grant_beyond[c] = 0;
       if (up && block_credits[c] < MaxOutCredits && chance(grant_pct[c])) begin
         grant[c] = 1;
-      end else if (inject_on && !up && chance(10)) begin
+      end else if (burst || (inject_on && !up && chance(10))) begin
         grant[c] = 1;
       end else if (inject_on && up && block_credits[c] == MaxOutCredits && !offered_before[c] &&
                    chance(
@@ -600,38 +614,51 @@ module ia_host_port_tb;
     return r;
   endfunction
 
-  function automatic void check_errors(bit [NumIn-1:0] dropped, bit credit_dropped);
-    // event expected from this cycle
-    exp_err_valid[ErrLatency] = init_done && (dropped != '0 || credit_dropped);
-    exp_err_any_line[ErrLatency] = (dropped == '0);
-    exp_err_lines[ErrLatency].delete();
-    for (int c = 0; c < NumIn; c++) begin
-      if (dropped[c]) exp_err_lines[ErrLatency].push_back(kept(send_rec[c].line));
+  // Each dropped message, beat and credit pulse is one event. The drops of
+  // a cycle come as one report naming the first dropped message in the order
+  // HREQ, HWB, HRSP, HDAT, or line zero when only credit pulses dropped.
+  function automatic void check_errors(bit [NumIn-1:0] dropped, int credits_dropped);
+    int count;
+    count = credits_dropped;
+    for (int c = 0; c < NumIn; c++) count += int'(dropped[c]);
+    exp_err_valid[ErrLatency] = init_done && count != 0;
+    exp_err_count[ErrLatency] = count;
+    exp_err_line[ErrLatency]  = '0;
+    for (int c = NumIn - 1; c >= 0; c--) begin
+      if (dropped[c]) exp_err_line[ErrLatency] = kept(send_rec[c].line);
+    end
+    if (init_done && count != 0) begin
+      drops_logged += count;
+      if (count > 1) cov[CovSeveralDrops]++;
+      if (count == NumIn + NumOut) cov[CovAllSevenDrops]++;
+      if (dropped != '0 && credits_dropped != 0) cov[CovInboundAndCreditDrops]++;
     end
 
-    // event seen now, expected from ErrLatency cycles ago
+    // report seen now, expected from ErrLatency cycles ago
     if (err.valid !== exp_err_valid[0]) begin
       fail($sformatf("error event %b, expected %b", err.valid, exp_err_valid[0]));
     end else if (err.valid) begin
-      bit found;
+      events_seen += int'(err.more) + 1;
       if (err.kind !== ErrHostProto) fail($sformatf("error kind %0d", err.kind));
-      found = exp_err_any_line[0] && err.line === '0;
-      for (int i = 0; i < exp_err_lines[0].size(); i++) begin
-        if (exp_err_lines[0][i] === err.line) found = 1;
+      if (int'(err.more) + 1 != exp_err_count[0]) begin
+        fail($sformatf("error report of %0d events, expected %0d", int'(err.more) + 1,
+                       exp_err_count[0]));
       end
-      if (!found) fail($sformatf("error line %h is not a dropped message's line", err.line));
+      if (err.line !== la_t'(exp_err_line[0])) begin
+        fail($sformatf("error line %h, expected %h", err.line, exp_err_line[0]));
+      end
     end
     for (int i = 0; i < ErrLatency; i++) begin
       exp_err_valid[i] = exp_err_valid[i+1];
-      exp_err_any_line[i] = exp_err_any_line[i+1];
-      exp_err_lines[i] = exp_err_lines[i+1];
+      exp_err_count[i] = exp_err_count[i+1];
+      exp_err_line[i]  = exp_err_line[i+1];
     end
   endfunction
 
   task automatic sample ();
     bit                up;
     bit   [ NumIn-1:0] dropped;
-    bit                credit_dropped;
+    int                credits_dropped;
     logic [ NumIn-1:0] credit;
     logic [NumOut-1:0] out_valid;
     int                takes;
@@ -947,24 +974,26 @@ module ia_host_port_tb;
     end
 
     // protocol errors
-    credit_dropped = 0;
+    credits_dropped = 0;
     for (int c = 0; c < NumOut; c++) begin
       if (grant[c] && !up) begin
-        credit_dropped = 1;
+        credits_dropped++;
         if (init_done) cov[CovCreditLevelLow]++;
       end
       if (grant_beyond[c]) begin
-        credit_dropped = 1;
+        credits_dropped++;
         cov[CovCreditBeyondLimit]++;
       end
     end
-    check_errors(dropped, credit_dropped);
+    check_errors(dropped, credits_dropped);
   endtask
 
   // STIMULUS
   initial begin
     errors = 0;
     cycle  = 0;
+    drops_logged = 0;
+    events_seen = 0;
     foreach (cov[i]) cov[i] = 0;
     rst_n = 1'b0;
     init_done = 1'b0;
@@ -1120,6 +1149,11 @@ module ia_host_port_tb;
     end
 
     // REPORT
+    // The last report may still be on its way when the run ends.
+    $display("drops logged %0d, events reported %0d", drops_logged, events_seen);
+    if (events_seen + longint'(exp_err_count[0] * int'(exp_err_valid[0])) != drops_logged) begin
+      fail($sformatf("%0d events reported for %0d drops", events_seen, drops_logged));
+    end
     for (int i = 0; i < NumCov; i++) begin
       bit needed;
       needed = !(i == CovUpperBits && KeptLineBits == 34);
