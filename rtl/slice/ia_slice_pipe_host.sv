@@ -377,34 +377,43 @@ module ia_slice_pipe_host
   // ===========================================================================
   // ERRORS
   // ===========================================================================
-  err_event_t err_q;
+  // A pass can report an event in the cycle in which a beat with no slot
+  // left is lost, so both go to a gatherer, the pass first.
+  err_event_t [1:0] err_new;
+  logic             unused_err_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      // A beat with no slot left is lost; it is logged when no pass reports.
-      if (commit && (main_out.err != ErrNone)) begin
-        err_q.valid <= 1'b1;
-        err_q.kind  <= main_out.err;
-        err_q.line  <= line_i;
-        err_q.set   <= set_of(line_i, SetBits);
-        err_q.way   <= way_i;
-      end else begin
-        err_q.valid <= beat_lost;
-        err_q.kind  <= ErrHostProto;
-        err_q.line  <= beat_lost_line;
-        err_q.set   <= set_of(beat_lost_line, SetBits);
-        err_q.way   <= '0;
-      end
-    end
+  always_comb begin
+    err_new          = '0;
+    err_new[0].valid = commit && (main_out.err != ErrNone);
+    err_new[0].kind  = main_out.err;
+    err_new[0].line  = line_i;
+    err_new[0].set   = set_of(line_i, SetBits);
+    err_new[0].way   = way_i;
+    err_new[1].valid = beat_lost;
+    err_new[1].kind  = ErrHostProto;
+    err_new[1].line  = beat_lost_line;
+    err_new[1].set   = set_of(beat_lost_line, SetBits);
   end
 
-  assign err_o = err_q;
+  ia_err_gather #(
+    .Inputs   (2),
+    .Kinds    (2),
+    .KindCodes({ErrHostProto, ErrOrphanWb}),
+    .MaxBatch (ErrBatchHost),
+    .PendBits (3),
+    .HasLine  (1'b1),
+    .HasPlace (1'b1)
+  ) u_err_gather (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .ev_i  (err_new),
+    .busy_o(unused_err_busy),
+    .err_o (err_o)
+  );
 
   logic unused_ok;
 
-  assign unused_ok = ^{wb_count, main_out.set_dirty, main_out.victim_wb,
+  assign unused_ok = ^{wb_count, unused_err_busy, main_out.set_dirty, main_out.victim_wb,
                        main_out.release_hold, main_out.dbi_valid, main_out.dbi_agents,
                        main_out.dbi_op, main_out.retry, evict_out, entry_i.tag, entry_i.part,
                        entry_i.rrpv, entry_i.disabled, entry_i.reserved, evict_entry_i.tag,
