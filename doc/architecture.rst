@@ -716,8 +716,13 @@ brings more than a batch, largest first keeps every counter below
 (kinds + 1) batches, and an assertion checks each counter for overflow. A
 report leaves the gather two cycles after its events. Pool errors are
 logged as ``ErrBufCorr`` and ``ErrBufUncorr``, like those of the data
-array's write entries. The tag path, which logs and decrements each damaged
-entry of a row, is described under Victim choice. Every error event of the
+array's write entries. The host side of a slice can meet the event of a
+pass and a data beat lost for want of a slot in one cycle, so it gathers its
+two kinds (ErrOrphanWb and ErrHostProto) in the same way, in batches of up
+to two with the pass taken first. The host port needs no gather, because its
+one kind goes out as a single batch of the cycle's drops. The tag path,
+which logs and decrements each damaged entry of a row, is described under
+Victim choice. Every error event of the
 block is therefore counted exactly.
 
 The log knows which kinds each source reports and its batch size, drops any
@@ -920,9 +925,15 @@ registered choice of slice. A slice is chosen only while the counter is
 above zero and the link is up. In the next cycle its message goes to the
 link through the output multiplexer and the slice sees its ready, so the
 message leaves from the slice's own registers and the port keeps no copy.
-That slice is not chosen again in the cycle of its handshake, so one slice
-sends at most one message every other cycle on a channel, while two or more
-slices fill every cycle. A credit pulse is counted at the end of its cycle,
+In the cycle of its handshake the slice still shows the message being
+taken, so it is chosen again in that cycle only when it also asserts its
+``more`` signal, a promise that another message follows at once. The
+slice's own registers then move to that message at the end of the
+handshake, and one slice can fill every cycle of a channel without a copy
+in the port. The directory's holds assert ``more`` while another
+back-invalidate is waiting, the DRSP sender while a WbCmp waits behind the
+one offered (or behind a GO), and the DDAT sender for half 0 of a GO. A
+credit pulse is counted at the end of its cycle,
 so it is used in the next cycle at the earliest. The three channels share
 nothing, and a channel without credits never holds up another one. A slice
 presents the two DDAT beats of a GO only after the GO's DRSP handshake,
@@ -932,8 +943,9 @@ time.
 
 Every dropped message, beat or credit pulse is reported on ``err_o`` as
 ErrHostProto in the next cycle, once ``init_done_i`` is high. The drops of
-one cycle form one event, which carries the line of the first dropped
-message in the order HREQ, HWB, HRSP and HDAT.
+one cycle form one batch of up to seven events, counted by ``more``, which
+carries the line of the first dropped message in the order HREQ, HWB, HRSP
+and HDAT, or zero when only credit pulses were dropped.
 
 =================================================  ======
 Path                                               Cycles

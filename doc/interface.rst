@@ -665,6 +665,11 @@ line at a time. A message that carries data waits in its slice until both
 of its beats have arrived. Outbound, the block sends the two DDAT beats of a
 GO in the cycle of the GO or later, half 0 first.
 
+While the link grants credits, each outbound channel can carry a message in
+every cycle. A single slice can send back-invalidates, WbCmp messages and
+the two DDAT beats of a GO in consecutive cycles. It sends its next GO only
+after both beats of the previous one.
+
 Link-ready levels and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

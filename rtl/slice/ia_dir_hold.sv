@@ -35,6 +35,7 @@ module ia_dir_hold
 
   // back-invalidates
   output logic                      dbi_valid_o,
+  output logic                      dbi_more_o,    // another back-invalidate follows at once
   input  logic                      dbi_ready_i,
   output dbi_msg_t                  dbi_o,
 
@@ -100,27 +101,35 @@ module ia_dir_hold
 
   // BACK-INVALIDATE SENDER
   // The chosen entry and agent are registered so the offered message stays
-  // put until the link takes it.
-  logic               dbi_valid_q;
-  logic [IdxBits-1:0] dbi_idx_q;
-  agent_t             dbi_agent_q;
-  logic               pick_valid;
-  logic [IdxBits-1:0] pick_idx;
-  agent_t             pick_agent;
-  logic               dbi_fire;
+  // put until the link takes it. The pick leaves the offered message out,
+  // so it is the message that follows, and the link can take the two in
+  // consecutive cycles.
+  logic                     dbi_valid_q;
+  logic       [IdxBits-1:0] dbi_idx_q;
+  agent_t                   dbi_agent_q;
+  agent_vec_t [Entries-1:0] send_left;
+  logic                     pick_valid;
+  logic       [IdxBits-1:0] pick_idx;
+  agent_t                   pick_agent;
+  logic                     dbi_fire;
+
+  always_comb begin
+    send_left = send_q;
+    if (dbi_valid_q) send_left[dbi_idx_q][dbi_agent_q] = 1'b0;
+  end
 
   always_comb begin
     pick_valid = 1'b0;
     pick_idx   = '0;
     pick_agent = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (live_q[e] && (send_q[e] != '0)) begin
+      if (live_q[e] && (send_left[e] != '0)) begin
         pick_valid = 1'b1;
         pick_idx   = IdxBits'(e);
       end
     end
     for (int a = NumAgents - 1; a >= 0; a--) begin
-      if (send_q[pick_idx][a]) pick_agent = agent_t'(a);
+      if (send_left[pick_idx][a]) pick_agent = agent_t'(a);
     end
   end
 
@@ -132,15 +141,14 @@ module ia_dir_hold
       dbi_idx_q   <= '0;
       dbi_agent_q <= '0;
     end else if (!dbi_valid_q || dbi_fire) begin
-      // the bit taken now is cleared below, so it is not picked again
-      dbi_valid_q <= pick_valid && !(dbi_fire && (pick_idx == dbi_idx_q)
-                                     && (pick_agent == dbi_agent_q));
+      dbi_valid_q <= pick_valid;
       dbi_idx_q   <= pick_idx;
       dbi_agent_q <= pick_agent;
     end
   end
 
   assign dbi_valid_o = dbi_valid_q;
+  assign dbi_more_o  = dbi_valid_q && pick_valid;
   assign dbi_o.agent = dbi_agent_q;
   assign dbi_o.op    = hold_q[dbi_idx_q].bi_op;
   assign dbi_o.line  = line_q[dbi_idx_q];

@@ -77,14 +77,17 @@ module ia_slice_pipe_host
   input  logic          [BeatsPerLine-1:0] go_poison_i,
   output logic                          go_pop_o,
 
-  // outbound host channels
+  // outbound host channels, each with a promise that a taken message is followed at once
   output logic                          dbi_valid_o,
+  output logic                          dbi_more_o,
   input  logic                          dbi_ready_i,
   output dbi_msg_t                      dbi_o,
   output logic                          drsp_valid_o,
+  output logic                          drsp_more_o,
   input  logic                          drsp_ready_i,
   output drsp_msg_t                     drsp_o,
   output logic                          ddat_valid_o,
+  output logic                          ddat_more_o,
   input  logic                          ddat_ready_i,
   output ddat_msg_t                     ddat_o,
 
@@ -137,6 +140,7 @@ module ia_slice_pipe_host
     .new_excl_i (new_excl),
     .new_idx_o  (new_idx),
     .dbi_valid_o(dbi_valid_o),
+    .dbi_more_o (dbi_more_o),
     .dbi_ready_i(dbi_ready_i),
     .dbi_o      (dbi_o),
     .go_idx_i   (go_head_idx_i),
@@ -357,6 +361,11 @@ module ia_slice_pipe_host
   assign ddat_fire     = ddat_valid_o && ddat_ready_i;
   assign go_pop_o      = ddat_fire && (go_state_q == GoBeat1);
 
+  // A GO is followed by a waiting WbCmp, because its beats keep the next GO
+  // back. A WbCmp is followed by the next one in the queue.
+  assign drsp_more_o = pick_go ? wb_valid : (wb_count > ($clog2(WbCmpDepth + 1))'(1));
+  assign ddat_more_o = (go_state_q == GoBeat0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       go_state_q <= GoIdle;
@@ -413,7 +422,7 @@ module ia_slice_pipe_host
 
   logic unused_ok;
 
-  assign unused_ok = ^{wb_count, unused_err_busy, main_out.set_dirty, main_out.victim_wb,
+  assign unused_ok = ^{unused_err_busy, main_out.set_dirty, main_out.victim_wb,
                        main_out.release_hold, main_out.dbi_valid, main_out.dbi_agents,
                        main_out.dbi_op, main_out.retry, evict_out, entry_i.tag, entry_i.part,
                        entry_i.rrpv, entry_i.disabled, entry_i.reserved, evict_entry_i.tag,

@@ -14,6 +14,7 @@ module ia_host_out
 
     // SLICES
     input  logic [NumSlices-1:0]               src_valid_i,
+    input  logic [NumSlices-1:0]               src_more_i,   // another message follows this one at once
     output logic [NumSlices-1:0]               src_ready_o,
     input  logic [NumSlices-1:0][DataBits-1:0] src_data_i,
 
@@ -53,8 +54,9 @@ module ia_host_out
   // The choice is registered and the slice keeps its offer until its ready,
   // so the message goes to the link from the slice's own registers through
   // the output mux and the port holds no copy. A slice whose message is on
-  // the link is not chosen again in that cycle.
-  assign offer = src_valid_i & ~taking_q;
+  // the link still shows that message on its valid, so it is chosen again
+  // in that cycle only when it promises the next message behind it.
+  assign offer = src_valid_i & (~taking_q | src_more_i);
 
   ia_rr_arb #(
       .N(NumSlices)
@@ -92,14 +94,17 @@ module ia_host_out
   `IA_ASSERT(SendOnlyWhenUp, send |-> link_up_i)
   `IA_ASSERT(ReadyOneHot, $onehot0(src_ready_o))
   `IA_ASSERT(ReadyOnValid, (src_ready_o & ~src_valid_i) == '0)
-  `IA_ASSERT(ChosenNotTaking, (grant & taking_q & {NumSlices{send}}) == '0)
+  `IA_ASSERT(ChosenNotTaking, (grant & taking_q & ~src_more_i & {NumSlices{send}}) == '0)
   `IA_ASSERT_KNOWN(ValidKnown, valid_o)
   `IA_ASSERT_KNOWN(ReadyKnown, src_ready_o)
   `IA_ASSERT(DataKnown, valid_o |-> !$isunknown(data_o))
   `IA_ASSERT_KNOWN(SourceValidKnown, src_valid_i)
+  `IA_ASSERT_KNOWN(SourceMoreKnown, src_more_i)
+  `IA_ASSERT(MoreOnlyValid, (src_more_i & ~src_valid_i) == '0)
 
   for (genvar s = 0; s < NumSlices; s++) begin : gen_source_checks
     `IA_ASSERT_HANDSHAKE(SourceHolds, src_valid_i[s], src_ready_o[s], src_data_i[s])
+    `IA_ASSERT(MoreKept, src_ready_o[s] && src_more_i[s] |=> src_valid_i[s])
   end
 
   logic unused_grant_idx;

@@ -185,12 +185,15 @@ module ia_llc_top
   hdat_msg_t                   sl_hdat;
   logic        [NumSlices-1:0] sl_hdat_free;
   logic        [NumSlices-1:0] sl_dbi_valid;
+  logic        [NumSlices-1:0] sl_dbi_more;
   logic        [NumSlices-1:0] sl_dbi_ready;
   dbi_msg_t    [NumSlices-1:0] sl_dbi;
   logic        [NumSlices-1:0] sl_drsp_valid;
+  logic        [NumSlices-1:0] sl_drsp_more;
   logic        [NumSlices-1:0] sl_drsp_ready;
   drsp_msg_t   [NumSlices-1:0] sl_drsp;
   logic        [NumSlices-1:0] sl_ddat_valid;
+  logic        [NumSlices-1:0] sl_ddat_more;
   logic        [NumSlices-1:0] sl_ddat_ready;
   ddat_msg_t   [NumSlices-1:0] sl_ddat;
   logic                        host_link_up;
@@ -231,12 +234,15 @@ module ia_llc_top
       .hdat_i        (sl_hdat),
       .hdat_free_o   (sl_hdat_free[s]),
       .dbi_valid_o   (sl_dbi_valid[s]),
+      .dbi_more_o    (sl_dbi_more[s]),
       .dbi_ready_i   (sl_dbi_ready[s]),
       .dbi_o         (sl_dbi[s]),
       .drsp_valid_o  (sl_drsp_valid[s]),
+      .drsp_more_o   (sl_drsp_more[s]),
       .drsp_ready_i  (sl_drsp_ready[s]),
       .drsp_o        (sl_drsp[s]),
       .ddat_valid_o  (sl_ddat_valid[s]),
+      .ddat_more_o   (sl_ddat_more[s]),
       .ddat_ready_i  (sl_ddat_ready[s]),
       .ddat_o        (sl_ddat[s]),
       .agent_part_i  (agent_part),
@@ -308,12 +314,15 @@ module ia_llc_top
     .sl_hdat_o        (sl_hdat),
     .sl_hdat_free_i   (sl_hdat_free),
     .sl_dbi_valid_i   (sl_dbi_valid),
+    .sl_dbi_more_i    (sl_dbi_more),
     .sl_dbi_ready_o   (sl_dbi_ready),
     .sl_dbi_i         (sl_dbi),
     .sl_drsp_valid_i  (sl_drsp_valid),
+    .sl_drsp_more_i   (sl_drsp_more),
     .sl_drsp_ready_o  (sl_drsp_ready),
     .sl_drsp_i        (sl_drsp),
     .sl_ddat_valid_i  (sl_ddat_valid),
+    .sl_ddat_more_i   (sl_ddat_more),
     .sl_ddat_ready_o  (sl_ddat_ready),
     .sl_ddat_i        (sl_ddat),
     .link_up_o        (host_link_up),

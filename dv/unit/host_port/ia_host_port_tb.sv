@@ -79,12 +79,15 @@ module ia_host_port_tb;
   hdat_msg_t                  sl_hdat;
   logic       [NumSlices-1:0] sl_hdat_free;
   logic       [NumSlices-1:0] sl_dbi_valid;
+  logic       [NumSlices-1:0] sl_dbi_more;
   logic       [NumSlices-1:0] sl_dbi_ready;
   dbi_msg_t   [NumSlices-1:0] sl_dbi;
   logic       [NumSlices-1:0] sl_drsp_valid;
+  logic       [NumSlices-1:0] sl_drsp_more;
   logic       [NumSlices-1:0] sl_drsp_ready;
   drsp_msg_t  [NumSlices-1:0] sl_drsp;
   logic       [NumSlices-1:0] sl_ddat_valid;
+  logic       [NumSlices-1:0] sl_ddat_more;
   logic       [NumSlices-1:0] sl_ddat_ready;
   ddat_msg_t  [NumSlices-1:0] sl_ddat;
   logic                       link_up;
@@ -135,12 +138,15 @@ module ia_host_port_tb;
       .sl_hdat_o        (sl_hdat),
       .sl_hdat_free_i   (sl_hdat_free),
       .sl_dbi_valid_i   (sl_dbi_valid),
+      .sl_dbi_more_i    (sl_dbi_more),
       .sl_dbi_ready_o   (sl_dbi_ready),
       .sl_dbi_i         (sl_dbi),
       .sl_drsp_valid_i  (sl_drsp_valid),
+      .sl_drsp_more_i   (sl_drsp_more),
       .sl_drsp_ready_o  (sl_drsp_ready),
       .sl_drsp_i        (sl_drsp),
       .sl_ddat_valid_i  (sl_ddat_valid),
+      .sl_ddat_more_i   (sl_ddat_more),
       .sl_ddat_ready_o  (sl_ddat_ready),
       .sl_ddat_i        (sl_ddat),
       .link_up_o        (link_up),
@@ -179,9 +185,19 @@ module ia_host_port_tb;
   int slots_owed[NumSlices];  // data-carrying messages taken whose slot is not yet freed
   rec_t src[NumOut][NumSlices][$];
   logic presenting[NumOut][NumSlices];
+  logic more[NumOut][NumSlices];  // next message promised for the cycle after a take
+  logic promised[NumOut][NumSlices];
   int open_go[logic [36:0]];  // agent and line of a GO: 1 made, 2 sent, 3 half 0 sent
   bit half0_open[NumSlices];
   bit prev_up;
+
+  // one-slice stream
+  localparam int StreamLength = 48;
+  bit     stream_on;
+  int     stream_slice;
+  longint stream_first[NumOut];
+  longint stream_last[NumOut];
+  int     stream_count[NumOut];
 
   // phase settings
   int send_pct;
@@ -189,6 +205,7 @@ module ia_host_port_tb;
   int free_pct;
   int grant_pct[NumOut];
   int present_pct;
+  int more_pct;
   int gen_pct;
   bit traffic_on;
   bit inject_on;
@@ -237,6 +254,7 @@ module ia_host_port_tb;
     CovSeveralDrops,
     CovAllSevenDrops,
     CovInboundAndCreditDrops,
+    CovMoreTaken,
     NumCov
   } cov_e;
 
@@ -269,7 +287,8 @@ module ia_host_port_tb;
       "drained_with_all_credits_back",
       "several_drops_logged_in_one_cycle",
       "seven_drops_logged_in_one_cycle",
-      "message_and_credit_dropped_in_one_cycle"
+      "message_and_credit_dropped_in_one_cycle",
+      "slice_taken_with_its_next_promised"
   };
 
   function automatic void fail(string what);
@@ -395,6 +414,7 @@ module ia_host_port_tb;
     send_pct = (style == 0) ? 95 : $urandom_range(20, 90);
     free_pct = $urandom_range(5, 80);
     present_pct = $urandom_range(30, 100);
+    more_pct = $urandom_range(0, 100);
     gen_pct  = $urandom_range(10, 90);
     for (int c = 0; c < 3; c++) begin
       for (int s = 0; s < NumSlices; s++) begin
@@ -419,6 +439,7 @@ module ia_host_port_tb;
     send_pct = 0;
     free_pct = 100;
     present_pct = 100;
+    more_pct = 100;
     gen_pct = 0;
     for (int c = 0; c < 3; c++) for (int s = 0; s < NumSlices; s++) ready_pct[c][s] = 100;
     for (int c = 0; c < NumOut; c++) grant_pct[c] = 100;
@@ -441,6 +462,8 @@ module ia_host_port_tb;
         exp_out[c][s].delete();
         src[c][s].delete();
         presenting[c][s] = 0;
+        more[c][s] = 0;
+        promised[c][s] = 0;
       end
     end
     // a report still on its way is lost with the reset
@@ -556,11 +579,17 @@ module ia_host_port_tb;
       if (traffic_on) generate_outbound(s);
       for (int c = 0; c < NumOut; c++) begin
         if (src[c][s].size() == 0) presenting[c][s] = 0;
+        else if (promised[c][s]) presenting[c][s] = 1;
         else if (!presenting[c][s]) presenting[c][s] = chance(present_pct);
+        promised[c][s] = 0;
+        more[c][s] = presenting[c][s] && src[c][s].size() >= 2 && chance(more_pct);
       end
       sl_dbi_valid[s] = presenting[Dbi][s];
       sl_drsp_valid[s] = presenting[Drsp][s];
       sl_ddat_valid[s] = presenting[Ddat][s];
+      sl_dbi_more[s] = more[Dbi][s];
+      sl_drsp_more[s] = more[Drsp][s];
+      sl_ddat_more[s] = more[Ddat][s];
       sl_dbi[s] = '0;
       sl_drsp[s] = '0;
       sl_ddat[s] = '0;
@@ -871,6 +900,8 @@ module ia_host_port_tb;
           rec_t r;
           r = src[c][s].pop_front();
           presenting[c][s] = 0;
+          promised[c][s] = more[c][s];
+          if (more[c][s]) cov[CovMoreTaken]++;
           r.cycle = cycle;
           exp_out[c][s].push_back(r);
           if (c == Drsp && r.op != 3'(DrspWbCmp)) begin
@@ -923,6 +954,11 @@ module ia_host_port_tb;
       endcase
       s = slice_for(seen.line);
       out_slice[c] = s;
+      if (stream_on && s == stream_slice) begin
+        if (stream_count[c] == 0) stream_first[c] = cycle;
+        stream_last[c] = cycle;
+        stream_count[c]++;
+      end
       if (exp_out[c][s].size() == 0) begin
         fail($sformatf("%s with nothing from slice %0d: %s", OutName[c], s, show(seen)));
         continue;
@@ -988,10 +1024,66 @@ module ia_host_port_tb;
     check_errors(dropped, credits_dropped);
   endtask
 
+  // ONE-SLICE STREAM
+  // One slice queues a long run on every outbound channel and promises each
+  // next message. With credits to spare the link takes one message a cycle
+  // from it on each channel, the beats of each GO behind the GOs.
+  task automatic stream_phase();
+    rec_t r;
+    bit   busy;
+    drain_phase();
+    stream_slice = $urandom_range(NumSlices - 1);
+    for (int c = 0; c < NumOut; c++) stream_count[c] = 0;
+    for (int n = 0; n < StreamLength; n++) begin
+      r = '{default: '0};
+      r.agent = 3'($urandom());
+      r.op    = 3'($urandom_range(1));
+      r.line  = line_of_slice(stream_slice, 0);
+      src[Dbi][stream_slice].push_back(r);
+      r.op = 3'($urandom_range(1));
+      do begin
+        r.line = line_of_slice(stream_slice, 0);
+      end while (open_go.exists(
+          {r.agent, r.line}
+      ));
+      open_go[{r.agent, r.line}] = 1;
+      src[Drsp][stream_slice].push_back(r);
+    end
+    stream_on = 1;
+    busy = 1;
+    for (int n = 0; n < 20 * StreamLength && busy; n++) begin
+      @(negedge clk);
+      drive_levels();
+      drive_link();
+      drive_slices();
+      @(posedge clk);
+      sample ();
+      cycle++;
+      busy = 0;
+      for (int c = 0; c < NumOut; c++) begin
+        if (src[c][stream_slice].size() != 0 || exp_out[c][stream_slice].size() != 0) busy = 1;
+      end
+    end
+    stream_on = 0;
+    for (int c = 0; c < NumOut; c++) begin
+      int want;
+      want = (c == Ddat) ? 2 * StreamLength : StreamLength;
+      $display("stream from slice %0d on %s: %0d messages in %0d cycles", stream_slice, OutName[c],
+               stream_count[c], stream_last[c] - stream_first[c] + 1);
+      if (stream_count[c] != want) begin
+        fail($sformatf("%s stream: %0d messages, %0d queued", OutName[c], stream_count[c], want));
+      end else if (stream_last[c] - stream_first[c] + 1 != want) begin
+        fail($sformatf("%s stream of %0d messages took %0d cycles, one a cycle expected", OutName[c],
+                       want, stream_last[c] - stream_first[c] + 1));
+      end
+    end
+  endtask
+
   // STIMULUS
   initial begin
     errors = 0;
     cycle  = 0;
+    stream_on = 0;
     drops_logged = 0;
     events_seen = 0;
     foreach (cov[i]) cov[i] = 0;
@@ -1023,6 +1115,9 @@ module ia_host_port_tb;
     sl_hrsp_ready = '0;
     sl_hdat_free = '0;
     sl_dbi_valid = '0;
+    sl_dbi_more = '0;
+    sl_drsp_more = '0;
+    sl_ddat_more = '0;
     sl_drsp_valid = '0;
     sl_ddat_valid = '0;
     sl_dbi = '0;
@@ -1129,6 +1224,9 @@ module ia_host_port_tb;
         drsp_credit = 0;
         ddat_credit = 0;
         sl_dbi_valid = '0;
+        sl_dbi_more = '0;
+        sl_drsp_more = '0;
+        sl_ddat_more = '0;
         sl_drsp_valid = '0;
         sl_ddat_valid = '0;
         sl_hdat_free = '0;
@@ -1147,6 +1245,8 @@ module ia_host_port_tb;
         end
       end
     end
+
+    if (errors == 0) stream_phase();
 
     // REPORT
     // The last report may still be on its way when the run ends.
