@@ -1,5 +1,6 @@
 #include <cstdint>
 #include <cstdio>
+#include <vector>
 
 #include "ia_host_model.h"
 #include "ia_llc_regs.h"
@@ -118,8 +119,71 @@ void test_host_drop_counts(Tb& tb) {
   tb.link_offset = 0;
 }
 
+// Runs until the clients and the host agents have nothing outstanding.
+bool settle(Tb& tb, uint64_t limit) {
+  uint64_t start = tb.cycle;
+  while (!tb.stop && !(tb.idle() && tb.host.idle())) {
+    tb.step();
+    if (tb.cycle - start > limit) {
+      Log::get().error("traffic still outstanding after %llu cycles", static_cast<unsigned long long>(limit));
+      return false;
+    }
+  }
+  tb.steps(40);
+  return !tb.stop;
+}
+
+// A client write to a line that all eight agents share makes its slice send eight BISnpInv. With credits to
+// spare, the host port takes them from that one slice in eight consecutive cycles.
+void test_host_dbi_stream(Tb& tb) {
+  tb.host.cfg.outbound_credits = {kMaxLinkCredits, 16, 16};
+  if (!bring_up(tb)) return;
+  const uint64_t base = 0x3600000 >> 6;
+  int rounds_ok = 0;
+  for (int round = 0; round < 4 && !tb.stop; round++) {
+    uint64_t line = base + static_cast<uint64_t>(round) * 97;
+    for (int agent = 0; agent < kNumAgents; agent++) tb.host.read_shared(agent, line);
+    if (!settle(tb, 20000)) return;
+    for (int agent = 0; agent < kNumAgents; agent++) {
+      if (tb.host.state(agent, line) != HostState::kS) {
+        Log::get().error("agent %d does not hold line %09llx shared", agent, static_cast<unsigned long long>(line));
+        return;
+      }
+    }
+
+    // Messages reach the agents in the cycle they leave the block, so the count of delivered BISnpInv
+    // rises in the cycles of the link.
+    std::vector<uint64_t> arrivals;
+    uint64_t seen = tb.cover.count("host.snoop_inv");
+    tb.cycle_hook = [&arrivals, &seen](Tb& t) {
+      uint64_t now = t.cover.count("host.snoop_inv");
+      for (; seen < now; seen++) arrivals.push_back(t.cycle);
+    };
+    tb.client[round & 7]->push(tb.traffic.full_line(true, line, 2));
+    bool settled = settle(tb, 20000);
+    tb.cycle_hook = nullptr;
+    if (!settled) return;
+
+    if (arrivals.size() != static_cast<size_t>(kNumAgents)) {
+      Log::get().error("round %d: %zu BISnpInv for %d sharers", round, arrivals.size(), kNumAgents);
+      continue;
+    }
+    uint64_t span = arrivals.back() - arrivals.front() + 1;
+    std::printf("host_dbi_stream: round %d, %zu BISnpInv from one slice in %llu cycles\n", round, arrivals.size(),
+                static_cast<unsigned long long>(span));
+    if (span != static_cast<uint64_t>(kNumAgents)) {
+      Log::get().error("round %d: %d BISnpInv of one slice took %llu cycles on the link, one a cycle expected", round,
+                       kNumAgents, static_cast<unsigned long long>(span));
+    } else {
+      rounds_ok++;
+    }
+  }
+  std::printf("host_dbi_stream: %d of 4 rounds at one message a cycle\n", rounds_ok);
+}
+
 const TestTable kTests = {
     {"host_drop_counts", test_host_drop_counts},
+    {"host_dbi_stream", test_host_dbi_stream},
 };
 
 }  // namespace
