@@ -77,14 +77,17 @@ module ia_slice_pipe_host
   input  logic          [BeatsPerLine-1:0] go_poison_i,
   output logic                          go_pop_o,
 
-  // outbound host channels
+  // outbound host channels, each with a promise that a taken message is followed at once
   output logic                          dbi_valid_o,
+  output logic                          dbi_more_o,
   input  logic                          dbi_ready_i,
   output dbi_msg_t                      dbi_o,
   output logic                          drsp_valid_o,
+  output logic                          drsp_more_o,
   input  logic                          drsp_ready_i,
   output drsp_msg_t                     drsp_o,
   output logic                          ddat_valid_o,
+  output logic                          ddat_more_o,
   input  logic                          ddat_ready_i,
   output ddat_msg_t                     ddat_o,
 
@@ -137,6 +140,7 @@ module ia_slice_pipe_host
     .new_excl_i (new_excl),
     .new_idx_o  (new_idx),
     .dbi_valid_o(dbi_valid_o),
+    .dbi_more_o (dbi_more_o),
     .dbi_ready_i(dbi_ready_i),
     .dbi_o      (dbi_o),
     .go_idx_i   (go_head_idx_i),
@@ -357,6 +361,11 @@ module ia_slice_pipe_host
   assign ddat_fire     = ddat_valid_o && ddat_ready_i;
   assign go_pop_o      = ddat_fire && (go_state_q == GoBeat1);
 
+  // A GO is followed by a waiting WbCmp, because its beats keep the next GO
+  // back. A WbCmp is followed by the next one in the queue.
+  assign drsp_more_o = pick_go ? wb_valid : (wb_count > ($clog2(WbCmpDepth + 1))'(1));
+  assign ddat_more_o = (go_state_q == GoBeat0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       go_state_q <= GoIdle;
@@ -377,34 +386,43 @@ module ia_slice_pipe_host
   // ===========================================================================
   // ERRORS
   // ===========================================================================
-  err_event_t err_q;
+  // A pass can report an event in the cycle in which a beat with no slot
+  // left is lost, so both go to a gatherer, the pass first.
+  err_event_t [1:0] err_new;
+  logic             unused_err_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      // A beat with no slot left is lost; it is logged when no pass reports.
-      if (commit && (main_out.err != ErrNone)) begin
-        err_q.valid <= 1'b1;
-        err_q.kind  <= main_out.err;
-        err_q.line  <= line_i;
-        err_q.set   <= set_of(line_i, SetBits);
-        err_q.way   <= way_i;
-      end else begin
-        err_q.valid <= beat_lost;
-        err_q.kind  <= ErrHostProto;
-        err_q.line  <= beat_lost_line;
-        err_q.set   <= set_of(beat_lost_line, SetBits);
-        err_q.way   <= '0;
-      end
-    end
+  always_comb begin
+    err_new          = '0;
+    err_new[0].valid = commit && (main_out.err != ErrNone);
+    err_new[0].kind  = main_out.err;
+    err_new[0].line  = line_i;
+    err_new[0].set   = set_of(line_i, SetBits);
+    err_new[0].way   = way_i;
+    err_new[1].valid = beat_lost;
+    err_new[1].kind  = ErrHostProto;
+    err_new[1].line  = beat_lost_line;
+    err_new[1].set   = set_of(beat_lost_line, SetBits);
   end
 
-  assign err_o = err_q;
+  ia_err_gather #(
+    .Inputs   (2),
+    .Kinds    (2),
+    .KindCodes({ErrHostProto, ErrOrphanWb}),
+    .MaxBatch (ErrBatchHost),
+    .PendBits (3),
+    .HasLine  (1'b1),
+    .HasPlace (1'b1)
+  ) u_err_gather (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .ev_i  (err_new),
+    .busy_o(unused_err_busy),
+    .err_o (err_o)
+  );
 
   logic unused_ok;
 
-  assign unused_ok = ^{wb_count, main_out.set_dirty, main_out.victim_wb,
+  assign unused_ok = ^{unused_err_busy, main_out.set_dirty, main_out.victim_wb,
                        main_out.release_hold, main_out.dbi_valid, main_out.dbi_agents,
                        main_out.dbi_op, main_out.retry, evict_out, entry_i.tag, entry_i.part,
                        entry_i.rrpv, entry_i.disabled, entry_i.reserved, evict_entry_i.tag,
