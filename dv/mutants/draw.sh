@@ -105,6 +105,9 @@ for unit in "$@"; do
       skip_sim { next }
       /\/\*/ { in_comment = 1 }
       in_comment { if ($0 ~ /\*\//) in_comment = 0; next }
+      # assertion macros that run over several lines
+      in_macro { depth += gsub(/\(/, "(") - gsub(/\)/, ")"); if (depth <= 0) in_macro = 0; next }
+      /`IA_(ASSERT|COVER)/ { depth = gsub(/\(/, "(") - gsub(/\)/, ")"); in_macro = depth > 0; next }
       {
         text = trim($0)
         if (text == "" || text ~ /^\/\//) next
