@@ -535,13 +535,9 @@ A write goes when every older read and write of its line has gone. A partial
 write reads the stored line in lane A, merges the bytes without a strobe in
 the third cycle and writes the coded result.
 
-The tag array puts every row write into a write buffer of three rows, and
-the row goes to its bank in a later cycle in which no read uses that bank,
-which keeps the check-bit encoder and the macro's write data off the path
-from the pipe's row decision. A read of a buffered set takes the buffered
-row. Reads stop for a cycle only while all three rows are taken and wait on
-the same bank. With two rows a buffered row waited on its bank often enough
-to cut the read misses of pool_bandwidth to 0.468 lines per cycle.
+The tag array writes a row straight to its bank when no read uses the bank,
+and otherwise holds it in a write buffer of two rows until the bank is free.
+A read of a buffered set takes the buffered row.
 
 Arrays
 ------

@@ -24,10 +24,9 @@ module ia_tag_array
   localparam int unsigned SetBits = $clog2(SetsPerSlice);
   localparam int unsigned RowsPerBank = SetsPerSlice / NumBanks;
   localparam int unsigned RowBits = $clog2(RowsPerBank);
-  // Every write waits here for at least a cycle. With two entries the read
-  // stalls cost the slice about 3% of its miss bandwidth.
-  localparam int unsigned BufferEntries = 3;
+  localparam int unsigned BufferEntries = 2;
   localparam int unsigned BufferIdxBits = $clog2(BufferEntries);
+  localparam int unsigned BufferCountBits = $clog2(BufferEntries + 1);
 
   typedef logic [RowBits-1:0] row_t;
   typedef logic [BankBits-1:0] bank_t;
@@ -41,10 +40,12 @@ module ia_tag_array
   set_key_t rd_key;
   set_key_t wr_key;
   bank_t    rd_bank;
+  bank_t    wr_bank;
 
   assign rd_key  = rd_set_i[SetBits-1:0];
   assign wr_key  = wr_set_i[SetBits-1:0];
   assign rd_bank = rd_key.bank;
+  assign wr_bank = wr_key.bank;
 
   // Set bits above SetBits are unused in the reduced build.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -106,9 +107,8 @@ module ia_tag_array
   end
 
   // DRAIN SELECTION
-  // An entry drains when no read uses its bank. The choice does not look at
-  // this cycle's write, which arrives late from the pipe, so a write to a
-  // draining entry takes a new entry instead of merging.
+  // An entry drains when no read uses its bank. The entry that a same-cycle
+  // write overwrites is held back, so that write always lands in it.
   logic [BufferEntries-1:0] drain_request;
   logic [BufferEntries-1:0] drain_grant;
   buffer_idx_t              drain_idx;
@@ -119,7 +119,8 @@ module ia_tag_array
   always_comb begin
     for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
       drain_request[entry] = buffer_valid_q[entry] &&
-                             !(rd_valid_i && buffer_key_q[entry].bank == rd_bank);
+                             !(rd_valid_i && buffer_key_q[entry].bank == rd_bank) &&
+                             !(wr_valid_i && buffer_wr_hit[entry]);
     end
   end
 
@@ -135,29 +136,24 @@ module ia_tag_array
     .valid_o    (drain_valid)
   );
 
-  // Rows are picked by the one-hot grant, which never points past the last
-  // entry.
-  always_comb begin
-    drain_key = '0;
-    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
-      if (drain_grant[entry]) drain_key = buffer_key_q[entry];
-    end
-  end
-
+  assign drain_key  = buffer_key_q[drain_idx];
   assign drain_bank = drain_key.bank;
 
   // WRITE STEERING
-  // Every write enters the buffer and reaches its bank from there, at the
-  // earliest in the next cycle, so the encoder and the macro's write data are
-  // off the path from the pipe's row decision. Reads see the buffered row.
-  logic [BufferEntries-1:0] buffer_draining;
-  logic [BufferEntries-1:0] buffer_merge_hit;
-  logic                     wr_merge;
-  logic                     wr_push;
-  buffer_idx_t              wr_hit_idx;
-  buffer_idx_t              rd_hit_idx;
-  buffer_idx_t              alloc_idx;
-  logic                     alloc_ok;
+  logic        wr_merge;
+  logic        wr_bank_busy;
+  logic        wr_direct;
+  logic        wr_push;
+  buffer_idx_t wr_hit_idx;
+  buffer_idx_t rd_hit_idx;
+  buffer_idx_t alloc_idx;
+  logic        alloc_ok;
+
+  assign wr_merge     = wr_valid_i && (buffer_wr_hit != '0);
+  assign wr_bank_busy = (rd_valid_i && rd_bank == wr_bank) ||
+                        (drain_valid && drain_bank == wr_bank);
+  assign wr_direct    = wr_valid_i && !wr_merge && !wr_bank_busy;
+  assign wr_push      = wr_valid_i && !wr_merge && wr_bank_busy;
 
   always_comb begin
     wr_hit_idx = '0;
@@ -165,10 +161,8 @@ module ia_tag_array
     alloc_idx  = '0;
     alloc_ok   = 1'b0;
     for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
-      buffer_draining[entry]  = drain_valid && drain_grant[entry];
-      buffer_merge_hit[entry] = buffer_wr_hit[entry] && !buffer_draining[entry];
-      buffer_free[entry]      = !buffer_valid_q[entry] || buffer_draining[entry];
-      if (buffer_merge_hit[entry]) wr_hit_idx = buffer_idx_t'(entry);
+      buffer_free[entry] = !buffer_valid_q[entry] || (drain_valid && drain_grant[entry]);
+      if (buffer_wr_hit[entry]) wr_hit_idx = buffer_idx_t'(entry);
       if (buffer_rd_hit[entry]) rd_hit_idx = buffer_idx_t'(entry);
     end
     for (int unsigned entry = BufferEntries; entry > 0; entry--) begin
@@ -179,27 +173,24 @@ module ia_tag_array
     end
   end
 
-  assign wr_merge = wr_valid_i && (buffer_merge_hit != '0);
-  assign wr_push  = wr_valid_i && !wr_merge;
-
   // BUFFER UPDATE
-  logic buffer_one_bank_d;
-  logic stall_q;
+  logic [BufferCountBits-1:0] buffer_count_d;
+  logic                       stall_q;
 
   always_comb begin
-    buffer_one_bank_d = 1'b1;
+    buffer_count_d = '0;
     for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
       buffer_valid_d[entry] = buffer_valid_q[entry];
       buffer_key_d[entry]   = buffer_key_q[entry];
       buffer_row_d[entry]   = buffer_row_q[entry];
-      if (buffer_draining[entry]) buffer_valid_d[entry] = 1'b0;
-      if (wr_merge && buffer_merge_hit[entry]) buffer_row_d[entry] = wr_row_i;
+      if (drain_valid && drain_grant[entry]) buffer_valid_d[entry] = 1'b0;
+      if (wr_merge && buffer_wr_hit[entry]) buffer_row_d[entry] = wr_row_i;
       if (wr_push && alloc_idx == buffer_idx_t'(entry)) begin
         buffer_valid_d[entry] = 1'b1;
         buffer_key_d[entry]   = wr_key;
         buffer_row_d[entry]   = wr_row_i;
       end
-      if (buffer_key_d[entry].bank != buffer_key_d[0].bank) buffer_one_bank_d = 1'b0;
+      buffer_count_d += BufferCountBits'(buffer_valid_d[entry]);
     end
   end
 
@@ -209,7 +200,7 @@ module ia_tag_array
       stall_q        <= 1'b0;
     end else begin
       buffer_valid_q <= buffer_valid_d;
-      stall_q        <= (buffer_valid_d == '1) && buffer_one_bank_d;
+      stall_q        <= (buffer_count_d == BufferCountBits'(BufferEntries));
     end
   end
 
@@ -219,13 +210,12 @@ module ia_tag_array
     buffer_row_q <= buffer_row_d;
   end
 
-  // A read blocks the entries of one bank. Reads stop only while every entry
-  // is taken and all of them wait on one bank, so at least one entry drains in
-  // every cycle in which the buffer is full, and the pipe writes at most one
-  // row per cycle.
+  // A full buffer stops reads, so every buffered bank is free and at least
+  // one entry drains per cycle while the pipe writes at most one row.
   assign rd_stall_o = stall_q;
 
   // ENCODERS
+  tag_code_row_t direct_code_row;
   tag_code_row_t drain_code_row;
   tag_code_row_t forward_code_row;
   tag_row_t      drain_row;
@@ -236,18 +226,21 @@ module ia_tag_array
   logic        forward_q;
   buffer_idx_t forward_idx_q;
 
-  always_comb begin
-    drain_row = '0;
-    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
-      if (drain_grant[entry]) drain_row = buffer_row_q[entry];
-    end
-  end
-
+  assign drain_row   = buffer_row_q[drain_idx];
   assign forward_row = buffer_row_q[forward_idx_q];
 
   for (genvar way = 0; way < NumWays; way++) begin : gen_way_enc
+    assign direct_code_row[way].entry  = wr_row_i[way];
     assign drain_code_row[way].entry   = drain_row[way];
     assign forward_code_row[way].entry = forward_row[way];
+
+    ia_secded_enc #(
+      .DataBits (TagEntryBits),
+      .CheckBits(TagCheckBits)
+    ) u_direct_enc (
+      .data_i (wr_row_i[way]),
+      .check_o(direct_code_row[way].check)
+    );
 
     ia_secded_enc #(
       .DataBits (TagEntryBits),
@@ -270,6 +263,7 @@ module ia_tag_array
   tag_code_row_t bank_rdata[NumBanks];
   logic [NumBanks-1:0] bank_rd_sel;
   logic [NumBanks-1:0] bank_drain_sel;
+  logic [NumBanks-1:0] bank_direct_sel;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     logic          ram_ce;
@@ -279,6 +273,7 @@ module ia_tag_array
 
     assign bank_rd_sel[bank]     = rd_valid_i && rd_bank == bank_t'(bank);
     assign bank_drain_sel[bank]  = drain_valid && drain_bank == bank_t'(bank);
+    assign bank_direct_sel[bank] = wr_direct && wr_bank == bank_t'(bank);
 
     always_comb begin
       if (!init_done_q) begin
@@ -287,10 +282,11 @@ module ia_tag_array
         ram_addr  = init_row_q;
         ram_wdata = zero_code_row;
       end else begin
-        ram_ce    = bank_rd_sel[bank] || bank_drain_sel[bank];
-        ram_we    = bank_drain_sel[bank];
-        ram_addr  = bank_rd_sel[bank] ? rd_key.row : drain_key.row;
-        ram_wdata = drain_code_row;
+        ram_ce    = bank_rd_sel[bank] || bank_drain_sel[bank] || bank_direct_sel[bank];
+        ram_we    = bank_drain_sel[bank] || bank_direct_sel[bank];
+        ram_addr  = bank_rd_sel[bank] ? rd_key.row :
+                    bank_drain_sel[bank] ? drain_key.row : wr_key.row;
+        ram_wdata = bank_drain_sel[bank] ? drain_code_row : direct_code_row;
       end
     end
 
@@ -309,7 +305,8 @@ module ia_tag_array
       .rdata_o(bank_rdata[bank])
     );
 
-    `IA_ASSERT(OneAccessPerBank, $onehot0({bank_rd_sel[bank], bank_drain_sel[bank]}))
+    `IA_ASSERT(OneAccessPerBank, $onehot0({bank_rd_sel[bank], bank_drain_sel[bank],
+                                           bank_direct_sel[bank]}))
   end
 
   // READ FORWARDING
@@ -379,7 +376,6 @@ module ia_tag_array
   `IA_ASSERT(NoWriteBeforeInit, wr_valid_i |-> init_done_q)
   `IA_ASSERT(NoReadWhileStalled, rd_valid_i |-> !stall_q)
   `IA_ASSERT(BufferNoOverflow, wr_push |-> alloc_ok)
-  `IA_ASSERT(DrainIndexInRange, drain_valid |-> drain_idx < buffer_idx_t'(BufferEntries))
   `IA_ASSERT(InitDoneSticky, init_done_q |=> init_done_q)
   `IA_ASSERT(ReadKeyKnown, rd_valid_i |-> !$isunknown(rd_key))
   `IA_ASSERT(WriteKeyKnown, wr_valid_i |-> !$isunknown(wr_key))
