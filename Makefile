@@ -18,9 +18,9 @@ MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
 .PHONY: all ci lint test elab formal mutants mutant-proofs model coverage coverage-full victim-partition clean
 
-all: lint elab formal mutants test coverage
+all: lint elab formal mutants coverage test
 
-ci: lint elab formal mutants test coverage
+ci: lint elab formal mutants coverage test
 
 # LINT
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
