@@ -37,7 +37,7 @@ plan `doc/verification.rst`. The C register header is `sw/ia_llc_regs.h`.
 ## Building and testing
 
 ```
-make ci        # lint, elab, formal, mutants, test and coverage, as CI runs them
+make ci        # lint, elab, formal, mutants, coverage and test, as CI runs them (test last)
 make lint      # Verilator -Wall and slang on the full and the reduced build
 make elab      # structural check: no latch, loop, undriven or multiply driven net
 make formal    # SymbiYosys proofs of small units (dv/formal)
@@ -92,10 +92,14 @@ most tests use.
   data. Each HDAT credit returns when its beat arrives, and the HWB or HRSP
   credit of a data-carrying message returns once its data is used. A host
   request that must snoop keeps its line locked from the snoop to its grant.
+  Each slice can send a message on every outbound channel in every cycle
+  (DBI and DRSP; a GO's two DDAT beats go out back to back).
 - Quotas: the quota unit adds the slice occupancy counters and broadcasts
   at-maximum and protected flags (guard band of 7 lines), victim choice
-  follows the quota rules, and a host request whose partition is below its
-  maximum may take a protected way, which is counted.
+  follows the quota rules, and a host request that finds no eligible way
+  overrides them (counted as QUOTA_OVERRIDE): below its maximum it may take
+  a protected way, and at its maximum with none of its lines in the set it
+  takes the best way that is not protected, so it never waits for quotas.
 - Stash: the stash engine of each slice allocates without a fill, overwrites
   on a hit and writes through only for the two reasons the specification
   gives, which are counted. A stashed line carries a mark until its first
@@ -107,18 +111,24 @@ most tests use.
   every slice visits its sets at a guaranteed share of pipeline slots,
   writes dirty lines back, snoops host-held lines through the directory
   engine, and reports done only after every entry that was busy at the end
-  of its walk has drained (DR8). Done and refused are status bits with
-  interrupt enables.
+  of its walk has drained (DR8). A set that the walker must visit again is
+  tracked way by way, so each way is snooped at most once and written back
+  or dropped at most once, and an operation has a stated bound. Done and
+  refused are status bits with interrupt enables.
 - APB4 configuration: queue-to-partition table, host-agent partition map,
   quota registers, patrol scrub control, maintenance registers,
   per-partition 48-bit counters (hits, misses, stash write-throughs by
-  reason, quota overrides) held in RAM macros, occupancy registers, and
-  error logs for the slices, the host port and the front end with counts,
-  first-error capture and interrupt enables. Buffer errors (pools, data
+  reason, quota overrides) held in RAM macros, which count each client line
+  access and each host request once however often it is retried, occupancy
+  registers, and error logs for the slices, the host port and the front end
+  with exact counts (every dropped host message and credit is an event of
+  its own), first-error capture and interrupt enables. Buffer errors (pools, data
   array write entries, reorder buffers) have kinds of their own.
-- Murphi models of the host protocol and of the slice pipeline (`make model`)
-  and SymbiYosys proofs of the FIFO, the round-robin arbiter, the host credit
-  counters and the maintenance sequencer (`make formal`).
+- Murphi models of the host protocol (with maintenance operations and the
+  partition maximum) and of the slice pipeline (`make model`), SymbiYosys
+  proofs of the FIFO, the round-robin arbiter, the host credit counters,
+  the maintenance sequencer and the pool allocator (`make formal`), and line
+  and branch coverage in CI (`make coverage`).
 
 ## Measured results
 
