@@ -213,6 +213,7 @@ Continuous checks
   test.
 - A cycle watchdog ends every test, and a stall watchdog fails a test when no
   R or B handshake happens for 20,000 cycles with transactions outstanding.
+  Cycles in which no client has a transaction outstanding are not counted.
 - RTL assertions are compiled in, and any failure ends the test.
 
 Host invariants
@@ -1837,17 +1838,11 @@ Known failures
 These tests fail against the merged design and are listed in
 ``dv/top/known_issues.list``, so they do not fail the run.
 
-- host_victims_tight (seed 93): from about cycle 29,600, just after the
-  second quiet point, where every host credit was back and OCC agreed with
-  the tags, the block answers none of the eight client ports, and the stall
-  watchdog ends the test at cycle 49,599. The read-back waits on slice 0
-  set 100: two lines shared in S, a line that agent 5 owns, for which no
-  back-invalidate reaches the agent although the block holds DBI credits,
-  and a miss. A longer version of the test, with a third round of traffic
-  in place of the read-back, stopped at the same cycle with a request of
-  agent 0 for a shared line of slice 0 unanswered. Outside the list, seed
-  101 stalls in its first round with a RdShared of agent 0 unanswered for
-  20,000 cycles, and seed 102 passes. The cause has not been probed.
+- None at present. Outside the list, host_victims_tight with seed 101
+  stops in its first round: a RdShared of agent 0 waits about 20,000 cycles
+  to be sent while the block holds 7 of the 8 HREQ credits, and agent 2 has
+  a back-invalidate open on a line of slice 0 set 100. This is a host-side
+  stall and has not been probed. Seeds 93 and 102 pass.
 
 Not yet tested
 --------------

@@ -289,13 +289,17 @@ void Tb::step() {
                      static_cast<unsigned long long>(stall_limit));
     stop = true;
   }
+  // Cycles in which no client had a transaction outstanding, such as a long host drain at a quiet point, are no
+  // client stall, so the count starts again after them.
   if (!in_reset && ready_seen && !idle()) {
-    uint64_t last = std::max(last_progress(), first_ready);
+    uint64_t last = std::max({last_progress(), first_ready, last_idle_});
     if (cycle - last > stall_limit) {
       Log::get().error("watchdog: no R or B handshake for %llu cycles with transactions outstanding",
                        static_cast<unsigned long long>(stall_limit));
       stop = true;
     }
+  } else {
+    last_idle_ = cycle;
   }
   if (Log::get().errors > 0 && !keep_going) stop = true;
 }

@@ -95,6 +95,8 @@ class Tb {
   void check_quiet();
   uint64_t last_progress() const;
 
+  uint64_t last_idle_ = 0;  // last cycle in which every client was idle
+
   VerilatedContext* ctx_;
   std::unique_ptr<Vtb_top> dut_;
   std::array<ClientPinsIn, kNumPorts> cin_{};
