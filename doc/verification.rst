@@ -299,7 +299,8 @@ counter tests is in ``ia_count_model.h``, the per-cycle host checks are in
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
 (build, test and seed on each line). Tests listed in
-``dv/top/known_issues.list`` are reported but do not fail the run. The script
+``dv/top/known_issues.list`` are reported but do not fail the run. A line
+there names a test, or one seed of a test as ``test:seed``. The script
 takes its settings from the environment:
 
 .. list-table::
@@ -1987,11 +1988,12 @@ Known failures
 These tests fail against the merged design and are listed in
 ``dv/top/known_issues.list``, so they do not fail the run.
 
-- None at present. Outside the list, host_victims_tight with seed 101
-  stops in its first round: a RdShared of agent 0 waits about 20,000 cycles
-  to be sent while the block holds 7 of the 8 HREQ credits, and agent 2 has
-  a back-invalidate open on a line of slice 0 set 100. This is a host-side
-  stall and has not been probed. Seeds 93 and 102 pass.
+- host_victims_tight with seed 101 stops in its first round: a RdShared of
+  agent 0 waits about 20,000 cycles to be sent while the block holds 7 of
+  the 8 HREQ credits, and agent 2 has a back-invalidate open on a line of
+  slice 0 set 100. This is a host-side stall and has not been probed. Seeds
+  93 and 102 pass; 93 failed before only because the stall watchdog counted
+  cycles in which no client had anything outstanding.
 
 Not yet tested
 --------------

@@ -119,12 +119,12 @@ if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
     if echo "$line" | grep -q ': PASS'; then
       passed=$((passed + 1))
       echo "$line"
-      if grep -qE "^$build $test " "$KNOWN"; then
+      if grep -qE "^$build ($test|$test:$seed) " "$KNOWN"; then
         echo "  note: $build $test is listed as a known issue but passes"
       fi
     else
       [ -z "$line" ] && line="TEST $test seed $seed build $build: FAIL no result"
-      if grep -qE "^$build $test " "$KNOWN"; then
+      if grep -qE "^$build ($test|$test:$seed) " "$KNOWN"; then
         known=$((known + 1))
         echo "$line (known issue)"
       else
