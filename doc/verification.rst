@@ -1450,10 +1450,9 @@ measured seeds, not derived.
 Synthesis
 ~~~~~~~~~
 
-``make synth`` was run on the full build before these changes (maintenance,
-the split pipeline, the exact error events and the host credit changes), and
-its figures have not been taken again. Flops are counted outside the RAM
-macros.
+``make synth`` on the full build of the merged design gave the figures
+below. Flops are counted outside the RAM macros, and the slack is the
+synthesis estimate of the placed design.
 
 .. list-table::
    :header-rows: 1
@@ -1461,16 +1460,20 @@ macros.
 
    * - Measure
      - Limit
-     - Measured before these changes
+     - Measured
    * - Flops per slice
      - 20,000
-     - 18,882
+     - 19,386
    * - Flops of the front end, host port and configuration unit together
      - 20,000 (plan budget)
-     - 20,193, missed by 193
+     - 19,929 (14,525, 1,446 and 3,958)
    * - Worst setup slack at 360 MHz
      - 0 ps
-     - +22.4 ps, synthesis estimate
+     - +58.0 ps, APB address into the configuration unit's read data
+
+A tag array that sent every row write through a write buffer of three rows,
+to take the check-bit encoder off the path from the pipe's row decision,
+gave 20,071 flops per slice in the same run and was not kept.
 
 The third layout attempt of the trial block (``make pnr``) used 6 um macro
 halos on a 760 um die and routed with no DRC violation. To reach routing in
@@ -1516,9 +1519,9 @@ must rise within 2,000 cycles. A copy of the netlist with the reset of one
 tag-clear counter bit cut was run as a deliberate test bug and failed, so
 the check can fail.
 
-The layout ran on the tag array with two write buffer rows. The third row,
-which keeps the miss bandwidth of pool_bandwidth, came after it and has not
-been through a layout.
+The layout ran on a tag array that sent every row write through a write
+buffer of two rows. That version was not kept (see Synthesis), so the layout
+has not run on the tag array in the tree.
 
 Front-end unit testbench
 ------------------------

@@ -135,32 +135,32 @@ most tests use.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | First read-data beat of a hit, cycles after the AR handshake, no contention | 10 | within 14 | `make test` (hit_latency) |
-| All-hit random reads on all eight ports, lines per cycle | 3.10 sustained, 3.01 over the whole run | at least 3.0 | `make test` (throughput) |
+| All-hit random reads on all eight ports, lines per cycle | @@THR@@ | at least 3.0 | `make test` (throughput) |
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.994 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.977 | at least 0.939 | `make test` (stash_rate_steady) |
 | Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.971; 100.0% of 21,388 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
-| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 515,986 reads under 524,288 aggressor write misses), measured before the last merge | at least 98% | `make victim-partition` |
-| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
+| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 515,986 reads under 524,288 aggressor write misses in 473,337 cycles), measured on the design before the host override at the maximum and the other changes of the last merge | at least 98% | `make victim-partition` |
+| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | @@POOL@@ | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.957 in all (0.227 to 0.265 per port) | 0.5 each; see Known issues for the eight-port floor | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
 | CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 445 to 448 | at most 1,398 (the bound of Maintenance operations with the test's measured host round trip of 13 cycles) | `make test` (maint_rerequest_bound) |
 | Grant of a host request whose partition is at its maximum, no other traffic, cycles | 75 | no later than a host miss below its maximum in the same kind of set (75) | `make test` (host_at_max_bound) |
-| Flops outside macros per slice, full build | 19,209 before the tag array's third write buffer row; 19,883 after it | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
-| Flops of front end, host port and configuration unit, full build | 19,879 (14,481 + 1,443 + 3,955) | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.6 ps before the tag array's write buffer change, not rerun since; one slice at full size after it: +46.2 ps | 0 or more | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
-| Host protocol model, two agents, two lines | no error, 2,517,115 states, liveness proved (before the directory engine was built) | | `make model` |
-| Slice pipeline model, two agents, two lines | no error, 4,438,793 states, liveness proved (before the directory engine was built) | | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after 66 line and 44 branch points excluded (10 rows) | 99.5% of lines (753 of 757), 99.1% of branches (1,294 of 1,306), 120 of 120 plan cover points | at least 90% each, every plan cover point | `make coverage` |
-| Formal proofs | 4 of 4 proved, unbounded | all | `make formal` |
-| Mutants: 43 rows (27 in control logic), caught or proved equivalent | 36 killed, 6 proved equivalent (proofs not rerun), 1 known survivor (M048), 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
+| Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
+| Flops outside macros per slice, full build | 19,386 | at most 20,000 | `make synth` |
+| Flops of front end, host port and configuration unit, full build | 19,929 (14,525 + 1,446 + 3,958) | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +58.0 ps (APB address into the configuration unit's read data) | 0 or more | `make synth` |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs; run on a tag array version that was not kept (see Known issues) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
+| Host protocol model, two agents, two lines | no error: 2,517,115 states; with maintenance (one outstanding operation) CLEAN 2,278,996, INVAL 2,743,415, CLEAN_INV 2,743,415; at the partition maximum 5,034,944 (603,248 with one outstanding operation) | | `make model` |
+| Slice pipeline model, two agents, two lines | no error, 4,438,793 states; at the partition maximum with one outstanding operation 331,702 | | `make model` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | @@COVFIG@@ | at least 90% each, every plan cover point | `make coverage` |
+| Formal proofs | 5 of 5 proved, unbounded | all | `make formal` |
+| Mutants: 43 rows (27 in control logic), caught or proved equivalent | @@MUT@@ | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
 `make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage-full`
 and `make victim-partition` run outside CI. `make pnr` places and routes one
 slice at 256 KiB with its macros and the front end
 (`rtl/top/ia_llc_pnr_top.sv`), from the same constraints as synthesis,
-through `tools/pnr.sh`. The liveness proofs of the models are run with
-`CHECK_LIVE=true` (see `dv/model/README.rst`).
+through `tools/pnr.sh`.
 
 `bash .ci/run` on a clean clone took 15.5 minutes on an eight-core machine
 and closed with "121 passed, 0 failed" and eight known issues failing. Its
@@ -171,108 +171,120 @@ time on two cores was not measured.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Eight counter tests (`rand_rw_counters`, `rand_hot_counters`,
-  `rand_bp_counters`, `stash_counters` and `host_rand_{mix,bp,hot,evict}_counters`)
-  fail: HIT + MISS of a partition exceeds the requests it made (for example
-  1,291 for 1,284 in rand_rw, and 3,078 for 2,328 host requests in
-  host_rand_evict, where host requests wait for a way). The counters are
-  therefore not exact under contention. A request counted again when it is
-  replayed is suspected but has not been probed.
-- Error events that are still undercounted, found by reading the RTL: the
-  host port logs every drop of one cycle as one event, and the host side of
-  a slice loses a lost-beat event when a pass reports in the same cycle.
-  The bounds that keep the error gatherers and the tag error backlog from
-  overflowing are argued and checked by simulation assertions only. The
-  front end's bound of eight cycles from a damaged beat to its log entry
-  holds only while no other port shows a damaged beat.
+- host_victims_tight with seed 101 fails: in its first round a RdShared of
+  agent 0 waits about 20,000 cycles to be sent while the block holds 7 of
+  the 8 HREQ credits, and agent 2 has a back-invalidate open on a line of
+  slice 0 set 100, so the host request watchdog ends the run. This is a
+  host-side stall that has not been probed, so the block is not releasable
+  until it is found. Seeds 93 and 102 pass (93 failed earlier only because
+  the testbench's stall watchdog counted cycles in which no client had
+  anything outstanding).
+- A WRAP read whose wrap region spans several lines and starts inside a line
+  reads its first line twice, at two times, so its beats can come from two
+  different writes (found by reasoning, no test). The counters count that
+  line once.
+- Counters: a host request that allocates twice, because it lost its line
+  before its grant, would count QUOTA_OVERRIDE twice (found by reasoning).
+  The hit and miss split of host requests relies on one host request per
+  slice in flight and on the host port holding it until its grant, which a
+  simulation assertion checks. The front end's mark on a WRAP read's second
+  read of a line is checked only through the counters.
+- Error logging: the bounds that keep the error gatherers and the tag error
+  backlog from overflowing are argued and checked by simulation assertions
+  only. A gatherer backlog that never empties keeps reporting the line of an
+  event already reported, while the specification says a batch names its
+  oldest event (found by reading). The front end's bound of eight cycles
+  from a damaged beat to its log entry holds only while no other port shows
+  a damaged beat.
 - Write rate: each slice takes at most one full-line write every two cycles
   (the three line slots of its pool output stage bind), so eight ports
   writing together share 2.0 lines per cycle, not 0.5 each. write_stream
   judges the eight ports against a floor of 1.8 lines per cycle in all,
   which was set below the three seeds measured (1.897 to 1.957), not
   derived from the design.
-- stash_rate_loaded now meets its targets because a header moves to the
+- stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
-  unread headers and the test no longer runs at the header maximum. No test
-  covers a first read that is kept in the header partition because the
-  reader is at its maximum or the header partition is protected.
-- Layout: this was the second attempt at the layout target, and it missed.
-  `make pnr` was stopped in global routing with 4,944 tracks of overflow, so
-  there is no routed area, DRC count or routed timing. At the clock-tree
-  stage the slow corner had -37.2 ps of setup slack on input paths (quota
-  flags into the tag array write data), +11.8 ps register to register, and
-  hold was met at both corners with 29,085 hold buffers. Registers on the
-  trial block's configuration inputs and a faster retry-queue head choice
-  were added after that run and have not been through a layout. The
-  equivalence check of the synthesized netlist was undecided (the reset
-  synchronizer's second flop has no partner in the reference), the routed
-  netlist was never checked or simulated, and no top-level test has run on a
-  netlist (`make synth-gate-test` exists and has not been run). The
-  synthesized trial netlist started from X leaves reset with every control
-  output known.
-- Timing margins are thin: +26.6 ps for the full build by the synthesis
-  estimate, on a slice pipeline path into the tag array write data, and a
-  65-cell one-cycle path from a front-end write register into a data array
-  macro address meets with little margin.
+  unread headers and the test no longer runs at the header maximum. The
+  hand-over tests keep one header per set, so the ageing of a full set on a
+  first read is not checked.
+- Layout: the third attempt at the layout target routes but misses timing.
+  The earlier global routing overflow came from the macros, which have all
+  their pins on one edge on M4 and block M1 to M4. With 6 um halos on a
+  760 um die every net routes and detailed routing leaves no DRC violation
+  (`make pnr`). That run skipped the timing repairs after the clock tree and
+  after global routing to reach routing in time, and its slack is setup
+  -166.9 ps at WC on the front-end write allocation path into the data
+  array's enables, hold -104.3 ps at WC and -452.3 ps at BC on outputs. The
+  IO clock latency of the constraints was raised from 610 to 925 ps to
+  follow the larger die's clock tree (785 to 1,064 ps), and it must follow
+  the tree of whichever layout is kept. The run used a tag array that sent
+  every row write through a write buffer; that version took the slice over
+  its flop limit (20,071 in `make synth`) and was not kept, so the layout
+  has not run on the RTL in the tree.
+- Equivalence: no proof of the trial block has passed. Checked against
+  synthesis's word-level reference with every register paired (which
+  passes on a small design with the same reset synchronizer), the
+  synthesized netlist still had 9,929 compare points open after 1,065 s on
+  two threads and the routed one 23,012 after 1,069 s, out of budget. The
+  check against the RTL reference with the control rule off was not run.
+  `make synth-gate-test` has never run, so no top-level test has run on a
+  netlist. The trial block's synthesized and routed netlists, started from
+  X, leave reset with every control output known (`make pnr`, gatesim
+  step).
+- Timing margin: the full build meets 360 MHz by +58.0 ps by the synthesis
+  estimate (`make synth`), and a 65-cell one-cycle path from a front-end
+  write register into a data array macro address is the worst path before
+  buffering (-2,342 ps in the raw netlist). In the layout it is the path
+  that misses setup.
 - Maintenance: the walker's work per set is bounded by a record of the set
   it revisits (at most one snoop and one write-back or drop per way).
   maint_rerequest_bound runs CLEAN_INV under an agent that asks for every
   line again after each BISnpInv and meets its bound, but it also passed on
-  the design before this change (511 to 514 cycles against 445 to 448), most
-  likely because with the link model's 13-cycle round trip the walker drops
-  each line before the agent's request reaches the slice, which was not
-  probed. No test therefore shows the unbounded case, or runs the record's
-  write-back of a line that a host holds again after the walker's snoop. The
-  walker still waits for a recorded way while a transaction holds it, so a
-  line that further client writes or requests of several agents keep held at
-  every walker pass can still delay an operation (found by reasoning, no
-  test). No test runs a stream of client writes to one line during an
-  operation. During a CLEAN, client accesses to a line being written back
-  still wait for its write response, because the write-back's address lock
-  keeps later writes of the line to memory behind it. INVAL writes dirty
-  data back, which the specification allows, so the allowance for dropped
-  data has never run against a design that drops it. The maintenance tests
-  run on the reduced build only, each drain test covers one line in one
-  slice, and no deliberate test bugs were run against the slice unit cases.
-- Host side: a host request whose partition is at its maximum and whose set
-  holds none of its lines takes a way and counts QUOTA_OVERRIDE, so a
-  partition can exceed its maximum by up to one line per set of the cache
-  beyond the guard band, which no test drives to its limit. A request at
-  its maximum whose only lines in the set are pending or locked still waits
-  for them, and a host request waits while every way of its set is pending
-  or locked. One slice sends at
-  most one message every other cycle per outbound channel. The per-cycle
-  inclusion check has not yet been seen to fail, victims waiting for
-  back-invalidates were seen by one test only and their data is not
-  checked, agents send poisoned data in one directed test only, and
-  occupancy is recounted at quiet points only.
+  the design before this change, most likely because with the link model's
+  13-cycle round trip the walker drops each line before the agent's request
+  reaches the slice (not probed). No test therefore shows the unbounded
+  case, or runs the record's write-back of a line that a host holds again
+  after the walker's snoop. The walker still waits for a recorded way while
+  a transaction holds it, so a line that client writes or requests of
+  several agents keep held at every walker pass can still delay an
+  operation (found by reasoning, no test). No test streams client writes to
+  one line during an operation. INVAL writes dirty data back, which the
+  specification allows, so the allowance for dropped data has never run
+  against a design that drops it. Two maintenance tests run on the full
+  build, and the idle bound was not measured there.
+- Host side: a host request at its partition's maximum whose set holds none
+  of its lines takes a way, so a partition can exceed its maximum by up to
+  one line per set of the cache beyond the guard band, which no test drives
+  to its limit. A request at its maximum whose only lines in the set are
+  pending or locked waits for them. A slice sends its next GO only after
+  both beats of the previous one, so a stream of GOs from one slice is not
+  one message per cycle. The slices' "more" signals that let an outbound
+  arbiter pick a slice again run combinationally into the host port, and
+  that path has not been timed at the top level. The inclusion check's
+  verdict for a resident line without the agent's sharer bit has never
+  fired, victim data is checked at quiet points and at the final read-back
+  only, and occupancy is compared with a recount of the tags at quiet
+  points only, as the specification allows.
 - The counter accumulators of the configuration unit are 5 bits wide; the
   margin (a worst case of about 26 events against 31) is argued, the
   largest seen in the unit testbench is 24, and an assertion checks for
   wrap.
 - Line and branch coverage runs in CI on the reduced build only, over the
-  43 tests that together hit every point the whole list hits (the others are
-  in `dv/coverage_skip.tsv`). The full-build tests have not been run under
-  coverage (`make coverage-full`). Its time on two cores is an estimate
-  (about 28 minutes, and at most about 90 for the whole of `make ci`), not a
-  measurement. The points still missed are reachable host directory corner
-  cases (a line lost to a tag error while snooped, clean orphan and illegal
+  tests that `dv/coverage_select.py` chose to hit every point the whole list
+  hits (the others are in `dv/coverage_skip.tsv`, chosen on the design
+  before the last merge; the tests added since all run under coverage). The
+  full-build tests have not been run under coverage (`make coverage-full`).
+  The points still missed include reachable host directory corner cases (a
+  line lost to a tag error while snooped, clean orphan and illegal
   writebacks, a locked line met by a client read or an eviction), a host
-  victim with no host resources free, an HRSP drop at the host port, and 12
-  SV cover properties (see the test plan). The coverage build was not timed
-  on its own.
-- The pool allocator's property (no entry handed out twice) runs in
-  simulation only: neither an unbounded proof nor k-induction finished
-  within 20 minutes.
-- Mutant M048 survives. It makes the maintenance walker visit a set once
-  more after a pass that invalidated ways there, which lengthens an
-  operation by one pass per such set without changing its outcome, and no
-  test measures the number of walker passes. Row M051 left the table
-  because its mutant does not build, and M052 was drawn in its place.
-- The mutant equivalence proofs (`make mutant-proofs`) and the Murphi models
-  (`make model`) were last run before the directory engine and the
-  maintenance walker were built, and the lines of several proved rows have
-  moved since. Row M046 left the table because its line is gone.
-- The victim partition figure was measured on the stash and quota changes
-  before the last merge (about 50 minutes a run) and was not repeated on
-  the merged design.
+  victim with no host resources free, an HRSP drop at the host port, and
+  SV cover properties of the units (see the test plan).
+- Mutants M048 and M027 survive. M048 makes the maintenance walker visit a
+  set once more after a pass that invalidated ways there, which lengthens an
+  operation without changing its outcome, and no test counts walker passes.
+  M027's equivalence proof, which passed before, no longer finishes within
+  its 35-minute limit since the memory interface gained its error gatherer.
+- Models: the maintenance and partition-maximum runs of the Murphi models
+  are cut to one outstanding operation, the pipeline model has no walker
+  passes, and its plain run took 322 s on a loaded machine, over the five
+  minutes allowed (see `dv/model/README.rst`).
