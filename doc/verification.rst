@@ -1991,12 +1991,14 @@ Known failures
 These tests fail against the merged design and are listed in
 ``dv/top/known_issues.list``, so they do not fail the run.
 
-- host_victims_tight with seed 101 stops in its first round: a RdShared of
-  agent 0 waits about 20,000 cycles to be sent while the block holds 7 of
-  the 8 HREQ credits, and agent 2 has a back-invalidate open on a line of
-  slice 0 set 100. This is a host-side stall and has not been probed. Seeds
-  93 and 102 pass; 93 failed before only because the stall watchdog counted
-  cycles in which no client had anything outstanding.
+- host_victims_tight with seeds 93 and 101 stops in its first round: a
+  RdShared of agent 0 gets no answer for 20,000 cycles while the block holds
+  all of its HREQ credits, and with seed 101 agent 2 has a back-invalidate
+  open on a line of slice 0 set 100. Seed 101 fails with or without the
+  change that lets a slice send an outbound message in every cycle, and
+  seed 93 passes without it. This host-side stall has not been probed.
+  Seed 102 passes. Seed 93 failed before only because the stall watchdog
+  counted cycles in which no client had anything outstanding.
 
 Not yet tested
 --------------

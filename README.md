@@ -171,14 +171,17 @@ time on two cores was not measured.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- host_victims_tight with seed 101 fails: in its first round a RdShared of
-  agent 0 waits about 20,000 cycles to be sent while the block holds 7 of
-  the 8 HREQ credits, and agent 2 has a back-invalidate open on a line of
-  slice 0 set 100, so the host request watchdog ends the run. This is a
-  host-side stall that has not been probed, so the block is not releasable
-  until it is found. Seeds 93 and 102 pass (93 failed earlier only because
-  the testbench's stall watchdog counted cycles in which no client had
-  anything outstanding).
+- host_victims_tight fails with seeds 93 and 101, on one host-side stall:
+  in the first round a RdShared of agent 0 gets no answer for 20,000
+  cycles while the block holds all of its HREQ credits (seed 93: 8 of 8,
+  101 requests queued at the link), so the host request watchdog ends the
+  run. Seed 101 fails with or without the change that lets a slice send an
+  outbound message in every cycle; seed 93 passes without that change and
+  fails with it, so the change exposes the stall more often but is not its
+  only cause. The stall has not been probed, and it is a hang, so the block
+  is not releasable until it is found. Seed 102 passes. An earlier failure
+  of seed 93 came from the testbench's stall watchdog, which counted cycles
+  in which no client had anything outstanding, and is fixed.
 - A WRAP read whose wrap region spans several lines and starts inside a line
   reads its first line twice, at two times, so its beats can come from two
   different writes (found by reasoning, no test). The counters count that
