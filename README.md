@@ -135,16 +135,16 @@ most tests use.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | First read-data beat of a hit, cycles after the AR handshake, no contention | 10 | within 14 | `make test` (hit_latency) |
-| All-hit random reads on all eight ports, lines per cycle | @@THR@@ | at least 3.0 | `make test` (throughput) |
+| All-hit random reads on all eight ports, lines per cycle | 3.08 sustained, 2.97 over the whole run | at least 3.0 | `make test` (throughput) |
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.994 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.977 | at least 0.939 | `make test` (stash_rate_steady) |
 | Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.971; 100.0% of 21,388 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
 | Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 515,986 reads under 524,288 aggressor write misses in 473,337 cycles), measured on the design before the host override at the maximum and the other changes of the last merge | at least 98% | `make victim-partition` |
-| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | @@POOL@@ | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
+| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 to 0.485 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.957 in all (0.227 to 0.265 per port) | 0.5 each; see Known issues for the eight-port floor | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
-| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 445 to 448 | at most 1,398 (the bound of Maintenance operations with the test's measured host round trip of 13 cycles) | `make test` (maint_rerequest_bound) |
-| Grant of a host request whose partition is at its maximum, no other traffic, cycles | 75 | no later than a host miss below its maximum in the same kind of set (75) | `make test` (host_at_max_bound) |
+| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 445 to 448 | at most 1,386 (the bound of Maintenance operations with the test's measured host round trip of 12 cycles) | `make test` (maint_rerequest_bound) |
+| Grant of a host request whose partition is at its maximum, no other traffic, cycles | 74 | no later than a host miss below its maximum in the same kind of set (74) | `make test` (host_at_max_bound) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
 | Flops outside macros per slice, full build | 19,386 | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,929 (14,525 + 1,446 + 3,958) | at most 20,000 | `make synth` |
@@ -152,9 +152,9 @@ most tests use.
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs; run on a tag array version that was not kept (see Known issues) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
 | Host protocol model, two agents, two lines | no error: 2,517,115 states; with maintenance (one outstanding operation) CLEAN 2,278,996, INVAL 2,743,415, CLEAN_INV 2,743,415; at the partition maximum 5,034,944 (603,248 with one outstanding operation) | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states; at the partition maximum with one outstanding operation 331,702 | | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | @@COVFIG@@ | at least 90% each, every plan cover point | `make coverage` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 99.6% of lines (762 of 765), 99.2% of branches (1,313 of 1,324), after 66 line and 44 branch points excluded by 10 rows; 130 of 130 plan cover points | at least 90% each, every plan cover point | `make coverage` |
 | Formal proofs | 5 of 5 proved, unbounded | all | `make formal` |
-| Mutants: 43 rows (27 in control logic), caught or proved equivalent | @@MUT@@ | all, at most two waived | `make mutants`, `make mutant-proofs` |
+| Mutants: 43 rows (27 in control logic), caught or proved equivalent | 36 killed, 5 proved equivalent (proofs rerun), 2 known survivors (M048, M027), 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
 `make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage-full`
 and `make victim-partition` run outside CI. `make pnr` places and routes one
