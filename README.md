@@ -162,9 +162,14 @@ slice at 256 KiB with its macros and the front end
 (`rtl/top/ia_llc_pnr_top.sv`), from the same constraints as synthesis,
 through `tools/pnr.sh`.
 
-`bash .ci/run` on a clean clone took 15.5 minutes on an eight-core machine
-and closed with "121 passed, 0 failed" and eight known issues failing. Its
-time on two cores was not measured.
+On a clean clone of the merged tree, `bash .ci/run` ran lint, elab,
+formal, mutants and coverage in 29.5 minutes on an eight-core machine, and
+stopped there because host_victims_tight seed 93 failed under coverage
+before it was listed as a known issue. `make test` on the final commit in
+the same clone took 11.7 minutes and closed with "145 passed, 0 failed",
+with the two known issues failing. The two runs used 164 processor-minutes,
+so `make ci` needs at least about 82 minutes on two cores. That is an
+estimate from processor time, not a measurement.
 
 ## Known issues
 
