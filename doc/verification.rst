@@ -1963,27 +1963,16 @@ test gaps:
 Time in CI
 ~~~~~~~~~~
 
-``bash .ci/run`` took 15.5 minutes on an eight-core machine before the
-coverage target was added. That run cannot have used more than 8 x 15.5 =
-124 minutes of processor time, and each of its phases takes at most four
-times as long on two cores, so it needs at most 62 minutes there.
-
-The run of all 95 reduced-build tests under coverage used 5,771 s of
-processor time (96 minutes) and took 81 minutes with two jobs on a loaded
-shared machine. Its build took 21 of those minutes. Splitting the processor
-time in the same proportion gives about 25 minutes for the build and 71
-minutes for the tests. The kept tests took 37% of the test time, which is
-about 27 minutes of processor time with the two new tests (the coverage
-build of the two new tests and their runs took 9 minutes of processor
-time, but that build reused most objects of a build that had been stopped). The coverage
-target therefore needs about 52 minutes of processor time. On two cores the
-single-threaded Verilator front end takes about 4 minutes and the rest runs
-on both cores, so we expect about 28 minutes. The whole of ``make ci`` is
-then at most about 90 minutes on two cores, against the limit of 120. Both
-numbers are estimates. The test run of the CI set took 25 minutes of
-processor time when measured, close to the estimate, but its build was not
-timed and neither was ``make ci`` as a whole on two cores. The coverage build peaked at
-7.4 GB of memory.
+On a clean clone of the merged tree on an eight-core machine, ``bash
+.ci/run`` took 29.5 minutes up to the end of the coverage target (lint,
+elab, formal, mutants and coverage, 83.5 minutes of processor time). The
+coverage build alone took 15.5 minutes and 27 minutes of processor time,
+most of it in one compile unit, and the coverage run 4.6 minutes and 30
+minutes of processor time. ``make test`` took 11.7 minutes and 80 minutes
+of processor time. The 164 processor-minutes of the whole of ``make ci``
+mean at least about 82 minutes on two cores, against the limit of 120. This
+is an estimate, because ``make ci`` was not timed on two cores. The
+coverage build peaked at 7.4 GB of memory.
 
 Known failures
 --------------
