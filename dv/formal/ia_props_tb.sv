@@ -2,6 +2,7 @@
 module ia_props_tb;
 
   import ia_llc_pkg::*;
+  import ia_host_pkg::*;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned FreePorts = 2;
@@ -97,6 +98,33 @@ module ia_props_tb;
     .done_i  (maint_done)
   );
 
+  // DIRECTORY ENGINE
+  logic       dir_pass_goack;
+  logic [2:0] dir_pass;
+  logic [2:0] dir_act;
+  agent_t     dir_pass_agent;
+  agent_t     dir_act_agent;
+  logic       dir_act_keep;
+  logic       dir_client_lock;
+  logic       dir_can_alloc;
+  logic       dir_data_ready;
+  logic       dir_fill;
+
+  ia_dir_engine_props u_dir (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .pass_i       (dir_pass),
+    .pass_agent_i (dir_pass_agent),
+    .pass_goack_i (dir_pass_goack),
+    .act_i        (dir_act),
+    .act_agent_i  (dir_act_agent),
+    .act_keep_i   (dir_act_keep),
+    .client_lock_i(dir_client_lock),
+    .can_alloc_i  (dir_can_alloc),
+    .data_ready_i (dir_data_ready),
+    .fill_i       (dir_fill)
+  );
+
   // STIMULUS
   // Inputs change on the falling edge and obey each harness's assumptions.
   int unsigned fifo_pops;
@@ -105,6 +133,8 @@ module ia_props_tb;
   int unsigned pool_takes;
   int unsigned link_delay;
   int unsigned maint_ends;
+  int unsigned dir_grants;
+  int unsigned dir_snoops;
   bit          traffic_ok;
 
   task automatic drive_idle();
@@ -129,6 +159,16 @@ module ia_props_tb;
     maint_wdata    = '0;
     maint_strobe   = '0;
     maint_done     = '0;
+    dir_pass       = '0;
+    dir_pass_agent = '0;
+    dir_pass_goack = 1'b0;
+    dir_act        = '0;
+    dir_act_agent  = '0;
+    dir_act_keep   = 1'b0;
+    dir_client_lock = 1'b0;
+    dir_can_alloc  = 1'b0;
+    dir_data_ready = 1'b0;
+    dir_fill       = 1'b0;
   endtask
 
   task automatic drive_random(int unsigned cycle);
@@ -164,6 +204,7 @@ module ia_props_tb;
     end
     pool_take = u_pool.cand_valid & 2'($urandom);
     drive_maint();
+    drive_dir();
 
     // Entries of lines still between their beats are not freed.
     chosen = '0;
@@ -208,8 +249,34 @@ module ia_props_tb;
     end
   endtask
 
+  // Choices the agent rules forbid are ignored by the harness, so any values
+  // do. Client passes and evictions are kept rare, because each one snoops
+  // and holds the line for a while.
+  task automatic drive_dir();
+    int unsigned roll;
+    roll = $urandom_range(99);
+    if (roll < 30) dir_pass = 3'd1;
+    else if (roll < 45) dir_pass = 3'd2;
+    else if (roll < 80) dir_pass = 3'd3;
+    else if (roll < 84) dir_pass = 3'd4;
+    else if (roll < 88) dir_pass = 3'd5;
+    else if (roll < 91) dir_pass = 3'd6;
+    else dir_pass = 3'd0;
+    dir_pass_agent  = agent_t'($urandom_range(2));
+    dir_pass_goack  = $urandom_range(1);
+    dir_act         = 3'($urandom_range(6));
+    dir_act_agent   = agent_t'($urandom_range(2));
+    dir_act_keep    = $urandom_range(1);
+    dir_client_lock = ($urandom_range(7) == 0);
+    dir_can_alloc   = ($urandom_range(3) != 0);
+    dir_data_ready  = ($urandom_range(3) != 0);
+    dir_fill        = ($urandom_range(15) == 0);
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_dir.valid && u_dir.out.go_valid) dir_grants++;
+      if (u_dir.valid && u_dir.out.dbi_valid) dir_snoops++;
       if (u_maint.ended) maint_ends++;
       if (u_fifo.pop) fifo_pops++;
       if (arb_take && u_arb.valid) begin
@@ -228,6 +295,8 @@ module ia_props_tb;
     credit_accepts = 0;
     pool_takes     = 0;
     maint_ends     = 0;
+    dir_grants     = 0;
+    dir_snoops     = 0;
     link_delay     = $urandom_range(40);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -244,14 +313,17 @@ module ia_props_tb;
     end
     @(negedge clk);
     traffic_ok = fifo_pops >= 1000 && arb_takes >= 1000 && credit_accepts >= 1000 &&
-                 pool_takes >= 1000 && maint_ends >= 50;
+                 pool_takes >= 1000 && maint_ends >= 50 &&
+                 dir_grants >= 100 && dir_snoops >= 100;
     if (!traffic_ok) begin
-      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d)",
-             fifo_pops, arb_takes, credit_accepts, pool_takes, maint_ends);
+      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d, %s %0d, %s %0d)",
+             fifo_pops, arb_takes, credit_accepts, pool_takes, maint_ends, "grants", dir_grants,
+             "snoops", dir_snoops);
     end
     $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d, %s %0d",
              Cycles, fifo_pops, arb_takes, credit_accepts, pool_takes, "maintenance operations ended",
              maint_ends);
+    $display("props: directory grants %0d, back-invalidate decisions %0d", dir_grants, dir_snoops);
     // A failed assertion ends the run with an error status of its own.
     if (traffic_ok) $display("TEST PASSED");
     $finish;
