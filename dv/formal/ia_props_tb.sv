@@ -3,6 +3,7 @@ module ia_props_tb;
 
   import ia_llc_pkg::*;
   import ia_host_pkg::*;
+  import ia_fe_pkg::*;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned FreePorts = 2;
@@ -125,6 +126,104 @@ module ia_props_tb;
     .fill_i       (dir_fill)
   );
 
+  // RETRY QUEUE
+  localparam int unsigned RqEntries = 4;
+  localparam int unsigned RqSetBits = 2;
+  localparam int unsigned RqSlotBits = $clog2(RqEntries);
+
+  logic                  rq_alloc;
+  slice_req_t            rq_alloc_req;
+  logic                  rq_take;
+  logic                  rq_done;
+  logic [RqSlotBits-1:0] rq_done_slot;
+  logic                  rq_done_retry;
+  logic [5:0]            rq_wake;
+  logic [RqSlotBits-1:0] rq_wake_behind;
+  logic                  rq_release;
+  la_t                   rq_release_line;
+  logic                  rq_pool_freed;
+  logic                  rq_row_write;
+  set_t                  rq_row_set;
+
+  ia_retry_queue_props #(
+    .Entries  (RqEntries),
+    .SetBits  (RqSetBits),
+    .TimerBits(3)
+  ) u_rq (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .alloc_i       (rq_alloc),
+    .alloc_req_i   (rq_alloc_req),
+    .head_take_i   (rq_take),
+    .done_valid_i  (rq_done),
+    .done_slot_i   (rq_done_slot),
+    .done_retry_i  (rq_done_retry),
+    .wake_now_i    (rq_wake[0]),
+    .wake_line_i   (rq_wake[1]),
+    .wake_release_i(rq_wake[2]),
+    .wake_pool_i   (rq_wake[3]),
+    .wake_set_i    (rq_wake[4]),
+    .wake_slot_i   (rq_wake[5]),
+    .wake_behind_i (rq_wake_behind),
+    .release_i     (rq_release),
+    .release_line_i(rq_release_line),
+    .pool_freed_i  (rq_pool_freed),
+    .row_write_i   (rq_row_write),
+    .row_set_i     (rq_row_set),
+    .query_valid_i (1'b0),
+    .query_line_i  ('0),
+    .query_slot_i  ('0),
+    .query_write_i (1'b0)
+  );
+
+  // READ SIDE OF A CLIENT PORT
+  logic    rd_init_done;
+  logic    rd_ar_valid;
+  axi_ax_t rd_ar;
+  logic    rd_push_ready;
+  logic    rd_rsp_valid;
+  tid_t    rd_rsp_tid;
+  logic    rd_r_ready;
+  logic    rd_track_first;
+  logic    rd_track_second;
+
+  ia_fe_rd_props u_rd (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .init_done_i (rd_init_done),
+    .ar_valid_i  (rd_ar_valid),
+    .ar_i        (rd_ar),
+    .push_ready_i(rd_push_ready),
+    .rsp_valid_i (rd_rsp_valid),
+    .rsp_tid_i   (rd_rsp_tid),
+    .r_ready_i     (rd_r_ready),
+    .track_first_i (rd_track_first),
+    .track_second_i(rd_track_second)
+  );
+
+  // REORDER BUFFER
+  logic                    rob_wr_valid;
+  slot_t                   rob_wr_slot;
+  logic [BeatsPerLine-1:0] rob_wr_bit;
+  logic                    rob_rd_valid;
+  slot_t                   rob_rd_slot;
+  logic                    rob_rd_half;
+  slot_t                   rob_track_slot;
+  logic                    rob_track_half;
+
+  ia_fe_rob_props u_rob (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .wr_valid_i  (rob_wr_valid),
+    .wr_slot_i   (rob_wr_slot),
+    .wr_bit_i    (rob_wr_bit),
+    .rd_valid_i  (rob_rd_valid),
+    .rd_slot_i   (rob_rd_slot),
+    .rd_half_i   (rob_rd_half),
+    .track_slot_i(rob_track_slot),
+    .track_half_i(rob_track_half)
+  );
+
   // STIMULUS
   // Inputs change on the falling edge and obey each harness's assumptions.
   int unsigned fifo_pops;
@@ -135,6 +234,11 @@ module ia_props_tb;
   int unsigned maint_ends;
   int unsigned dir_grants;
   int unsigned dir_snoops;
+  int unsigned rq_replays;
+  int unsigned rd_bursts;
+  logic        rd_ar_taken;
+  int unsigned rob_checks;
+  int unsigned rd_tracked;
   bit          traffic_ok;
 
   task automatic drive_idle();
@@ -169,6 +273,36 @@ module ia_props_tb;
     dir_can_alloc  = 1'b0;
     dir_data_ready = 1'b0;
     dir_fill       = 1'b0;
+    rq_alloc       = 1'b0;
+    rq_alloc_req   = '0;
+    rq_take        = 1'b0;
+    rq_done        = 1'b0;
+    rq_done_slot   = '0;
+    rq_done_retry  = 1'b0;
+    rq_wake        = '0;
+    rq_wake_behind = '0;
+    rq_release     = 1'b0;
+    rq_release_line = '0;
+    rq_pool_freed  = 1'b0;
+    rq_row_write   = 1'b0;
+    rq_row_set     = '0;
+    rq_pipe_valid  = '0;
+    rq_pipe_slot   = '0;
+    rd_init_done   = 1'b0;
+    rd_ar_valid    = 1'b0;
+    rd_ar          = '0;
+    rd_push_ready  = 1'b0;
+    rd_rsp_valid   = 1'b0;
+    rd_rsp_tid     = '0;
+    rd_r_ready     = 1'b0;
+    rd_track_first = 1'b0;
+    rd_track_second = 1'b0;
+    rob_wr_valid   = 1'b0;
+    rob_wr_slot    = '0;
+    rob_wr_bit     = '0;
+    rob_rd_valid   = 1'b0;
+    rob_rd_slot    = '0;
+    rob_rd_half    = 1'b0;
   endtask
 
   task automatic drive_random(int unsigned cycle);
@@ -205,6 +339,9 @@ module ia_props_tb;
     pool_take = u_pool.cand_valid & 2'($urandom);
     drive_maint();
     drive_dir();
+    drive_rq();
+    drive_rd(cycle);
+    drive_rob();
 
     // Entries of lines still between their beats are not freed.
     chosen = '0;
@@ -273,8 +410,118 @@ module ia_props_tb;
     dir_fill        = ($urandom_range(15) == 0);
   endtask
 
+  // Lines come from a set of six, so that releases and row writes hit
+  // waiting requests. As in the slice pipeline, one pass enters per cycle,
+  // a new request or a replay, and ends two cycles later.
+  logic [1:0]                 rq_pipe_valid;
+  logic [1:0][RqSlotBits-1:0] rq_pipe_slot;
+
+  task automatic drive_rq();
+    logic enter;
+    rq_alloc          = 1'b0;
+    rq_take           = 1'b0;
+    enter             = 1'b0;
+    rq_alloc_req      = slice_req_t'({$urandom, $urandom});
+    rq_alloc_req.line = la_t'($urandom_range(5));
+    if (u_rq.woken != '0 && $urandom_range(2) != 0) begin
+      rq_take = 1'b1;
+      enter   = 1'b1;
+      rq_pipe_slot[0] = u_rq.ref_head;
+    end else if (u_rq.live_count != RqEntries && $urandom_range(1) != 0) begin
+      rq_alloc = 1'b1;
+      enter    = 1'b1;
+      rq_pipe_slot[0] = u_rq.ref_free;
+    end
+    rq_done         = rq_pipe_valid[1];
+    rq_done_slot    = rq_pipe_slot[1];
+    rq_done_retry   = ($urandom_range(2) != 0);
+    rq_wake         = 6'(1 << $urandom_range(5));
+    rq_wake_behind  = RqSlotBits'($urandom);
+    // A pass behind an older one of its line, one of them a write, waits for it.
+    for (int unsigned e = 0; e < RqEntries; e++) begin
+      if (u_rq.live[e] && (u_rq.rank_q[e] < u_rq.rank_q[rq_done_slot]) &&
+          (u_rq.req_q[e].line == u_rq.req_q[rq_done_slot].line) &&
+          (u_rq.req_q[e].op != OpRead || u_rq.req_q[rq_done_slot].op != OpRead)) begin
+        rq_done_retry  = 1'b1;
+        rq_wake        = 6'b100000;
+        rq_wake_behind = RqSlotBits'(e);
+      end
+    end
+    rq_release      = ($urandom_range(7) == 0);
+    rq_release_line = la_t'($urandom_range(5));
+    rq_pool_freed   = ($urandom_range(15) == 0);
+    rq_row_write    = ($urandom_range(7) == 0);
+    rq_row_set      = set_t'($urandom_range(3));
+    rq_pipe_valid[0] = enter;
+  endtask
+
+  // AR bursts are legal and held until taken, most of them short so that
+  // many are open together. The crossbar answers open line requests in any order.
+  task automatic drive_rd(int unsigned cycle);
+    int unsigned open_count;
+    int unsigned pick;
+    bit          found;
+    rd_init_done  = rd_init_done || (cycle > 10);
+    rd_push_ready = ($urandom_range(3) != 0);
+    rd_r_ready    = ($urandom_range(9) < 7);
+    rd_track_first  = $urandom_range(1);
+    rd_track_second = $urandom_range(1);
+    if (!rd_ar_valid || rd_ar_taken) begin
+      rd_ar_valid = ($urandom_range(2) != 0);
+      rd_ar       = axi_ax_t'({$urandom, $urandom, $urandom});
+      rd_ar.size  = 3'($urandom_range(MaxSize));
+      rd_ar.burst = axi_burst_e'($urandom_range(2));
+      rd_ar.len   = ($urandom_range(7) == 0) ? 8'($urandom_range(40)) : 8'($urandom_range(3));
+      if (rd_ar.burst == AxiBurstWrap) begin
+        rd_ar.len  = 8'((2 << $urandom_range(3)) - 1);
+        rd_ar.addr = rd_ar.addr & ~size_mask(rd_ar.size);
+      end
+      if (rd_ar.burst == AxiBurstFixed) rd_ar.len = 8'($urandom_range(15));
+    end
+    open_count   = $countones(u_rd.open_q);
+    rd_rsp_valid = (open_count != 0) && ($urandom_range(4) < 3);
+    pick         = $urandom_range(ReadSlots - 1);
+    rd_rsp_tid   = '0;
+    found        = 1'b0;
+    for (int unsigned step = 0; step < ReadSlots; step++) begin
+      if (!found && u_rd.open_q[(pick + step) % ReadSlots]) begin
+        rd_rsp_tid = tid_t'((pick + step) % ReadSlots);
+        found      = 1'b1;
+      end
+    end
+  endtask
+
+  // Slots come from eight, so that the tracked one is written and read often,
+  // and the reader contract of the harness is kept.
+  task automatic drive_rob();
+    rob_rd_valid = $urandom_range(1);
+    rob_rd_slot  = slot_t'($urandom_range(7));
+    rob_rd_half  = $urandom_range(1);
+    if (u_rob.hold_valid && {rob_rd_half, rob_rd_slot[0]} == {u_rob.hold_half, u_rob.hold_parity}) begin
+      rob_rd_valid = 1'b0;
+    end
+    rob_wr_valid = $urandom_range(1);
+    rob_wr_slot  = slot_t'($urandom_range(7));
+    rob_wr_bit   = 2'($urandom);
+    if (rob_rd_valid && rob_wr_slot == rob_rd_slot) rob_wr_valid = 1'b0;
+    if (rob_rd_valid && rob_rd_slot[0] == rob_wr_slot[0] && u_rob.hold_valid &&
+        u_rob.hold_parity == rob_wr_slot[0] && u_rob.hold_half != rob_rd_half) begin
+      rob_wr_valid = 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    rq_pipe_valid[1] <= rst_n && rq_pipe_valid[0];
+    rq_pipe_slot[1]  <= rq_pipe_slot[0];
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_rq.take) rq_replays++;
+      if (u_rd.r_fire && u_rd.r.last) rd_bursts++;
+      rd_ar_taken <= u_rd.ar_take;
+      if (u_rob.read_q) rob_checks++;
+      if (u_rd.restart) rd_tracked++;
       if (u_dir.valid && u_dir.out.go_valid) dir_grants++;
       if (u_dir.valid && u_dir.out.dbi_valid) dir_snoops++;
       if (u_maint.ended) maint_ends++;
@@ -297,6 +544,13 @@ module ia_props_tb;
     maint_ends     = 0;
     dir_grants     = 0;
     dir_snoops     = 0;
+    rq_replays     = 0;
+    rd_bursts      = 0;
+    rd_ar_taken    = 1'b0;
+    rob_checks     = 0;
+    rd_tracked     = 0;
+    rob_track_slot = slot_t'($urandom_range(7));
+    rob_track_half = $urandom_range(1);
     link_delay     = $urandom_range(40);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -314,16 +568,21 @@ module ia_props_tb;
     @(negedge clk);
     traffic_ok = fifo_pops >= 1000 && arb_takes >= 1000 && credit_accepts >= 1000 &&
                  pool_takes >= 1000 && maint_ends >= 50 &&
-                 dir_grants >= 100 && dir_snoops >= 100;
+                 dir_grants >= 100 && dir_snoops >= 100 &&
+                 rq_replays >= 1000 && rd_bursts >= 1000 && rob_checks >= 500 &&
+                 rd_tracked >= 100;
     if (!traffic_ok) begin
-      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d, %s %0d, %s %0d)",
+      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d)",
              fifo_pops, arb_takes, credit_accepts, pool_takes, maint_ends, "grants", dir_grants,
-             "snoops", dir_snoops);
+             "snoops", dir_snoops, "replays", rq_replays, "read bursts", rd_bursts, "buffer reads checked",
+             rob_checks, "tracked line pairs", rd_tracked);
     end
     $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d, %s %0d",
              Cycles, fifo_pops, arb_takes, credit_accepts, pool_takes, "maintenance operations ended",
              maint_ends);
-    $display("props: directory grants %0d, back-invalidate decisions %0d", dir_grants, dir_snoops);
+    $display("props: directory grants %0d, back-invalidate decisions %0d, retry queue replays %0d, %s %0d, %s %0d",
+             dir_grants, dir_snoops, rq_replays, "read bursts", rd_bursts, "buffer reads checked", rob_checks);
+    $display("props: tracked read line pairs %0d", rd_tracked);
     // A failed assertion ends the run with an error status of its own.
     if (traffic_ok) $display("TEST PASSED");
     $finish;
