@@ -5,6 +5,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 out=$(mkdir -p "${1:?build folder}" && cd "$1" && pwd)
+only=${2:-}  # one job's runs, or all
 limit=${FORMAL_TIMEOUT:-900}
 
 command -v sby >/dev/null || { echo "bugs: sby is not installed"; exit 1; }
@@ -38,6 +39,7 @@ run_job() {
 bug() {
   local job=$1 file=$2 expr=$3 text=$4
   count=$((count + 1))
+  [ -z "$only" ] || [ "$only" = "$job" ] || return 0
   local name="$job.bug$count"
   local work="$out/$name"
   mkdir -p "$work.src"
@@ -62,9 +64,40 @@ bug() {
   fi
 }
 
+# simbug JOB FILE SED_EXPRESSION DESCRIPTION: the props simulation must fail on the copy
+simbug() {
+  local job=$1 file=$2 expr=$3 text=$4
+  count=$((count + 1))
+  [ -z "$only" ] || [ "$only" = "$job" ] || return 0
+  local name="$job.sim$count"
+  local work="$out/$name"
+  if [ -z "${SIM_RUN:-}" ]; then
+    echo "bugs: $name MISSED (SIM_RUN is not set, so the simulation did not run: $text)"
+    missed=$((missed + 1))
+    return
+  fi
+  mkdir -p "$work.src"
+  sed "$expr" "$root/$file" >"$work.src/$(basename "$file")"
+  sed "s#^$file\$#$work.src/$(basename "$file")#" "$here/props.f" >"$work.src/props.f"
+  if cmp -s "$root/$file" "$work.src/$(basename "$file")" || cmp -s "$here/props.f" "$work.src/props.f"; then
+    echo "bugs: $name MISSED (the edit did not apply: $text)"
+    missed=$((missed + 1))
+    return
+  fi
+  (cd "$root" && timeout "$limit" $SIM_RUN -f "$work.src/props.f" --top ia_props_tb --seed 1 >"$work.log" 2>&1)
+  if [ $? -ne 0 ]; then
+    echo "bugs: $name caught by the props simulation ($text): $(grep -m1 -E 'ERROR|Error' "$work.log" | cut -c1-160)"
+    caught=$((caught + 1))
+  else
+    echo "bugs: $name MISSED by the props simulation ($text, see $work.log)"
+    missed=$((missed + 1))
+  fi
+}
+
 # reach JOB DEPTH: every cover of the job's harness is reached within DEPTH cycles
 reach() {
   local job=$1 depth=$2
+  [ -z "$only" ] || [ "$only" = "$job" ] || return 0
   local work="$out/$job.reach"
   mkdir -p "$work.src"
   copy_job "$job" "" "" "$work.src/$job.sby"
@@ -99,6 +132,53 @@ bug ia_dir_engine rtl/slice/ia_dir_engine.sv \
 bug ia_dir_engine rtl/slice/ia_dir_engine.sv \
   's/end else if (is_rdown \&\& (others != .0)) begin/end else if (is_rdown \&\& ((others \& ~owner_vec) != '"'"'0)) begin/' \
   "a RdOwn leaves the owner out of its invalidation"
+
+# RETRY QUEUE
+reach ia_retry_queue 16
+bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
+  's/              || (tick \&\& stale_q\[e\])) begin/              ) begin/' \
+  "a waiting entry is never woken by the stale timer"
+bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
+  "s/        ready_q\[head_slot_o\]       <= 1'b0;//" \
+  "a replayed entry stays offered while its pass is in flight"
+bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
+  's/older_ready |= ready_q\[k\] \&\& older_q\[k\]\[e\];/older_ready |= ready_q[k] \&\& older_q[e][k];/' \
+  "the youngest woken entry is offered first"
+# not a bug: the stated bound is exact, so one cycle less must fail
+bug ia_retry_queue dv/formal/ia_retry_queue_props.sv \
+  's/localparam int unsigned WaitBound = 2 << TimerBits;/localparam int unsigned WaitBound = (2 << TimerBits) - 1;/' \
+  "bound check: the wait bound one cycle shorter"
+
+# REORDER BUFFER
+reach ia_fe_rob 12
+bug ia_fe_rob rtl/fe/ia_fe_rob.sv \
+  's/assign bank_addr\[bank\] = hold_here  ? hold_slot_q\[SlotBits-1:1\] :/assign bank_addr[bank] = hold_here  ? wr_slot_i[SlotBits-1:1] :/' \
+  "a held half is written at the address of the line arriving now"
+bug ia_fe_rob rtl/fe/ia_fe_rob.sv \
+  's/hold_beat_q <= wr_coded\[wr_blocked\[1\]\];/hold_beat_q <= wr_coded[wr_blocked[0]];/' \
+  "the held half keeps the data of the other half"
+bug ia_fe_rob rtl/fe/ia_fe_rob.sv \
+  's/assign write_here = wr_valid_i \&\& (wr_slot_i\[0\] == Parity\[0\]) \&\& !wr_blocked\[Half\];/assign write_here = wr_valid_i \&\& (wr_slot_i[0] == Parity[0]);/' \
+  "a half whose bank is busy is written anyway"
+
+# READ SIDE OF A CLIENT PORT
+reach ia_fe_rd 10
+bug ia_fe_rd rtl/fe/ia_fe_rd.sv \
+  "s/r_last_q  <= (cur.burst_left == burst_beats_t'(1));/r_last_q  <= (cur.burst_left == burst_beats_t'(2));/" \
+  "LAST is sent one beat early"
+bug ia_fe_rd rtl/fe/ia_fe_rd.sv \
+  "s/next.slot      = cursor.slot + 1'b1;/next.slot      = cursor.slot + 2'd2;/" \
+  "the R stream skips a line of its burst"
+bug ia_fe_rd rtl/fe/ia_fe_rd.sv \
+  "s/.rd_half_i       (cur.offset\[LineOffsetBits-1\]),/.rd_half_i       (cur.offset[LineOffsetBits-2]),/" \
+  "beats are read from the half that address bit 4 gives"
+bug ia_fe_rd rtl/fe/ia_fe_rd.sv \
+  "s/assign head_in = bq_pending_q ? bq_rdata : bq_in;/assign head_in = bq_in;/" \
+  "a burst read back from the queue macro is replaced by the AR of that cycle"
+# A stall is no failure of a bounded safety check, so this one runs in the simulator.
+simbug ia_fe_rd rtl/fe/ia_fe_rd.sv \
+  "s/assign cur       = starting ? start_cursor(cur_q.slot, head) : cur_q;/assign cur       = starting ? start_cursor('0, head) : cur_q;/" \
+  "every burst starts its R stream at slot 0"
 
 echo "bugs: $caught as expected, $missed not"
 [ "$missed" -eq 0 ]
