@@ -133,6 +133,18 @@ bug ia_dir_engine rtl/slice/ia_dir_engine.sv \
   's/end else if (is_rdown \&\& (others != .0)) begin/end else if (is_rdown \&\& ((others \& ~owner_vec) != '"'"'0)) begin/' \
   "a RdOwn leaves the owner out of its invalidation"
 
+# HOLDS AND BACK-INVALIDATE SENDER
+reach ia_dir_hold 12
+bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
+  "s/      if (dbi_fire) send_q\[dbi_idx_q\]\[dbi_agent_q\] <= 1'b0;//" \
+  "a back-invalidate sent is not struck from the entry"
+bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
+  "s/    if (dbi_valid_q) send_left\[dbi_idx_q\]\[dbi_agent_q\] = 1'b0;//" \
+  "the next pick does not leave out the message on offer"
+bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
+  "s/assign dbi_o.line  = line_q\[dbi_idx_q\];/assign dbi_o.line  = line_q[pick_idx];/" \
+  "the message carries the line of the next pick"
+
 # RETRY QUEUE
 reach ia_retry_queue 16
 bug ia_retry_queue rtl/slice/ia_retry_queue.sv \

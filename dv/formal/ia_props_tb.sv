@@ -4,6 +4,7 @@ module ia_props_tb;
   import ia_llc_pkg::*;
   import ia_host_pkg::*;
   import ia_fe_pkg::*;
+  import ia_dir_pkg::*;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned FreePorts = 2;
@@ -126,6 +127,39 @@ module ia_props_tb;
     .fill_i       (dir_fill)
   );
 
+  // HOLDS AND BACK-INVALIDATE SENDER
+  logic      hold_new_valid;
+  la_t       hold_new_line;
+  dir_hold_t hold_new_hold;
+  logic      hold_upd_valid;
+  logic      hold_upd_idx;
+  logic [1:0] hold_upd_kind;
+  agent_t    hold_upd_agent;
+  logic      hold_dbi_ready;
+  logic      hold_rel_taken;
+
+  ia_dir_hold_props #(
+    .Entries(2),
+    .SetBits(2)
+  ) u_hold (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .new_valid_i(hold_new_valid),
+    .new_line_i (hold_new_line),
+    .new_way_i  ('0),
+    .new_hold_i (hold_new_hold),
+    .upd_valid_i(hold_upd_valid),
+    .upd_idx_i  (hold_upd_idx),
+    .upd_kind_i (hold_upd_kind),
+    .upd_agent_i(hold_upd_agent),
+    .dbi_ready_i(hold_dbi_ready),
+    .rel_taken_i(hold_rel_taken),
+    .look_line_i('0),
+    .look_set_i ('0),
+    .rd_idx_i   ('0),
+    .go_idx_i   ('0)
+  );
+
   // RETRY QUEUE
   localparam int unsigned RqEntries = 4;
   localparam int unsigned RqSetBits = 2;
@@ -144,6 +178,8 @@ module ia_props_tb;
   logic                  rq_pool_freed;
   logic                  rq_row_write;
   set_t                  rq_row_set;
+  logic [1:0]                 rq_pipe_valid;  // passes two and one cycles from their outcome
+  logic [1:0][RqSlotBits-1:0] rq_pipe_slot;
 
   ia_retry_queue_props #(
     .Entries  (RqEntries),
@@ -235,6 +271,7 @@ module ia_props_tb;
   int unsigned dir_grants;
   int unsigned dir_snoops;
   int unsigned rq_replays;
+  int unsigned hold_sent;
   int unsigned rd_bursts;
   logic        rd_ar_taken;
   int unsigned rob_checks;
@@ -273,6 +310,15 @@ module ia_props_tb;
     dir_can_alloc  = 1'b0;
     dir_data_ready = 1'b0;
     dir_fill       = 1'b0;
+    hold_new_valid = 1'b0;
+    hold_new_line  = '0;
+    hold_new_hold  = '0;
+    hold_upd_valid = 1'b0;
+    hold_upd_idx   = 1'b0;
+    hold_upd_kind  = '0;
+    hold_upd_agent = '0;
+    hold_dbi_ready = 1'b0;
+    hold_rel_taken = 1'b0;
     rq_alloc       = 1'b0;
     rq_alloc_req   = '0;
     rq_take        = 1'b0;
@@ -339,6 +385,7 @@ module ia_props_tb;
     pool_take = u_pool.cand_valid & 2'($urandom);
     drive_maint();
     drive_dir();
+    drive_hold();
     drive_rq();
     drive_rd(cycle);
     drive_rob();
@@ -410,11 +457,24 @@ module ia_props_tb;
     dir_fill        = ($urandom_range(15) == 0);
   endtask
 
+  // Lines come from a set of four, so that a new hold often finds its line
+  // held. Choices the slice would not make are ignored by the harness.
+  task automatic drive_hold();
+    hold_new_valid        = ($urandom_range(2) == 0);
+    hold_new_line         = la_t'($urandom_range(3));
+    hold_new_hold         = dir_hold_t'({$urandom, $urandom});
+    hold_new_hold.lock    = dir_lock_e'($urandom_range(1, 3));
+    hold_upd_valid        = $urandom_range(1);
+    hold_upd_idx          = $urandom_range(1);
+    hold_upd_kind         = 2'($urandom_range(2));
+    hold_upd_agent        = agent_t'($urandom);
+    hold_dbi_ready        = ($urandom_range(2) != 0);
+    hold_rel_taken        = $urandom_range(1);
+  endtask
+
   // Lines come from a set of six, so that releases and row writes hit
   // waiting requests. As in the slice pipeline, one pass enters per cycle,
   // a new request or a replay, and ends two cycles later.
-  logic [1:0]                 rq_pipe_valid;
-  logic [1:0][RqSlotBits-1:0] rq_pipe_slot;
 
   task automatic drive_rq();
     logic enter;
@@ -518,6 +578,7 @@ module ia_props_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_rq.take) rq_replays++;
+      if (u_hold.dbi_fire) hold_sent++;
       if (u_rd.r_fire && u_rd.r.last) rd_bursts++;
       rd_ar_taken <= u_rd.ar_take;
       if (u_rob.read_q) rob_checks++;
@@ -545,6 +606,7 @@ module ia_props_tb;
     dir_grants     = 0;
     dir_snoops     = 0;
     rq_replays     = 0;
+    hold_sent      = 0;
     rd_bursts      = 0;
     rd_ar_taken    = 1'b0;
     rob_checks     = 0;
@@ -570,19 +632,19 @@ module ia_props_tb;
                  pool_takes >= 1000 && maint_ends >= 50 &&
                  dir_grants >= 100 && dir_snoops >= 100 &&
                  rq_replays >= 1000 && rd_bursts >= 1000 && rob_checks >= 500 &&
-                 rd_tracked >= 100;
+                 rd_tracked >= 100 && hold_sent >= 500;
     if (!traffic_ok) begin
-      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d)",
+      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d)",
              fifo_pops, arb_takes, credit_accepts, pool_takes, maint_ends, "grants", dir_grants,
              "snoops", dir_snoops, "replays", rq_replays, "read bursts", rd_bursts, "buffer reads checked",
-             rob_checks, "tracked line pairs", rd_tracked);
+             rob_checks, "tracked line pairs", rd_tracked, "back-invalidates sent", hold_sent);
     end
     $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d, %s %0d",
              Cycles, fifo_pops, arb_takes, credit_accepts, pool_takes, "maintenance operations ended",
              maint_ends);
     $display("props: directory grants %0d, back-invalidate decisions %0d, retry queue replays %0d, %s %0d, %s %0d",
              dir_grants, dir_snoops, rq_replays, "read bursts", rd_bursts, "buffer reads checked", rob_checks);
-    $display("props: tracked read line pairs %0d", rd_tracked);
+    $display("props: tracked read line pairs %0d, back-invalidates sent %0d", rd_tracked, hold_sent);
     // A failed assertion ends the run with an error status of its own.
     if (traffic_ok) $display("TEST PASSED");
     $finish;

@@ -9,6 +9,7 @@ rtl/top/ia_host_credit.sv
 rtl/slice/ia_pool_alloc.sv
 rtl/cfg/ia_cfg_maint.sv
 rtl/slice/ia_dir_engine.sv
+rtl/slice/ia_dir_hold.sv
 rtl/slice/ia_retry_queue.sv
 rtl/common/ia_ram.sv
 rtl/common/ia_secded_enc.sv
@@ -22,6 +23,7 @@ dv/formal/ia_host_credit_props.sv
 dv/formal/ia_pool_alloc_props.sv
 dv/formal/ia_cfg_maint_props.sv
 dv/formal/ia_dir_engine_props.sv
+dv/formal/ia_dir_hold_props.sv
 dv/formal/ia_retry_queue_props.sv
 dv/formal/ia_fe_rob_props.sv
 dv/formal/ia_fe_rd_props.sv
