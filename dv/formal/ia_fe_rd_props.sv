@@ -19,6 +19,7 @@ module ia_fe_rd_props
 );
 
   localparam int unsigned RefBits = $clog2(RefBursts);
+
   logic       ar_ready;
   logic       r_valid;
   axi_r_t     r;
