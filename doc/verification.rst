@@ -1563,10 +1563,15 @@ being split holds a reorder slot. The burst queue itself never fills.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on five small units and is part of CI. Each
-proof is unbounded, four with the abc pdr engine and the pool allocator by
-k-induction with the bitwuzla solver, and each harness is a module of its
-own in ``dv/formal``.
+``make formal`` runs SymbiYosys on ten harnesses and is part of CI. Nine
+proofs are unbounded, seven with the abc pdr engine and two (the pool
+allocator and the host holds) by k-induction with the bitwuzla solver. The
+read side of a client port is checked by bounded model checking with abc
+bmc3 to a depth of 10 cycles, the first in reset. Each harness is a module of its own in ``dv/formal``.
+All ten took 100 to 106 s of wall time in two runs of ``make formal`` on
+the shared eight-core machine, each proof on one core. The five added for
+the directory engine and holds, the retry queue and the client port's read
+side took 87 s of the last run.
 
 .. list-table::
    :header-rows: 1
@@ -1599,10 +1604,44 @@ own in ``dv/formal``.
      - No entry is handed out twice
      - proof, unbounded
      - ``ia_pool_alloc_props.sv``
+   * - ia_dir_engine
+     - Exclusive ownership on one line with three host agents: no GO_E
+       while another agent keeps a copy, no GO while a lock or a
+       back-invalidate is open, no back-invalidate to the requester or to
+       an agent whose grant is on its way, at most one open
+       back-invalidate per agent and line
+     - proof, unbounded
+     - ``ia_dir_engine_props.sv``
+   * - ia_dir_hold
+     - Each back-invalidate decided is sent once, to its agent, for its
+       line and of its kind, and nothing else is offered (Entries 2)
+     - proof, unbounded
+     - ``ia_dir_hold_props.sv``
+   * - ia_retry_queue
+     - The offered head is the oldest woken request, unchanged, woken
+       exactly when its event comes, and the oldest waiting request waits
+       at most 16 cycles (2^(TimerBits+1)) to be offered, event or not.
+       Slots are neither lost nor handed out twice (Entries 4, TimerBits 3)
+     - proof, unbounded
+     - ``ia_retry_queue_props.sv``
+   * - ia_fe_rob
+     - A beat read back is the half last written to its slot, including a
+       half held back for a cycle
+     - proof, unbounded
+     - ``ia_fe_rob_props.sv``
+   * - ia_fe_rd
+     - R beats leave in AR order with their ID and LAST on beat len+1, each
+       from the half its address gives. Two tracked lines leave whole, in
+       their own burst, in request order and before their burst ends
+     - bounded, depth 10
+     - ``ia_fe_rd_props.sv``
 
 Each property is also written as concurrent SVA in the same harness, and the
 ``props`` line of the unit suite runs every harness in the simulator with
-random stimulus.
+random stimulus. The formal form is an immediate assertion on one
+expression, checked in the cycle it describes. In the simulator the
+testbench keeps to the assumptions of each harness, and it ends with an
+error when a harness saw too little traffic.
 
 The pool allocator's property had run in simulation only, because abc pdr
 and k-induction did not finish on it within 20 minutes. Two changes to the
@@ -1616,6 +1655,206 @@ of by comparing two population counts, which the solvers did not decide
 within several minutes. The proof took 14 to 19 s in ``make formal``. Against a copy whose free
 list keeps each picked entry, bounded checking found a counterexample in
 which an entry is offered while it is free, after two cycles.
+
+Directory engine and holds
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine decides one pass at a time and holds no state, so the harness
+keeps the state of one line as the slice pipeline commits it: the tag
+entry's resident bit, sharers, owner flag and dirty bit, and the line's host
+hold. Beside it sit three host agents that follow the agent rules of the
+specification. Each agent holds I, S, E or M, has at most one request or
+writeback outstanding, answers a back-invalidate at once unless its
+writeback is still open, may drop a clean copy silently and may dirty an E
+copy. In each cycle the environment picks one agent action and one pass
+(host request, writeback, answer or GOAck, client read, client write or
+eviction). A choice the rules do not allow is no action at all, so the
+harness needs no assumption beyond the first cycle's reset. The harness
+counts an agent as keeping a copy from the moment its GO is decided, and a
+back-invalidate as open from its decision until the pass that takes its
+answer.
+
+Two restrictions come from the slice around the engine. An eviction is
+picked only for a resident line with no host hold and no client lock, and
+it is given neither, as the replacement and the slice's eviction engine do.
+A client fill of the line happens only while no host hold is open, because
+the address of a held victim stays locked. The client lock itself is free
+in every cycle.
+
+The harness leaves out the timing of the pipeline (a pass and its effect
+are one step, and messages are delivered when decided), decisions that are
+not committed because a queue is full (they are replayed unchanged, which
+is the same as no pass), the loss of a tag entry to an uncorrectable error,
+which drops directory information by design, and every agent beyond the
+third. The proof took 3 to 4 s in ``make formal``.
+
+The decision only records which back-invalidates are owed. They are sent
+later, one a cycle, by the sender in ``ia_dir_hold``, which is proved on
+its own with two entries and all eight agents. The harness keeps, per
+entry, the line, the hold and the back-invalidates owed. It opens an entry
+only where the slice would (a free entry, a lock, a line without an entry
+of its own), takes an answer only from an agent whose back-invalidate was
+sent, and grants or ends a hold only once every answer is in. Every
+message offered and every message sent must be owed by the live entry of
+its line, with its kind, and a message sent is no longer owed. The proof
+is by k-induction of depth 8, with the model's agreement with the entries
+as a helping invariant. The depth is set so that the base case, rather
+than a failed induction step, shows each test bug below. The lookup, the
+GO message and the release announcement are not checked, nor an answer
+that comes before its back-invalidate was sent, which only an agent
+breaking the rules can send. The proof took 4 s in ``make formal``.
+
+Retry queue
+~~~~~~~~~~~
+
+The harness runs the queue at Entries 4, SetBits 2 and TimerBits 3 beside a
+reference that keeps each slot as free, in flight, waiting or woken, with
+its age as a rank and its request. The reference wakes a waiting slot on
+the events it asked for, on the end of the slot it waits behind, or on the
+second tick of the stale timer, and wakes a failing pass at once when its
+event already came while it was in flight. The pipeline's side is kept by
+passing on only allocations into a free slot, takes of an offered head and
+outcomes of passes in flight. Releases, pool frees, row writes and the
+outcome of every pass are free. The passes of the real pipeline end within
+three cycles and keep same-line order, which the harness does not need.
+The wait bound is exact: with 15 cycles the proof fails. The proof took
+39 to 57 s in ``make formal``.
+
+Read side of a client port
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reorder buffer's storage is proved alone. A tracked slot and half must
+read back the bit last written there. The harness assumes what the read
+side guarantees: a line is never refused in both halves, a read keeps off
+the bank of a held half, and a slot is never read in the cycle its line is
+written, since a slot is read only while present and written only while
+absent. The proof took 12 s in ``make formal``.
+
+The whole read side (burst queue, splitter, reorder slots, buffer and R
+stream) is checked by bounded model checking to 10 cycles from reset, the
+first in reset, at the design's sizes (64 slots, a 64-entry burst queue).
+Within the bound a burst enters the queue macro in cycle 3, the first R
+beat leaves in cycle 5, and a burst of two lines ends in cycle 6, with its
+two lines tracked. AR
+follows AXI4 and the bursts the specification allows (INCR of 1 to 256
+beats, WRAP of 2, 4, 8 or 16 beats aligned to their size, FIXED of up to 16
+beats, sizes of 1 to 32 bytes), and stays unchanged until taken. The
+crossbar answers each line request once, in any order, and offers a refused
+answer again later. Initialization ends once. Two line requests are
+tracked, and their answers carry a mark. Every answer carries its half in
+bit 0 of each half.
+
+Two cut points keep the check small. The buffer's SECDED coders are
+replaced by a pass-through, and the RAM wrapper by a behavioural RAM with
+its read timing, which keeps only the low three bits of words wider than
+64 bits. The rest of the data is zero, because no control decision reads
+it. ECC is checked by the secded and ram unit testbenches and by the
+front-end testbench.
+
+The check is bounded because the solvers' time grows about threefold with
+each cycle past the eighth. A depth of 11 took 5 minutes. The bound leaves
+out the wrap of the 64-slot ring, bursts longer than a few beats, and every
+state that needs more than 10 cycles. A stall is not seen by a bounded
+safety check at all, so the harness does not claim that a beat is never
+lost, only that no beat is skipped, repeated or misplaced before the bound.
+The concurrent form of the same properties runs in the ``props``
+simulation over 20,000 cycles and about 1,900 bursts, with 100 or more
+pairs of tracked lines. There the stall among the test bugs below was
+caught by the RTL's own FreeInRingOrder assertion, and the testbench also
+fails a run with too few bursts. The check took 23 to 28 s in ``make
+formal``.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``bash dv/formal/bugs.sh BUILD_FOLDER [JOB]`` applies each deliberate test
+bug to a copy of one RTL file, runs the job's proof on the copy and
+expects it to fail. The tree is not changed. It also checks that the
+covers of the unbounded harnesses are reached, by a bounded cover run of
+each. The script is not part of CI. The table gives the last run.
+
+.. list-table:: Deliberate test bugs of the formal proofs
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Proof
+     - Change in the copy
+     - Outcome
+   * - ia_dir_engine
+     - ``ia_dir_engine.sv``: a snooped request is granted before its answers
+       are taken (``req_waits`` ignores ``bi_out``)
+     - Fails in 2 s (OneSnoopPerAgent)
+   * - ia_dir_engine
+     - A RdOwn sends BISnpInv to every sharer, its requester included
+     - Fails in 4 s (RequesterNotSnooped)
+   * - ia_dir_engine
+     - A client write ignores the host hold of its line
+     - Fails in 2 s (RequesterNotSnooped, which also forbids a
+       back-invalidate to an agent whose grant is on its way)
+   * - ia_dir_engine
+     - A RdOwn leaves the owner out of its invalidation
+     - Fails in 3 s (ExclusiveGrant)
+   * - ia_dir_hold
+     - ``ia_dir_hold.sv``: a back-invalidate sent is not struck from its
+       entry
+     - Fails in the base case in 2 s, on ModelMatches, the helping invariant,
+       before the second send reaches the pins
+   * - ia_dir_hold
+     - The next pick does not leave out the message on offer
+     - Fails in the base case in 1 s (OfferOwed and ModelMatches)
+   * - ia_dir_hold
+     - The message carries the line of the next pick
+     - Fails in the base case in 1 s (OfferOwed)
+   * - ia_retry_queue
+     - ``ia_retry_queue.sv``: a waiting entry is never woken by the stale
+       timer
+     - Fails in 34 s (HeadExact)
+   * - ia_retry_queue
+     - A replayed entry stays offered while its pass is in flight
+     - Fails in 11 s (HeadExact)
+   * - ia_retry_queue
+     - The youngest woken entry is offered first
+     - Fails in 10 s (HeadExact)
+   * - ia_retry_queue
+     - Not a bug: the harness's wait bound one cycle shorter (15)
+     - Fails in 50 s (OldestBounded), so the bound of 16 is exact
+   * - ia_fe_rob
+     - ``ia_fe_rob.sv``: a held half is written at the address of the line
+       arriving in that cycle
+     - Fails in 3 s (ReadBack)
+   * - ia_fe_rob
+     - The held half keeps the data of the other half
+     - Fails in 2 s (ReadBack)
+   * - ia_fe_rob
+     - A half whose bank is busy is written anyway
+     - Fails in 2 s (ReadBack)
+   * - ia_fe_rd
+     - ``ia_fe_rd.sv``: LAST is sent one beat early
+     - Fails within the bound (11 s)
+   * - ia_fe_rd
+     - The R stream skips a line of its burst
+     - Fails within the bound (11 s)
+   * - ia_fe_rd
+     - Beats are read from the half that address bit 4 gives
+     - Fails within the bound (8 s)
+   * - ia_fe_rd
+     - A burst read back from the queue macro is replaced by the AR of that
+       cycle
+     - Fails within the bound (9 s)
+   * - ia_fe_rd, in the simulator
+     - Every burst starts its R stream at slot 0, so the port stalls
+     - Passes the bounded check, as a stall must. The ``props`` simulation
+       fails on the RTL's FreeInRingOrder assertion
+
+A run stops at the first failed property, which the table names. abc
+bmc3 does not name it, so the read side's rows give none. The cover runs reached every cover of
+the directory engine within 24 cycles, of the holds within 12, of the
+retry queue within 16 (a full queue whose oldest entry still waits while a
+younger one is woken), of the reorder buffer within 12 (a read of the
+tracked beat while a half is held) and of the read side within 10. The
+simulation test bug runs only when ``SIM_RUN`` names the simulator command,
+as the Makefile sets it, and the script counts it as missed otherwise. The
+whole script took 3 minutes.
 
 Protocol models
 ---------------
