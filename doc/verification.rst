@@ -1697,7 +1697,8 @@ within ``ia_data_array.sv`` and their line numbers in ``mutants.tsv`` were
 updated. M017, M025 and M027 were still on their lines.
 
 The proofs ran two at a time on the loaded machine, each with a limit of
-35 minutes.
+35 minutes. M027 and M055 were run later, one at a time, with a load
+average between 20 and 30.
 
 .. list-table::
    :header-rows: 1
@@ -1721,20 +1722,39 @@ The proofs ran two at a time on the loaded machine, each with a limit of
      - proved (equiv_simple, equiv_induct)
    * - M027
      - reset value of ``rs_last_q`` in the memory interface
-     - 2100 s
-     - not proved, stopped at the limit
+     - 47 s, 234 s
+     - proved (abc pdr, every other register cut)
    * - M030
      - reset value of ``b_wait_q`` in the data array
      - 1294 s
      - proved (abc pdr)
+   * - M055
+     - way loop of the stash engine one way long
+     - 15 s
+     - proved (eqy)
 
-Five rows are proved. M027 left ``proved.tsv`` and is a known survivor in
-``known_survivors.tsv``, because no test can tell it from the design and its
-proof no longer finishes. Before the proofs could run, the scripts had to
-follow three changes of the design: a new parameter of ``ia_ram``, the error
-gatherer inside the data array and the memory interface, and a reader-order
-process in the memory interface that Yosys reads as a combinational loop.
-Each is described in ``dv/mutants/eqy/README.rst``.
+Seven rows are proved and none is a known survivor. The proof of M027 on the
+whole memory interface stopped at its 35-minute limit once the error
+gatherer had joined the module. It now cuts every register with a reset
+except the mutated flag, and the mutant reads the design's fill-valid flag
+while the miter compares the two, which leaves the copies different only
+where the flag is read. These cuts can only make the proof fail where the
+module has no difference, so the proof still covers the whole module from
+reset with its neighbours cut at their ports. Before the proofs could run,
+the scripts had to follow three changes of the design: a new parameter of
+``ia_ram``, the error gatherer inside the data array and the memory
+interface, and a reader-order process in the memory interface that Yosys
+reads as a combinational loop. Each is described in
+``dv/mutants/eqy/README.rst``.
+
+M048, the other survivor of the last run of ``make mutants``, is now killed
+by the unit testbench ``maint_pass``, which checks the walker's per-set pass
+rule pass by pass. One extra pass in a set is far inside every bound that a
+top-level test can measure, so the rule is checked where the pass is
+decided. The last draw added M055 to M059 for the stash engine, the
+configuration counters, the walker sequencer, the directory engine and the
+host store. Four are killed by their tests and M055 is proved. The rows per
+part are given in ``dv/mutants/README.rst``.
 
 Cover points
 ------------
