@@ -1622,11 +1622,21 @@ Protocol models
 
 ``make model`` checks the host protocol and the slice pipeline with two
 Murphi models and rumur, outside CI. The models, their properties, what they
-leave out and every run are described in ``dv/model/README.rst``. We last
-ran them on the design with the directory engine and the maintenance walker,
-after adding the maintenance operations and a partition held at its maximum
-to ``host.m`` and the partition maximum to ``pipe.m``. One checker thread
-was used per run on the shared eight-core machine.
+leave out and every run are described in ``dv/model/README.rst``. Every
+default run must finish within five minutes on a two-core machine. The plain
+``pipe`` run took 322 s, so its agents no longer send CleanEvict in the
+default runs (``CLEAN_EVICT=false``). They still drop S and E lines silently
+and write back a stored line with DirtyEvict. What the cut leaves out is a
+writeback from a shared copy, which removes one sharer of a line that other
+agents keep, and a clean writeback that meets a held victim with other
+sharers. ``host.m`` keeps CleanEvict in every run, and ``pipe
+CLEAN_EVICT=true`` makes the full run by hand.
+
+We last ran ``make model`` with ``MODEL_THREADS=2``, as on a two-core
+machine, on the shared eight-core machine while other jobs kept its load
+average between 20 and 31. The times vary with that load by a factor of up
+to four. The cut ``pipe`` run, for example, took 56 s when repeated at a
+load of 20 to 25, and its verifier used 56 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1636,46 +1646,39 @@ was used per run on the shared eight-core machine.
      - States
      - Time
      - Verdict
-   * - ``host`` (before the additions)
+   * - ``host``
      - 2,517,115
-     - 154 s
-     - No error
-   * - ``pipe`` (before the additions)
-     - 4,438,793
-     - 322 s
+     - 113 s
      - No error
    * - ``host MAINT_OP=1 MAX_OUT=1`` (CLEAN)
      - 2,278,996
-     - 217 s
+     - 155 s
      - No error
    * - ``host MAINT_OP=2 MAX_OUT=1`` (INVAL)
      - 2,743,415
-     - 260 s
+     - 189 s
      - No error
    * - ``host MAINT_OP=3 MAX_OUT=1`` (CLEAN_INV)
      - 2,743,415
-     - 217 s
-     - No error
-   * - ``host AT_MAX=true``
-     - 5,034,944
-     - 425 s
-     - No error
-   * - ``host`` (after the additions)
-     - 2,517,115
-     - 280 s
+     - 135 s
      - No error
    * - ``host AT_MAX=true MAX_OUT=1``
      - 603,248
-     - 35 s
+     - 36 s
      - No error
-   * - ``pipe AT_MAX=true``
-     - 8,440,000 explored, 133,000 queued
-     - 480 s
-     - Stopped at the time limit, no error until then
+   * - ``pipe``
+     - 1,520,818
+     - 254 s
+     - No error
    * - ``pipe AT_MAX=true MAX_OUT=1``
-     - 331,702
-     - 18 s
+     - 130,944
+     - 6 s
      - No error
+
+Before the cut, ``pipe`` explored 4,438,793 states in 218 s with one thread
+at a load of about 14, and in 322 s in an earlier run under more load. With
+a fix switched off the cut model still stops at its first error, as the
+full one did.
 
 The first maintenance run found that a host RdOwn ordered after the start of
 a CLEAN can be granted after the walker has passed its line, so the

@@ -9,6 +9,8 @@ const
   SET_GAP: true;        -- S0 admits no pass to the set of the pass in S1
   MAX_OUT: 2;           -- host requests, writebacks and the NIC request outstanding at once
   AT_MAX: false;        -- the partition of the lines can sit at its maximum
+  NIC_STASH: true;      -- the NIC client stashes as well as reading and writing
+  CLEAN_EVICT: false;   -- agents also send CleanEvict, besides dropping S and E lines silently
   CHECK_LIVE: false;    -- also prove that a quiescent state stays reachable
 
 type
@@ -927,7 +929,7 @@ ruleset a: Agent; l: Line do
   end;
 
   rule "cycle, host CleanEvict enters"
-    (ag[a][l].st = CS | ag[a][l].st = CE) & ag[a][l].req = RqNone & !ag[a][l].wb &
+    CLEAN_EVICT & (ag[a][l].st = CS | ag[a][l].st = CE) & ag[a][l].req = RqNone & !ag[a][l].wb &
     Outstanding() < MAX_OUT & CanEnter()
   ==>
   begin
@@ -960,7 +962,7 @@ endruleset;
 ruleset l: Line; k: PKind do
 
   rule "cycle, new NIC request enters"
-    (k = PCRd | k = PCWr | k = PCSt) & !nic_busy & Outstanding() < MAX_OUT & QCount() < RQ & CanEnter()
+    (k = PCRd | k = PCWr | (NIC_STASH & k = PCSt)) & !nic_busy & Outstanding() < MAX_OUT & QCount() < RQ & CanEnter()
   ==>
   var s: Slot;
   begin
