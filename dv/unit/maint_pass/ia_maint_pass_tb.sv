@@ -186,6 +186,8 @@ module ia_maint_pass_tb;
           if (droppable && m_row[w].part == inv_part && !inv_ways[w])
             fail($sformatf("set %0d pass %0d: way %0d of partition %0d left out of its invalidate", n, passes, w, inv_part));
         end
+        if (int'(inv_count) != $countones(inv_ways))
+          fail($sformatf("set %0d pass %0d: %0d ways invalidated, count %0d", n, passes, $countones(inv_ways), inv_count));
         for (int w = 0; w < NumWays; w++) begin
           if (inv_ways[w]) begin
             m_row[w].state = StI;
@@ -194,6 +196,8 @@ module ia_maint_pass_tb;
         end
         started = 1'b1;
       end else if (wb) begin
+        if (entry != m_row[way])
+          fail($sformatf("set %0d pass %0d: write-back entry is not the row's way %0d", n, passes, way));
         if (!free_way(int'(way)) || m_row[way].state != StD)
           fail($sformatf("set %0d pass %0d: write-back of way %0d, which is not a free dirty line", n, passes, way));
         if (wb_keep != (op == MaintClean || m_row[way].sharers != '0))
@@ -208,6 +212,9 @@ module ia_maint_pass_tb;
       end else if (snoop) begin
         if (!free_way(int'(way)) || m_row[way].sharers == '0)
           fail($sformatf("set %0d pass %0d: snoop of way %0d, which no free agent holds", n, passes, way));
+        // CLEAN downgrades with BISnpData, the others invalidate
+        if (snoop_pass != ((op == MaintClean) ? DirClientRd : DirClientWr))
+          fail($sformatf("set %0d pass %0d: snoop pass %s for %s", n, passes, snoop_pass.name(), op.name()));
         if (snoop_started) begin
           // the answers come after one to three passes; an owner may return dirty data
           hold_left[way]    = int'($urandom_range(3, 1));
