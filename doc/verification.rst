@@ -1757,7 +1757,10 @@ top-level test can measure, so the rule is checked where the pass is
 decided. The last draw added M055 to M059 for the stash engine, the
 configuration counters, the walker sequencer, the directory engine and the
 host store. Four are killed by their tests and M055 is proved. The rows per
-part are given in ``dv/mutants/README.rst``.
+part are given in ``dv/mutants/README.rst``. The last ``make mutants``, with
+``MUTANT_JOBS=2`` and a row time limit of 1500 s on the loaded machine, ran
+all 48 rows (28 in control logic) in 1116 s: 41 killed, 7 proved equivalent,
+none surviving, waived, unbuilt or undecided.
 
 Cover points
 ------------
