@@ -1634,9 +1634,11 @@ CLEAN_EVICT=true`` makes the full run by hand.
 
 We last ran ``make model`` with ``MODEL_THREADS=2``, as on a two-core
 machine, on the shared eight-core machine while other jobs kept its load
-average between 20 and 31. The times vary with that load by a factor of up
-to four. The cut ``pipe`` run, for example, took 56 s when repeated at a
-load of 20 to 25, and its verifier used 56 s of processor time.
+average between 20 and 31, which took 1334 s in all. A second run at a load
+of 15 to 21 took 483 s in all, and none of its runs took more than 98 s
+(``host``). The times vary with the load by a factor of up to five. The cut
+``pipe`` run, for example, took 45 s in the second run and 56 s when
+repeated alone, and its verifier used 56 s of processor time.
 
 .. list-table::
    :header-rows: 1
