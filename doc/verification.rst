@@ -1861,11 +1861,23 @@ Protocol models
 
 ``make model`` checks the host protocol and the slice pipeline with two
 Murphi models and rumur, outside CI. The models, their properties, what they
-leave out and every run are described in ``dv/model/README.rst``. We last
-ran them on the design with the directory engine and the maintenance walker,
-after adding the maintenance operations and a partition held at its maximum
-to ``host.m`` and the partition maximum to ``pipe.m``. One checker thread
-was used per run on the shared eight-core machine.
+leave out and every run are described in ``dv/model/README.rst``. Every
+default run must finish within five minutes on a two-core machine. The plain
+``pipe`` run took 322 s, so its agents no longer send CleanEvict in the
+default runs (``CLEAN_EVICT=false``). They still drop S and E lines silently
+and write back a stored line with DirtyEvict. What the cut leaves out is a
+writeback from a shared copy, which removes one sharer of a line that other
+agents keep, and a clean writeback that meets a held victim with other
+sharers. ``host.m`` keeps CleanEvict in every run, and ``pipe
+CLEAN_EVICT=true`` makes the full run by hand.
+
+We last ran ``make model`` with ``MODEL_THREADS=2``, as on a two-core
+machine, on the shared eight-core machine while other jobs kept its load
+average between 20 and 31, which took 1334 s in all. A second run at a load
+of 15 to 21 took 483 s in all, and none of its runs took more than 98 s
+(``host``). The times vary with the load by a factor of up to five. The cut
+``pipe`` run, for example, took 45 s in the second run and 56 s when
+repeated alone, and its verifier used 56 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1875,46 +1887,39 @@ was used per run on the shared eight-core machine.
      - States
      - Time
      - Verdict
-   * - ``host`` (before the additions)
+   * - ``host``
      - 2,517,115
-     - 154 s
-     - No error
-   * - ``pipe`` (before the additions)
-     - 4,438,793
-     - 322 s
+     - 113 s
      - No error
    * - ``host MAINT_OP=1 MAX_OUT=1`` (CLEAN)
      - 2,278,996
-     - 217 s
+     - 155 s
      - No error
    * - ``host MAINT_OP=2 MAX_OUT=1`` (INVAL)
      - 2,743,415
-     - 260 s
+     - 189 s
      - No error
    * - ``host MAINT_OP=3 MAX_OUT=1`` (CLEAN_INV)
      - 2,743,415
-     - 217 s
-     - No error
-   * - ``host AT_MAX=true``
-     - 5,034,944
-     - 425 s
-     - No error
-   * - ``host`` (after the additions)
-     - 2,517,115
-     - 280 s
+     - 135 s
      - No error
    * - ``host AT_MAX=true MAX_OUT=1``
      - 603,248
-     - 35 s
+     - 36 s
      - No error
-   * - ``pipe AT_MAX=true``
-     - 8,440,000 explored, 133,000 queued
-     - 480 s
-     - Stopped at the time limit, no error until then
+   * - ``pipe``
+     - 1,520,818
+     - 254 s
+     - No error
    * - ``pipe AT_MAX=true MAX_OUT=1``
-     - 331,702
-     - 18 s
+     - 130,944
+     - 6 s
      - No error
+
+Before the cut, ``pipe`` explored 4,438,793 states in 218 s with one thread
+at a load of about 14, and in 322 s in an earlier run under more load. With
+a fix switched off the cut model still stops at its first error, as the
+full one did.
 
 The first maintenance run found that a host RdOwn ordered after the start of
 a CLEAN can be granted after the walker has passed its line, so the
@@ -1936,7 +1941,8 @@ within ``ia_data_array.sv`` and their line numbers in ``mutants.tsv`` were
 updated. M017, M025 and M027 were still on their lines.
 
 The proofs ran two at a time on the loaded machine, each with a limit of
-35 minutes.
+35 minutes. M027 and M055 were run later, one at a time, with a load
+average between 20 and 30.
 
 .. list-table::
    :header-rows: 1
@@ -1960,20 +1966,42 @@ The proofs ran two at a time on the loaded machine, each with a limit of
      - proved (equiv_simple, equiv_induct)
    * - M027
      - reset value of ``rs_last_q`` in the memory interface
-     - 2100 s
-     - not proved, stopped at the limit
+     - 47 s, 234 s
+     - proved (abc pdr, every other register cut)
    * - M030
      - reset value of ``b_wait_q`` in the data array
      - 1294 s
      - proved (abc pdr)
+   * - M055
+     - way loop of the stash engine one way long
+     - 15 s
+     - proved (eqy)
 
-Five rows are proved. M027 left ``proved.tsv`` and is a known survivor in
-``known_survivors.tsv``, because no test can tell it from the design and its
-proof no longer finishes. Before the proofs could run, the scripts had to
-follow three changes of the design: a new parameter of ``ia_ram``, the error
-gatherer inside the data array and the memory interface, and a reader-order
-process in the memory interface that Yosys reads as a combinational loop.
-Each is described in ``dv/mutants/eqy/README.rst``.
+Seven rows are proved and none is a known survivor. The proof of M027 on the
+whole memory interface stopped at its 35-minute limit once the error
+gatherer had joined the module. It now cuts every register with a reset
+except the mutated flag, and the mutant reads the design's fill-valid flag
+while the miter compares the two, which leaves the copies different only
+where the flag is read. These cuts can only make the proof fail where the
+module has no difference, so the proof still covers the whole module from
+reset with its neighbours cut at their ports. Before the proofs could run,
+the scripts had to follow three changes of the design: a new parameter of
+``ia_ram``, the error gatherer inside the data array and the memory
+interface, and a reader-order process in the memory interface that Yosys
+reads as a combinational loop. Each is described in
+``dv/mutants/eqy/README.rst``.
+
+M048, the other survivor of the last run of ``make mutants``, is now killed
+by the unit testbench ``maint_pass``, which checks the walker's per-set pass
+rule pass by pass. One extra pass in a set is far inside every bound that a
+top-level test can measure, so the rule is checked where the pass is
+decided. The last draw added M055 to M059 for the stash engine, the
+configuration counters, the walker sequencer, the directory engine and the
+host store. Four are killed by their tests and M055 is proved. The rows per
+part are given in ``dv/mutants/README.rst``. The last ``make mutants``, with
+``MUTANT_JOBS=2`` and a row time limit of 1500 s on the loaded machine, ran
+all 48 rows (28 in control logic) in 1116 s: 41 killed, 7 proved equivalent,
+none surviving, waived, unbuilt or undecided.
 
 Cover points
 ------------
