@@ -16,6 +16,8 @@ module ia_part_repl
   output way_t                         victim_way_o,
   output logic         [NumWays-1:0]   age_mask_o,     // ways whose RRPV is aged by the row write
   output logic         [RrpvBits-1:0]  age_amount_o,
+  output logic                         own_wait_o,     // host request at its maximum waits for its own lines
+  output logic         [NumWays-1:0]   own_ways_o,
 
   // counter updates from the row write
   input  logic                         inc_valid_i,
@@ -155,6 +157,8 @@ module ia_part_repl
 
   assign victim_valid_o = (candidate != '0);
   assign override_o     = override;
+  assign own_wait_o     = host_req_i && !below_max && (own_line != '0) && ((own_line & base_ok) == '0);
+  assign own_ways_o     = own_line;
 
   // RRIP AGEING
   // Every valid candidate moves up by the distance of the victim to the top
@@ -221,6 +225,7 @@ module ia_part_repl
   `IA_ASSERT(OverrideAtMaximumWithoutOwnLine, choice_known && override_o && !below_max |-> own_line == '0)
   `IA_ASSERT(HostAllocatesWithoutOwnLine, choice_known && host_req_i && (base_ok != '0) && (own_line == '0) |-> pick != '0)
   `IA_ASSERT(ClientKeepsMinimum, choice_known && !host_req_i |-> (pick & shielded & ~own) == '0)
+  `IA_ASSERT(OwnWaitHasNoVictim, choice_known && own_wait_o |-> !victim_valid_o)
   `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max && !override_o |-> (pick & invalid) == '0)
 `endif
   `IA_ASSERT(NoCounterUnderflow,

@@ -228,6 +228,8 @@ module ia_slice_pipe
   logic [NumWays-1:0] maint_clean;
   logic               maint_active;
   maint_op_e          maint_op;
+  logic               maint_lock_pass;
+  logic               rq_row_event;
 
   // host side
   logic                    host_valid;
@@ -433,6 +435,7 @@ module ia_slice_pipe
     .maint_alloc_o       (maint_alloc),
     .maint_clear_o       (maint_clear),
     .maint_clean_o       (maint_clean),
+    .maint_lock_pass_o   (maint_lock_pass),
     .host_valid_o        (host_valid),
     .host_pass_o         (host_pass),
     .host_line_o         (host_line),
@@ -585,7 +588,7 @@ module ia_slice_pipe
     .release_i      (rq_release),
     .release_line_i (rq_release_line),
     .pool_freed_i   (pool_freed_i),
-    .row_write_i    (tag_wr_valid_o),
+    .row_write_i    (rq_row_event),
     .row_set_i      (tag_wr_set_o),
     .query_valid_i  (rq_query_valid),
     .query_line_i   (p1_req.line),
@@ -697,12 +700,15 @@ module ia_slice_pipe
     .err_o        (err_host_o)
   );
 
+  // A walker pass of its locked set wakes the passes that wait for the lock.
+  assign rq_row_event = tag_wr_valid_o || maint_lock_pass;
+
   // The end of a hold wakes waiting passes like a tracker release, in a
   // cycle the tracker leaves free.
   assign hold_rel_taken  = !release_i;
   assign rq_release      = release_i || hold_rel_valid;
   assign rq_release_line = release_i ? release_line_i : hold_rel_line;
-  assign host_wake       = release_i || hold_rel_valid || inst_done_o || pool_freed_i;
+  assign host_wake       = release_i || hold_rel_valid || inst_done_o || pool_freed_i || maint_lock_pass;
 
   // ===========================================================================
   // MAINTENANCE WALKER

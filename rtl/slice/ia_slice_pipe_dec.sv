@@ -65,6 +65,7 @@ module ia_slice_pipe_dec
   output logic                                  maint_alloc_o,
   output logic          [NumWays-1:0]           maint_clear_o,  // ways that leave the cache
   output logic          [NumWays-1:0]           maint_clean_o,  // ways written back and kept
+  output logic                                  maint_lock_pass_o,  // walker pass of its locked set
 
   // host side
   output logic                                  host_valid_o,
@@ -162,6 +163,20 @@ module ia_slice_pipe_dec
   la_t              maint_line;
   tag_entry_t       maint_entry;
   logic             maint_again;
+  logic             maint_lock_valid;
+  logic [SetBits-1:0] maint_lock_set;
+  logic [NumWays-1:0] maint_lock_ways;
+
+  // ways kept for other passes
+  logic             walk_locked;
+  logic             own_wait;
+  logic [NumWays-1:0] own_ways;
+  logic             claim_q;
+  logic [SetBits-1:0] claim_set_q;
+  logic [NumWays-1:0] claim_ways_q;
+  logic             claim_here;
+  logic             claimed;
+  logic [NumWays-1:0] repl_excl;
 
   assign p2_client = p2_valid_i && (p2_src_i == SrcClient);
   assign p2_read   = (p2_req_i.op == OpRead);
@@ -174,7 +189,7 @@ module ia_slice_pipe_dec
     .rst_ni        (rst_ni),
     .row_i         (p2_row_i),
     .part_i        (p2_req_i.part),
-    .excl_i        (p2_excl_i),
+    .excl_i        (repl_excl),
     .quota_i       (quota_i),
     .host_req_i    (p2_hreq),
     .victim_valid_o(victim_valid),
@@ -182,6 +197,8 @@ module ia_slice_pipe_dec
     .victim_way_o  (victim_way),
     .age_mask_o    (age_mask),
     .age_amount_o  (age_amount),
+    .own_wait_o    (own_wait),
+    .own_ways_o    (own_ways),
     .inc_valid_i   (occ_inc_valid),
     .inc_part_i    (occ_inc_part),
     .dec_valid_i   (occ_dec_valid),
@@ -276,7 +293,10 @@ module ia_slice_pipe_dec
     .way_o          (maint_way),
     .line_o         (maint_line),
     .entry_o        (maint_entry),
-    .again_o        (maint_again)
+    .again_o        (maint_again),
+    .lock_valid_o   (maint_lock_valid),
+    .lock_set_o     (maint_lock_set),
+    .lock_ways_o    (maint_lock_ways)
   );
 
   // A tag error sends the walker back to the set once the corrected row is
@@ -297,6 +317,36 @@ module ia_slice_pipe_dec
       end
     end
   end
+
+  // ===========================================================================
+  // WAYS KEPT FOR THE WALKER AND FOR A HOST REQUEST AT ITS MAXIMUM
+  // ===========================================================================
+  // A host request that misses and finds no usable way claims the ways it
+  // waits for, so that no client pass starts on them or evicts them until
+  // the request has allocated. At its maximum these are its partition's
+  // lines in the set, otherwise every way. The slice holds one host request
+  // at a time, so one claim is enough. Each pass of the request sets the
+  // claim again or drops it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q      <= 1'b0;
+      claim_set_q  <= '0;
+      claim_ways_q <= '0;
+    end else if (p2_hreq && !p2_err_i) begin
+      claim_q      <= !p2_hit_i && !p2_pend_i && !victim_valid;
+      claim_set_q  <= p2_set_i[SetBits-1:0];
+      claim_ways_q <= own_wait ? own_ways : '1;
+    end
+  end
+
+  assign claim_here  = claim_q && (p2_set_i[SetBits-1:0] == claim_set_q) && !p2_hreq;
+  assign claimed     = claim_here && p2_hit_i && claim_ways_q[p2_hit_way_i];
+  assign repl_excl   = claim_here ? (p2_excl_i | claim_ways_q) : p2_excl_i;
+  assign walk_locked = maint_lock_valid && (p2_set_i[SetBits-1:0] == maint_lock_set)
+                       && p2_hit_i && maint_lock_ways[p2_hit_way_i];
+
+  assign maint_lock_pass_o = p2_maint && maint_lock_valid
+                             && (p2_set_i[SetBits-1:0] == maint_lock_set);
 
   // ===========================================================================
   // DECISION
@@ -398,6 +448,9 @@ module ia_slice_pipe_dec
         rq_wake_set_o  = 1'b1;
       end else if (host_held_i) begin
         rq_wake_line_o = 1'b1;
+      end else if (walk_locked || claimed) begin
+        // woken by a row write of the set or a walker pass of it
+        rq_wake_set_o = 1'b1;
       end else if (p2_hit_i && !client_dir_ok) begin
         // back-invalidates sent, or no hold entry left to send them from
         rq_wake_line_o    = host_free_i;
@@ -438,7 +491,7 @@ module ia_slice_pipe_dec
   logic client_dir_pass;
 
   assign client_dir_pass    = p2_client && !p2_err_i && !p2_order_i && !p2_lock_i && !p2_pend_i
-                              && !host_held_i && p2_hit_i;
+                              && !host_held_i && !walk_locked && !claimed && p2_hit_i;
   assign client_dir_ok      = host_done_i;
   assign host_valid_o       = (p2_host && !p2_err_i) || client_dir_pass || maint_snoop;
   assign host_can_alloc_o   = victim_valid && trk_ok && pool_have && pool_ok
@@ -462,7 +515,7 @@ module ia_slice_pipe_dec
   assign host_resident_o = p2_maint || p2_hit_i;
   assign host_way_o      = p2_maint ? maint_way : p2_hit_way_i;
   assign host_entry_o    = p2_maint ? maint_entry : p2_row_i[p2_hit_way_i];
-  assign host_lock_o     = !p2_maint && (p2_lock_i || p2_pend_i);
+  assign host_lock_o     = !p2_maint && (p2_lock_i || p2_pend_i || (p2_hreq && walk_locked && !host_held_i));
 
   assign hreq_ready_o = p2_valid_i && (p2_src_i == SrcHreq) && host_done_i;
   assign hwb_ready_o  = p2_valid_i && (p2_src_i == SrcHwb) && host_done_i;
@@ -569,6 +622,8 @@ module ia_slice_pipe_dec
   `IA_ASSERT(WalkerNeverMisses, p2_maint |-> !miss_alloc && !do_read_hit && !do_coal)
   `IA_ASSERT(WalkerNoHostData, p2_maint |-> !host_alloc_i && !host_data_alloc_i)
   `IA_ASSERT(WalkerClearsWhatItChose, (maint_clear_o & maint_clean_o) == '0)
+  `IA_ASSERT(NoStartOnLockedWay, p2_client && (walk_locked || claimed) |-> !do_alloc && !do_read_hit)
+  `IA_ASSERT(NoVictimClaimed, alloc_valid_o && miss_alloc && claim_here |-> !claim_ways_q[victim_way])
   `IA_ASSERT_KNOWN(AllocKnown, alloc_valid_o)
   `IA_ASSERT(AllocPayloadKnown, alloc_valid_o |-> !$isunknown(alloc_o))
   `IA_ASSERT(CoalesceKnown, coal_valid_o |-> !$isunknown({coal_idx_o, coal_waiter_o}))
@@ -577,5 +632,8 @@ module ia_slice_pipe_dec
   `IA_COVER(CoverWithhold, wh_trk_q || wh_pool_q)
   `IA_COVER(CoverBypass, alloc_valid_o && alloc_o.kind == TrkReadBypass)
   `IA_COVER(CoverDirtyVictim, alloc_valid_o && alloc_o.victim_valid)
+  `IA_COVER(CoverWalkerLockWait, p2_client && walk_locked)
+  `IA_COVER(CoverHostLockWait, p2_hreq && walk_locked && !host_held_i)
+  `IA_COVER(CoverClaimWait, p2_client && claimed)
 
 endmodule

@@ -37,7 +37,12 @@ module ia_slice_pipe_maint
   output la_t                      line_o,
   output tag_entry_t               entry_o,
 
-  output logic                     again_o        // the set must be visited again
+  output logic                     again_o,       // the set must be visited again
+
+  // ways of the recorded set that client and host requests must not start on
+  output logic                     lock_valid_o,
+  output logic       [SetBits-1:0] lock_set_o,
+  output logic       [NumWays-1:0] lock_ways_o
 );
 
   `include "ia_assert.svh"
@@ -58,6 +63,7 @@ module ia_slice_pipe_maint
   logic [NumWays-1:0] cand_snoop;
   logic [NumWays-1:0] handled;
   logic [NumWays-1:0] snooped;
+  logic [NumWays-1:0] left;
   way_t               inv_way;
   way_t               wb_way;
   way_t               snoop_way;
@@ -77,6 +83,7 @@ module ia_slice_pipe_maint
   logic [NumWays-1:0] rec_pend_q;   // of those, pending since that pass
   logic [NumWays-1:0] rec_done_q;   // ways whose line was written back or dropped
   logic [NumWays-1:0] rec_snoop_q;  // ways whose holders were snooped
+  logic [NumWays-1:0] rec_lock_q;   // ways with work left after the last pass
   logic               rec_hit;
   logic               rec_new;
   logic [NumWays-1:0] outside;
@@ -157,6 +164,7 @@ module ia_slice_pipe_maint
   end
 
   assign again_o = valid_i && (((waiting | cand_inv | cand_wb | cand_snoop) & ~handled) != '0);
+  assign left    = (waiting | cand_inv | cand_wb | cand_snoop) & ~handled;
 
   // RECORD UPDATE
   // A pass of a lower set takes the record over, because the walker goes
@@ -172,6 +180,7 @@ module ia_slice_pipe_maint
       rec_pend_q  <= '0;
       rec_done_q  <= '0;
       rec_snoop_q <= '0;
+      rec_lock_q  <= '0;
     end else if (rec_new) begin
       rec_valid_q <= 1'b1;
       rec_set_q   <= set_i[SetBits-1:0];
@@ -179,13 +188,25 @@ module ia_slice_pipe_maint
       rec_pend_q  <= pending;
       rec_done_q  <= handled;
       rec_snoop_q <= (snoop_o && snoop_started_i) ? (NumWays'(1) << snoop_way) : '0;
+      rec_lock_q  <= left;
     end else if (valid_i && rec_hit) begin
       rec_valid_q <= again_o;
+      rec_lock_q  <= left;
       rec_pend_q  <= rec_pend_q & pending;
       rec_done_q  <= rec_done_q | handled;
       if (snoop_o && snoop_started_i) rec_snoop_q[snoop_way] <= 1'b1;
     end
   end
+
+  // LOCK
+  // A transaction that starts on a recorded way after the first pass could
+  // be followed by another before the walker sees the way free, and so on
+  // without end. Requests that hit a way with work left therefore wait until
+  // the walker has finished with it, and only the transactions already in
+  // flight at the first pass, and the walker's own snoop, can hold the way.
+  assign lock_valid_o = rec_valid_q;
+  assign lock_set_o   = rec_set_q;
+  assign lock_ways_o  = rec_valid_q ? rec_lock_q : '0;
 
   // ===========================================================================
   // ASSERTIONS
@@ -200,5 +221,6 @@ module ia_slice_pipe_maint
   `IA_ASSERT(SnoopOnce, snoop_o |-> !snooped[snoop_way])
   `IA_ASSERT(KeepHeldLine, wb_o && (row_i[way_o].sharers != '0) |-> wb_keep_o)
   `IA_ASSERT(RecordedWorkShrinks, valid_i && rec_hit |-> (handled & rec_done_q) == '0)
+  `IA_ASSERT(LockOnlyInRecord, valid_i && rec_hit |-> (left & outside) == '0)
 
 endmodule
