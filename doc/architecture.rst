@@ -402,6 +402,7 @@ Field              Meaning
 ``rec_done_q``     ways whose line the walker wrote back or dropped
 ``rec_snoop_q``    ways whose holders the walker snooped, counted when a
                    hold entry was free for the snoop
+``rec_lock_q``     ways with work left after the last pass of the set
 =================  ==========================================================
 
 Later passes of the set leave out every way outside ``rec_care_q``, every way
@@ -410,10 +411,25 @@ of which hold lines allocated during the operation. A way in
 ``rec_snoop_q`` is not snooped again, and its dirty data is written back
 even while a host holds the line again, which the write-back then leaves
 resident and clean. The pass that leaves no work clears the record, and a
-pass of a lower set takes it over. A client stream to one line or an agent
-that asks for a line after every back-invalidate can therefore no longer
-hold the walker at one set. The record adds 1 + SetBits + 4 x 16 flops to
-each slice. ``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,287
+pass of a lower set takes it over.
+
+The record alone did not bound the walker. A way that a stream of client
+writes, or two agents taking a line from each other, keep busy is held by a
+new transaction at nearly every pass, because the next transaction enters
+the pipeline ahead of the walker's revisit. The decision stage therefore
+holds back client passes and host requests that hit a way in
+``rec_lock_q`` (they wait on a row write of the set, and every walker pass
+of the set counts as one), so only the transaction already in flight and
+the walker's own snoop can hold the way. A host request that already locks
+the line for its own back-invalidates is let through, because the walker
+is waiting for it.
+
+The same stage keeps one claim for the slice's host request when it misses
+and finds no usable way: its partition's lines in the set at its maximum,
+otherwise every way of the set. Client passes that hit a claimed way wait,
+and client misses leave claimed ways out of the victim choice, until the
+request passes again. The record with its lock adds 1 + SetBits + 5 x 16
+flops to each slice and the claim 1 + SetBits + 16. ``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,287
 flops in the slice with the record and the host override at the maximum,
 and estimated -31.7 ps of setup slack on a path from the quota flags into
 the tag array write data, against -27.5 ps for the slice before these

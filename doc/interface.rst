@@ -668,7 +668,16 @@ GO in the cycle of the GO or later, half 0 first.
 While the link grants credits, each outbound channel can carry a message in
 every cycle. A single slice can send back-invalidates, WbCmp messages and
 the two DDAT beats of a GO in consecutive cycles. It sends its next GO only
-after both beats of the previous one.
+after both beats of the previous one. The host port puts a slice's message
+on the link in the cycle after the slice offers it, and the slice offers
+the first beat only after its GO has gone, so with credits to spare one
+slice sends one GO every five cycles while host requests that hit wait for
+it. The DDAT channel of the block carries one beat in a cycle, that is one
+GO every two cycles, and three slices at their own rate already fill it.
+Because the line hash spreads host requests over the four slices, the GO
+rate of the block is set by the DDAT channel, and a faster GO path in a
+slice would only help a stream of requests to a single slice (one GO every
+five cycles is 72 million grants per second at 360 MHz).
 
 Link-ready levels and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -883,9 +892,14 @@ a way outside the quota rules (see Partitions and quotas) and never
 bypasses the cache. It is held in the block and retried only while no way
 of its set is usable, that is while every way is disabled, pending or used
 by an older operation, or while its partition is at its maximum and its
-only lines in the set are pending or used. Each of those ways is released
-when its fill, snoop or other transaction ends, so the wait is bounded by
-the fills and back-invalidates in flight in the slice. A miss that needs a
+only lines in the set are pending or used. The first pass that finds this
+claims the ways it waits for (its partition's lines in the set at its
+maximum, otherwise the whole set) until the request allocates. Client
+accesses that hit a claimed way wait, and client misses do not choose a
+claimed way as victim, so no new transaction starts on those ways. The
+wait is therefore bounded by the longest fill, write, grant or
+back-invalidate in flight on them at that pass, plus one nap of the host
+request of 15 cycles and one pass through the pipeline. A miss that needs a
 victim buffer or back-invalidate credits while none is free also waits, for
 every kind of requester.
 
@@ -943,8 +957,9 @@ Victim choice follows these rules:
   request adds a line to *p* whichever way it takes, and an invalid way
   costs no other partition a line.
 - A host request of a partition at its maximum whose set holds lines of its
-  partition, none of them usable, waits until one of them is usable and
-  then replaces it (see Replacement).
+  partition, none of them usable, claims those lines, waits until one of
+  them is usable and then replaces it. The wait is bounded as described
+  under Replacement.
 - A partition can exceed its maximum by the guard band through allocation
   and, through host requests at its maximum, by one more line in each set
   that held none of its lines. The excess is therefore at most 7 lines plus
@@ -1237,29 +1252,44 @@ which records the ways that then hold a line:
 - A way that held no line at that pass, a way whose line the walker has
   written back or dropped, and a way that became pending after that pass
   hold lines allocated during the operation, and the walker leaves them.
-- The walker snoops the holders of a way at most once. A host request for
-  the line after that is one made during the operation, so the walker then
-  writes back the line's dirty data, keeping it resident if a host holds it,
-  and sends no further back-invalidate or downgrade.
+- A recorded way on which a pass of the walker leaves work is locked until
+  the walker has finished with it. Client accesses and host requests that
+  hit its line wait, as they do for a line locked by a transaction, while
+  fills, host writebacks, answers and evictions go on. A host request whose
+  own back-invalidates already lock the line is not held back. The lock is
+  what bounds the walker: a line that client writes or requests of several
+  agents keep busy would otherwise be held by a new transaction at every
+  pass of the walker.
+- The walker snoops the holders of a way at most once. It then writes back
+  the line's dirty data, keeping the line resident if a host still holds
+  it, and sends no further back-invalidate or downgrade.
 
-Each way therefore takes at most two passes that start work, and a set at
-most 2 x NumWays + 1 = 33 passes besides those that find a recorded way
-pending or held, or find no tracker entry or buffer for a write-back. Each
-such wait lasts no longer than the fill, write, grant or snoop that holds
-the way. In the cases above a recorded way is held by the transaction in
-flight when the walker first saw it, by the walker's own back-invalidates or
-downgrade, and by one grant to an agent that asks for the line again. A set
-with one host-held line of work needs at most two revisits besides the
-waits.
+A recorded way can therefore be held only by the transaction in flight
+when a pass first found work on it (a fill, a client write, or a host
+request with its back-invalidates and grant), by the walker's own
+back-invalidates or downgrade and the data they return, and by one
+writeback of each agent that held the line then, because no agent gets the
+line again while it is locked. Each way takes at most two passes that start
+work, and a set at most 2 x NumWays + 1 = 33 passes besides those that find
+a recorded way pending or held, or find no tracker entry or buffer for a
+write-back.
 
 Under a saturating load a revisit waits at most 64 cycles for its slot and
-takes at most 8 more cycles through the pipeline and back to the walker, so
-an operation completes within 2 x SetsPerSlice + 64 cycles plus 72 cycles
-for every revisit, plus the time the walker waits for those transactions,
-and then the drain. A recorded line that further client writes or requests
-of other agents keep held at every pass of the walker still delays it, for
-as long as they do, because the walker cannot write back or drop a line
-that a transaction holds.
+takes at most 8 more cycles through the pipeline and back to the walker.
+An operation therefore completes within 2 x SetsPerSlice + 64 cycles, plus
+72 cycles for every revisit that starts work, plus, for every set with work
+left, the longest transaction in flight on its recorded ways when the
+walker found the work there and one host round trip for the walker's own
+back-invalidates, and then the drain. Further client writes and host
+requests to the line cannot extend it, because they wait for the lock. A
+client access or host request that waits for the lock waits no longer than
+the walker's work on that set.
+
+This bound leaves out the wait of a write-back for a tracker entry and a
+pool buffer. The walker takes an entry only when one is free at its pass
+and no waiting client withholds it, so client misses that keep every entry
+busy can delay a write-back, and with it the operation, for as long as
+they go on.
 
 During a CLEAN, client accesses to a line being written back wait for its
 write response. The address lock of the write-back is what keeps any later

@@ -1132,6 +1132,69 @@ nothing is written back. The specification states the 64-cycle slot
 guarantee but not the number of passes, so a failure of this test alone
 needs that number from the design before it is taken as a fault.
 
+Bounded waits
+~~~~~~~~~~~~~
+
+Five tests in a file of their own drive the worst case of a wait that the
+specification bounds and fail when the bound is missed. Each computes its
+bound from the specification's rule with the figures it measures in the
+same run (the spacing of a write stream, a host round trip, the grant time
+of a plain host miss), and prints a ``MEASURED`` line. The bound of a
+maintenance operation counts 2 x SetsPerSlice + 64 cycles, two revisits of
+72 cycles, the transactions that can hold the way (see Maintenance
+operations in the specification) and two memory latencies for the drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - What it drives and checks
+   * - maint_write_stream_bound
+     - 201
+     - Sixteen dirty lines, one of which all eight ports write as fast as
+       the slice takes the writes, before and during CLEAN_INV over the
+       sixteen. DONE within the bound with two write times (the spacing of
+       the stream) for the transactions that hold the way, writes of the
+       stream completing during the operation, and the fifteen other lines
+       gone at DONE
+   * - maint_agents_bound
+     - 202
+     - Agents 0 and 1 take a modified line from each other with RdOwn, each
+       asking again as soon as it has lost it, before and during CLEAN_INV
+       over eight lines. DONE within the bound with three host round trips
+       for the request in flight and the walker's own back-invalidate, the
+       seven other lines gone at DONE, single writer and copies checked
+   * - host_at_max_wait_bound
+     - 203
+     - An agent's partition holds one dirty line, its maximum, in the set
+       of its RdShared, while all eight ports write that line. The grant
+       must come within the grant time of a request that replaces its
+       partition's one dirty line in a quiet set, one write time, one nap of
+       15 cycles and 8 cycles for a pass, without an override, and OCC
+       stays 1
+   * - host_at_max_excess
+     - 204
+     - The agents' partition has a maximum of zero. One RdShared into each
+       of the 4 x SetsPerSlice sets must leave OCC at exactly 4 x
+       SetsPerSlice with as many overrides, and a second round into the
+       same sets must replace the partition's own lines with no override
+       and no growth. OCC, read every 256 cycles, must stay within the
+       maximum plus 7 plus 4 x SetsPerSlice
+   * - host_go_stream
+     - 205
+     - Eight agents ask for 192 resident lines of one slice with RdShared,
+       with 63 DRSP and DDAT credits. Completed grants of one slice must be
+       at least five cycles apart, and one every five cycles in the middle
+       half of the stream. The same for 192 lines spread over the four
+       slices must reach one grant every two cycles, the rate of the DDAT
+       channel
+
+The guard band part of the excess (up to 7 lines from allocations in
+flight in four slices) is not driven to its limit: host_at_max_excess
+starts at the maximum, so only the per-set part is reached.
+
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2019,6 +2082,13 @@ Not yet tested
 - The maintenance tests check lines touched during an operation only
   through memory and later reads, not through their tag state, because the
   block may handle such a line or leave it.
+- No test holds every tracker entry of a slice busy with client misses
+  during an operation, the one wait of the walker that the specification
+  leaves unbounded. The lock that a pass of the walker puts on a way, and
+  the claim of a host request that waits for a usable way, are driven by
+  the bound tests with one line each. A lock taken over by a pass of a
+  lower set, whose waiting passes are then woken only by the retry queue's
+  64-cycle timer, has not been seen in a test.
 - The counter tests check sums and bounds under overlapping traffic. The
   split between hits and misses is exact only in part_counters.
 - Of the maintenance tests only maint_clean_inv_range and
