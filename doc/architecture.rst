@@ -429,7 +429,13 @@ and finds no usable way: its partition's lines in the set at its maximum,
 otherwise every way of the set. Client passes that hit a claimed way wait,
 and client misses leave claimed ways out of the victim choice, until the
 request passes again. The record with its lock adds 1 + SetBits + 5 x 16
-flops to each slice and the claim 1 + SetBits + 16. ``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,287
+flops to each slice and the claim 1 + SetBits + 16. With both,
+``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,432 flops and
+estimated -215.2 ps of setup slack on a path from the quota flags into the
+tag array write data, against 19,390 flops and -86.0 ps for the slice
+without them in the same kind of run. In ``make synth`` of the whole block
+the same path keeps +55.7 ps, and the worst slack is +55.1 ps on a front-end
+read path. ``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,287
 flops in the slice with the record and the host override at the maximum,
 and estimated -31.7 ps of setup slack on a path from the quota flags into
 the tag array write data, against -27.5 ps for the slice before these

@@ -1192,8 +1192,52 @@ operations in the specification) and two memory latencies for the drain.
        channel
 
 The guard band part of the excess (up to 7 lines from allocations in
-flight in four slices) is not driven to its limit: host_at_max_excess
-starts at the maximum, so only the per-set part is reached.
+flight in four slices) is not driven to its limit, because
+host_at_max_excess starts at the maximum, so only the per-set part is
+reached.
+
+We ran the five tests on the design with the walker lock and the host claim
+and, with the same test file, on the design before them. Seeds 301 and 302
+gave the same figures as the listed seeds. The traffic of these tests does
+not depend on the seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 18 30
+
+   * - Test
+     - Measured
+     - Bound
+     - Design before the lock and the claim
+   * - maint_write_stream_bound
+     - DONE after 409 cycles, one write of the stream every 14 cycles
+     - 838 cycles
+     - No DONE within 16,760 cycles while 1,197 writes of the stream
+       completed, so the test fails
+   * - maint_agents_bound
+     - DONE after 343 cycles, host round trip 12 cycles
+     - 846 cycles
+     - 427 cycles, passes
+   * - host_at_max_wait_bound
+     - Granted after 84 cycles, 74 for the control request
+     - 111 cycles
+     - 84 cycles, passes
+   * - host_at_max_excess
+     - OCC 1,024 after each round, 1,024 overrides in the first and none in
+       the second, peak 1,024
+     - exactly 1,024, at most 1,031
+     - The same, passes
+   * - host_go_stream
+     - One slice one GO every 5.00 cycles (closest 5), four slices one
+       every 2.00
+     - 5 and 2 cycles
+     - The same, passes
+
+Only maint_write_stream_bound shows an unbounded wait on the design before
+the lock. In maint_agents_bound the two agents asked only 9 times in 400
+cycles, so the walker found the line free between two grants, and in
+host_at_max_wait_bound the waiting request won the way after one write. The
+claim is therefore not shown to be needed by a test.
 
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
