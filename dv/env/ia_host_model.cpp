@@ -48,6 +48,13 @@ HostState HostModel::state(int agent, uint64_t line) const {
   return l ? l->state : HostState::kI;
 }
 
+bool HostModel::copy_of(int agent, uint64_t line, std::array<uint8_t, kLineBytes>* data) const {
+  const Line* l = find(agent, line);
+  if (!l || l->state == HostState::kI) return false;
+  *data = l->data;
+  return true;
+}
+
 bool HostModel::busy(int agent, uint64_t line) const {
   const Line* l = find(agent, line);
   return l && (l->req || l->wb || l->ack_queued || l->bi_held || l->bi_answer_queued);
@@ -330,7 +337,7 @@ void HostModel::release(int agent, uint64_t line, Line& l) {
 void HostModel::answer_snoop(int agent, const HostMsg& snoop, uint64_t cycle) {
   Line& l = entry(agent, snoop.line);
   bool dirty = (l.state == HostState::kM);
-  bool keep = snoop.op == kSnpData && l.state != HostState::kI && rng_.chance(0.5);
+  bool keep = snoop.op == kSnpData && l.state != HostState::kI && rng_.chance(cfg.p_keep);
   if (on_snoop) on_snoop(agent, snoop.line, dirty);
   int op;
   if (snoop.op == kSnpInv) {

@@ -74,6 +74,7 @@ struct HostLinkCfg {
   int max_open_per_slice = 8;
   bool dbi_first = false;   // back-invalidates are delivered ahead of waiting DRSP and DDAT
   bool drsp_first = false;  // DRSP and DDAT are delivered ahead of waiting back-invalidates
+  double p_keep = 0.5;      // a holder keeps a shared copy on BISnpData
 };
 
 class HostModel {
@@ -102,6 +103,8 @@ class HostModel {
   bool store_line(int agent, uint64_t line);
   // An agent holding E or M finds one half of its copy corrupt, so the data it gives up carries poison there.
   bool poison_half(int agent, uint64_t line, int half);
+  // The agent's copy of a line it holds, false when it holds none.
+  bool copy_of(int agent, uint64_t line, std::array<uint8_t, kLineBytes>* data) const;
 
   // MESSAGES OUTSIDE THE AGENT RULES
   void send_raw_request(int agent, int op, uint64_t line);
