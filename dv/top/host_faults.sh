@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Deliberate test bugs in copies of the harness, to show that the host checks fail. Each fault is applied to a copy
-# of the tracked tree under BUILD_DIR and run against four host tests, all of which must fail. Outside CI.
+# Deliberate test bugs in copies of the tree, to show that the host checks fail. Each fault is applied to a copy
+# of the tracked tree under BUILD_DIR and run against four host tests, and some against a test of their own, all of
+# which must fail. The bugs live only in these copies and never in the product. Outside CI.
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
@@ -42,6 +43,10 @@ edits = {
                      '    ghost.state = HostState::kS;\n'
                      '    ghost.data = l.data;\n'
                      '  }\n'),
+    # a design fault: RspS to BISnpData clears the agent's sharer bit, although the agent keeps its shared copy
+    'lost_sharer': ('rtl/slice/ia_dir_engine.sv',
+                    "  assign rsp_keeps   = (hrsp_op_e'(in_i.op) inside {HrspRspS, HrspRspSFwdM});\n",
+                    "  assign rsp_keeps   = (hrsp_op_e'(in_i.op) inside {HrspRspSFwdM});\n"),
 }
 path, old, new = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -51,12 +56,25 @@ open(f'{src}/{path}', 'w').write(text.replace(old, new))
 PY
 }
 
-FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy}
+# Tests of a fault's own, and the check that must fire first in them (test, then the text of its first error).
+own_tests() {
+  case $1 in
+    lost_sharer) echo "checks_sharer_kept 12" ;;
+  esac
+}
+first_check() {
+  case $1 in
+    lost_sharer) echo "checks_sharer_kept|host checks: .* is resident without the agent's sharer bit" ;;
+  esac
+}
+
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer}
 status=0
-list=$BUILD_DIR/tests.list
-printf 'reduced host_rand_mix 41\nreduced host_rand_hot 43\nreduced host_set_all_bi 52\nreduced host_victims 92\n' > "$list"
-count=$(wc -l < "$list")
 for fault in $FAULTS; do
+  list=$BUILD_DIR/$fault.list
+  printf 'reduced host_rand_mix 41\nreduced host_rand_hot 43\nreduced host_set_all_bi 52\nreduced host_victims 92\n' > "$list"
+  own_tests "$fault" | sed 's/^/reduced /' >> "$list"
+  count=$(wc -l < "$list")
   src=$BUILD_DIR/$fault/src
   rm -rf "$src"
   mkdir -p "$src"
@@ -67,14 +85,15 @@ for fault in $FAULTS; do
     continue
   fi
   stage=all
-  if [ -n "${PREBUILT:-}" ]; then
+  path=$(python3 -c "import re,sys; t=open(sys.argv[1]).read(); print(re.search(r\"'$fault': \\('([^']+)'\", t).group(1))" "$0")
+  # a fault in the design needs a build of its own
+  if [ -n "${PREBUILT:-}" ] && [ "${path#rtl/}" = "$path" ]; then
     # The faults change harness files only, so a reduced build of the unchanged tree is copied and just the changed
     # file is compiled again, with the command of the copied makefile, and linked.
     out=$BUILD_DIR/$fault/build/reduced
     rm -rf "$out"
     mkdir -p "$(dirname "$out")"
     cp -a "$PREBUILT" "$out"
-    path=$(python3 -c "import re,sys; t=open(sys.argv[1]).read(); print(re.search(r\"'$fault': \\('([^']+)'\", t).group(1))" "$0")
     object=$(basename "$path" .cpp).o
     command=$(cd "$out" && make -n -B -f Vtb_top.mk "$object" | grep -E -- "-o $object [^ ]*/$path\$" | tail -1)
     if [ -z "$command" ]; then
@@ -103,6 +122,17 @@ for fault in $FAULTS; do
     status=1
   else
     echo "fault $fault: caught by $count of $count tests"
+  fi
+  expect=$(first_check "$fault")
+  if [ -n "$expect" ]; then
+    test=${expect%%|*}
+    first=$(grep -h -m1 '^ERROR' "$BUILD_DIR/$fault/build/logs/reduced.$test".*.log 2>/dev/null)
+    if echo "$first" | grep -qE -- "${expect#*|}"; then
+      echo "fault $fault: the first error of $test is the expected check"
+    else
+      echo "fault $fault: the first error of $test is not the expected check: ${first:-none}"
+      status=1
+    fi
   fi
 done
 exit $status
