@@ -16,7 +16,7 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab formal mutants mutant-proofs model coverage coverage-full victim-partition clean
+.PHONY: all ci lint test elab formal mutants mutant-proofs model coverage coverage-full victim-partition host-seeds clean
 
 all: lint elab formal mutants coverage test
 
@@ -85,6 +85,11 @@ model:
 victim-partition: | $(BUILD)
 	@SIM_VERILATE="$(SIM_VERILATE)" BUILD_DIR=$(CURDIR)/$(BUILD)/victim TESTS=dv/top/tests_victim.list \
 	  TEST_TIMEOUT=14400 bash dv/top/run.sh
+
+# HOST SEED SWEEP (outside CI, reduced build)
+# The random host tests over SEEDS seeds each (200 unless given) from one build, failures grouped by first error
+host-seeds: | $(BUILD)
+	@JOBS=$(JOBS) BUILD_DIR=$(CURDIR)/$(BUILD)/host-seeds bash dv/top/host_seeds.sh
 
 # COVERAGE
 # Line and branch coverage of the reduced-build tests, checked against the targets and the test plan's cover points
