@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Deliberate test bugs in copies of the tree, to show that the host checks fail. Each fault is applied to a copy
-# of the tracked tree under BUILD_DIR and run against four host tests, and some against a test of their own, all of
-# which must fail. The bugs live only in these copies and never in the product. Outside CI.
+# of the tracked tree under BUILD_DIR and run against four host tests, all of which must fail. The bugs live only in
+# these copies and never in the product. Outside CI.
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
@@ -56,12 +56,16 @@ open(f'{src}/{path}', 'w').write(text.replace(old, new))
 PY
 }
 
-# Tests of a fault's own, and the check that must fire first in them (test, then the text of its first error).
-own_tests() {
+# Tests of each fault. host_set_all_bi sends no BISnpData, so lost_sharer is not reached there and the test of its
+# own takes its place.
+fault_tests() {
   case $1 in
-    lost_sharer) echo "checks_sharer_kept 12" ;;
+    lost_sharer) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_victims 92\nchecks_sharer_kept 12\n' ;;
+    *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
+
+# the check that must fire first in a fault's own test (test, then the text of its first error)
 first_check() {
   case $1 in
     lost_sharer) echo "checks_sharer_kept|host checks: .* is resident without the agent's sharer bit" ;;
@@ -72,8 +76,7 @@ FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer}
 status=0
 for fault in $FAULTS; do
   list=$BUILD_DIR/$fault.list
-  printf 'reduced host_rand_mix 41\nreduced host_rand_hot 43\nreduced host_set_all_bi 52\nreduced host_victims 92\n' > "$list"
-  own_tests "$fault" | sed 's/^/reduced /' >> "$list"
+  fault_tests "$fault" | sed 's/^/reduced /' > "$list"
   count=$(wc -l < "$list")
   src=$BUILD_DIR/$fault/src
   rm -rf "$src"
