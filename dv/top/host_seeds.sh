@@ -68,7 +68,8 @@ sweep_start=$(date +%s)
 sweep_end=$(date +%s)
 
 # REPORT
-# A failure's signature is its first failing line with every number and address replaced by N.
+# A failure's signature is its first failing line with every number and address replaced by N, and the kind of a
+# host request or writeback by OP.
 first_failure() {
   local log=$1 line
   line=$(grep -m1 -E '^ERROR' "$log" 2>/dev/null)
@@ -101,7 +102,7 @@ for test in $SWEEP_TESTS; do
     note=""
     grep -qE "^reduced ($test|$test:$seed) " "$KNOWN" && note=" (listed as a known issue)"
     fails+=("  seed $seed$note: $first")
-    signature=$(echo "$first" | sed -E 's/^ERROR @[0-9]+: //; s/0x[0-9a-fA-F]+/N/g; s/\b[0-9a-fA-F]*[0-9][0-9a-fA-F]*\b/N/g')
+    signature=$(echo "$first" | sed -E 's/^ERROR @[0-9]+: //; s/0x[0-9a-fA-F]+/N/g; s/\b[0-9a-fA-F]*[0-9][0-9a-fA-F]*\b/N/g; s/\b(RdShared|RdOwn|DirtyEvict|CleanEvict)\b/OP/g')
     printf '%s\t%s %s\n' "$signature" "$test" "$seed" >> "$signatures"
   done
   mean=$(echo "scale=1; $total_time / ($runs + ($runs == 0))" | bc)
