@@ -262,7 +262,9 @@ first three are checked while traffic runs, the last at quiet points.
    * - Occupancy equals a recount of the tags
      - Each quiet point and the end of each host test
      - OCC of all 32 partitions against a walk of the tag arrays, after the
-       block has been idle for 400 cycles
+       block has been idle for 400 cycles. Under traffic only partitions
+       that are protected and take no traffic are recounted (see Checks
+       under traffic and stashed lines in full sets)
 
 The tag arrays are read through the backdoor, and tag writes wait in a
 write buffer for a few cycles, so the backdoor view trails the design. A
@@ -941,12 +943,16 @@ time, and then clears the error-set table and the error log.
 ``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
 copies of the tree and runs host_rand_mix, host_rand_hot, host_set_all_bi
 and host_victims against each copy. Every test must fail, and the script
-exits non-zero when one passes. It is not part of CI. The bugs sit in the
-harness, where they stand for a block that misbehaves at its pins. With
-``PREBUILT`` naming a reduced build of the unchanged tree, the script copies
-that build and compiles only the changed harness file again. The table
-gives the check that fired first in each test, from the last run of all
-four bugs.
+exits non-zero when one passes. It is not part of CI. Four bugs sit in the
+harness, where they stand for a block that misbehaves at its pins.
+lost_sharer changes one line of the design in its copy, and only there, so
+that copy is built on its own. host_set_all_bi sends no BISnpData, so
+lost_sharer runs checks_sharer_kept in its place, and the script also
+fails when the first error of that test comes from any check other than
+the inclusion check. With ``PREBUILT`` naming a reduced build of the
+unchanged tree, the script copies that build for a harness bug and
+compiles only the changed harness file again. The table gives the check
+that fired first in each test, from the last run of each bug.
 
 .. list-table:: Deliberate test bugs of the host checks
    :header-rows: 1
@@ -974,6 +980,64 @@ four bugs.
      - The per-cycle inclusion check in host_victims (the line is neither
        resident nor back-invalidated, 1,000 cycles after the grant), and
        the copy check that runs every 64 cycles in the other three
+   * - lost_sharer
+     - ``ia_dir_engine.sv`` (design): RspS no longer counts as an answer
+       that keeps the copy, so the agent's sharer bit is cleared while the
+       agent keeps its shared copy and the line stays resident
+     - The per-cycle inclusion check in checks_sharer_kept (resident without
+       the agent's sharer bit, 1,000 cycles after the downgrade), and the
+       golden memory's check of a client write that completes while an
+       agent holds a copy without a back-invalidate in the other three
+
+Seed sweep of the random host tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make host-seeds`` runs every reduced-build test whose host agents act at
+random over 200 seeds each, outside CI, from one reduced build. The tests
+are host_rand_mix, host_rand_bp, host_rand_hot and host_rand_evict with
+their four counter variants, host_reset_mid, host_part_map, host_victims,
+host_victims_tight, host_victims_poison and maint_host. The script
+``dv/top/host_seeds.sh`` runs them seed by seed across the tests, JOBS at a
+time, so a sweep that is cut short has covered every test alike. It prints
+for each test the failing seeds with their first failing line and the mean
+time of a run, then the failures grouped by signature (the first failing
+line with every number replaced), and closes with ``N passed, N failed``.
+SEEDS and FIRST_SEED change the range, PREBUILT names a finished reduced
+build, and STAGE=report reports the logs of an earlier sweep again. A seed
+listed in ``dv/top/known_issues.list`` is marked, and still counted as a
+failure.
+
+The first sweep ran on the merged design at a reduced scale, 20 seeds of
+each test with two jobs, on a machine loaded by other work (a load of 15
+to 30 on eight cores). The 280 runs took about 85 minutes, 252 passed and
+28 failed. The mean wall time of a run was 8 s (host_reset_mid) to 70 s
+(host_rand_evict), about 500 s for one seed of all fourteen tests, so 200
+seeds need about 28 hours of run time, 14 hours with two jobs. Three
+signatures account for every failure, and none is a mismatch of data or a
+protocol error:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signature
+     - Seeds
+   * - A host request waits about 20,000 cycles for an HREQ credit and the
+       host request watchdog fires, with the block holding seven or all
+       eight HREQ credits (the stall of seeds 93 and 101, see Known
+       failures)
+     - host_victims_tight 1, 2, 3, 5, 6, 9, 11 and 17
+   * - Too few victims of held lines: hundreds of victims, none of them
+       held modified
+     - host_victims 3, 4, 8, 9, 14, 16 and 18, host_victims_tight 4, 7, 8,
+       10 and 16
+   * - Fewer than 4 poisoned halves reached memory
+     - host_victims_poison 2, 6, 9, 11, 15, 17, 19 and 20
+
+The last two are traffic minimums of the tests, which these seeds do not
+reach. A victim held modified is rare in the victim tests, because a miss
+takes a line that no host holds first. The other ten tests passed with all
+20 seeds.
 
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
@@ -1330,6 +1394,92 @@ and 400 cycles more before the recount.
        before the start at DONE, and no agent other than agent 0 may hold
        the line. Agent 0 may own it, because its RdOwn is ordered after the
        start
+
+Checks under traffic and stashed lines in full sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are in their own file of the test folder.
+
+The stash tests above keep one header in each set. checks_stash_full_set
+fills a set with twelve lines of a filler partition, two of them hit again,
+and four stashed headers, and reads the headers there. The test keeps a
+model of the set (line, partition, re-reference value and spare bit of each
+way) under the rules of the specification's Replacement and Partitions and
+quotas sections, drives one access at a time, and compares the whole row by
+backdoor after each step. While the set still has invalid ways the model
+takes the way from the row, and it checks the values of every way. After
+that it predicts the victim of each miss: the candidates of the first
+class, then the highest value, then the lowest way, with all candidates
+aged in the same write when none is at 3. Ways of a protected partition are
+no candidates of a client miss, so they neither go nor age.
+
+We take the occupancy recount of a partition under traffic only where no
+pass in flight can change that partition. A protected partition without
+traffic of its own is one: client requests never take a way of a protected
+partition, a first read moves no line out of one, and the test runs no
+host agent, maintenance operation or error injection. The traffic stops
+once when two partitions are frozen, so that the passes decided with the
+old flags drain, and then runs on for the whole window. The partitions that
+take traffic are compared with the recount at quiet points only. Their
+counters and tag entries change in different cycles, and the specification
+gives no bound on the delay between the two, so a recount under traffic
+would have to guess which passes have reached the arrays.
+
+A held victim's data waits in the line buffer pool, which the backdoor does
+not reach, and the specification gives no bound on when it is written to
+memory. Before a quiet point the checker cannot tell a victim whose data is
+still in the block from one that lost it, so memory is compared with the
+golden memory at quiet points only. What can be checked under traffic is
+the order at the memory port. When an agent answers a back-invalidate of a
+line that is no longer in the tag arrays with its modified data, memory
+must receive exactly that data before any read of the line, because that
+read would otherwise return stale data. A victim whose data is only the
+block's own copy is not checked this way, because the checker does not know
+that copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - What it checks
+   * - checks_sharer_kept
+     - 12
+     - Eight lines are owned by one agent (half of them modified) and read
+       shared by another, and the owner keeps a shared copy on BISnpData.
+       Nothing then touches the lines for 4,000 cycles, so the per-cycle
+       inclusion check is the only check of the directory in that time.
+       After it, each line must have both sharer bits and no owner flag,
+       and a RdOwn of a third agent must invalidate both copies
+   * - checks_stash_full_set
+     - 13
+     - Three full sets, each read in a different case. With the reader at
+       its maximum the read header stays in the header partition at value
+       3 and is the next victim without ageing, and the miss after it ages
+       the whole set by one. With room the header moves to the reader
+       (both OCC registers change) and is the next victim. With the header
+       partition protected the header stays, and three misses of the filler
+       age and evict only the filler's ways. Once the minimum is cleared,
+       the read headers at 3 compete again
+   * - checks_occupancy_frozen
+     - 14
+     - Six partitions on their own regions with stashes. In six rounds two
+       of them get QUOTA_MIN 0x3FFFF and no traffic. Over 2,400 cycles of
+       traffic of the other four their recount and OCC are compared every
+       600 cycles, and both must agree and stay unchanged. The recounts
+       must add up to 1,000 lines and the other partitions' OCC must change
+       by 100 lines during the windows, or the check saw nothing (48
+       recounts of 128,308 lines and 970 lines of change in the last run)
+   * - checks_victim_forward
+     - 15
+     - 24 host lines in each of two sets per slice, held by agents that
+       seldom give them up and mostly store, while the clients miss on
+       eight other lines of the same sets. Misses then find every way held,
+       and evictions find lines modified. Forwarded data of each held victim
+       must reach memory before any read of the line, and by the quiet
+       point at the end of each of two rounds. At least 20 such victims
+       must land (58 in the last run)
 
 Measured targets
 ----------------
@@ -1987,7 +2137,9 @@ These tests fail against the merged design and are listed in
   change that lets a slice send an outbound message in every cycle, and
   seed 93 passes without it. This host-side stall has not been probed.
   Seed 102 passes. Seed 93 failed before only because the stall watchdog
-  counted cycles in which no client had anything outstanding.
+  counted cycles in which no client had anything outstanding. The seed
+  sweep shows the same stall with 8 of the first 20 seeds of
+  host_victims_tight (see Seed sweep of the random host tests).
 
 Not yet tested
 --------------
@@ -1997,7 +2149,16 @@ Not yet tested
   pins. Its data in the block is not looked at, because the victim records
   are out of the backdoor's reach. The host_victims tests check the data of
   such victims once it reaches memory or is read back, at quiet points
-  only. In host_rand_mix, host_rand_bp, host_rand_hot, host_rand_evict and
+  only. Under traffic, checks_victim_forward checks only that data an
+  agent forwarded for such a victim reaches memory before any read of the
+  line, and a victim whose data is the block's own copy is not checked
+  before the next quiet point. In checks_victim_forward the block wrote
+  seven of these lines to memory about ten cycles after the back-invalidate
+  reached the agent, with data other than the agent's, and then wrote the
+  forwarded data. This is read as the block's own write-back of the victim
+  ahead of the answers, which the specification does not order against
+  them, and the data of that first write was not compared with the golden
+  memory. In host_rand_mix, host_rand_bp, host_rand_hot, host_rand_evict and
   host_rand_full no back-invalidate was seen whose line was already gone
   from the tag arrays when it reached the pins. Why these tests show no
   such victim has not been probed.
@@ -2009,13 +2170,14 @@ Not yet tested
   and a client read already on its way could still rightly return the
   older data. Client reads of poisoned host lines are checked only in the
   read-back at the end of host_victims_poison.
-- The host checks were shown to fail only with the deliberate test bugs of
-  the harness (see Host coherence tests), not with faults planted in the
-  design. The per-cycle inclusion check was seen to fail first only with
-  phantom_copy in host_victims. A lost sharer bit (keep_copy) was always
-  caught first by the single-writer check or a residency check, so the
-  inclusion check's verdict for a resident line without the agent's sharer
-  bit has not been seen to fire.
+- The host checks were shown to fail with the deliberate test bugs of the
+  harness and with one design fault in a copy of the tree, lost_sharer (see
+  Host coherence tests), and with no other fault planted in the design.
+  The per-cycle inclusion check was seen to fail first only with
+  phantom_copy in host_victims and with lost_sharer in
+  checks_sharer_kept, where the line is left untouched long enough for it.
+  In the random tests a lost sharer bit is still caught first by the
+  single-writer check or a residency check.
 - The maintenance tests check lines touched during an operation only
   through memory and later reads, not through their tag state, because the
   block may handle such a line or leave it.
@@ -2024,13 +2186,15 @@ Not yet tested
 - Of the maintenance tests only maint_clean_inv_range and
   maint_drain_multi run on the full build. The idle bound was not measured
   on the full build.
-- The stash hand-over tests keep one header in each set, so a first read
-  that ages the other lines of a full set is not checked for the values it
-  leaves.
-- The occupancy invariant is compared with the recount at quiet points
-  only, because the specification gives the counters no fixed delay
-  against the tag arrays. Under traffic OCC is held to the maximum and
-  minimum bounds, not to the recount.
+- The first read of a header in a full set is checked in three sets of one
+  directed test, checks_stash_full_set, with a filler partition that is
+  never at its maximum. A full set that holds lines of a partition at its
+  maximum, or of a host agent, is not read there.
+- The occupancy of a partition that takes traffic is compared with the
+  recount at quiet points only, because the specification gives the
+  counters no fixed delay against the tag arrays. Under traffic OCC is held
+  to the maximum and minimum bounds, and only protected partitions without
+  traffic of their own are recounted (checks_occupancy_frozen).
 - Errors that meet traffic to the same set are not injected. Buffer errors
   are injected into rows at rest only: a victim in the pool as soon as it
   appears there and read data waiting in a reorder buffer. The write-data
@@ -2045,6 +2209,12 @@ Not yet tested
   byte by byte. The same-ID order check works on candidate writes per byte,
   so a value that an older and a newer write share hides an order fault in
   that byte.
+- The victim tests' traffic minimums are not met by many seeds outside the
+  test list (see Seed sweep of the random host tests). host_victims and
+  host_victims_tight see no victim held modified with 12 of their first 40
+  seeds, and host_victims_poison gets fewer than 4 poisoned halves into
+  memory with 8 of its first 20. The seeds of the test list reach both
+  minimums.
 - The quota tests judge bounds, not each victim, because the partition model
   does not keep re-reference values and way numbers. part_counters is exact
   only because no set overflows and no two accesses to a line overlap, so

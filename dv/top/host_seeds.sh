@@ -112,7 +112,7 @@ done
 
 if [ -s "$signatures" ]; then
   echo "failures by signature:"
-  sort "$signatures" | awk -F'\t' '
+  sort -t $'\t' -k1,1 -k2V "$signatures" | awk -F'\t' '
     $1 != last { if (NR > 1) printf "\n"; printf "  %s\n    ", $1; last = $1; sep = "" }
     { printf "%s%s", sep, $2; sep = ", " }
     END { printf "\n" }'
