@@ -1,4 +1,4 @@
-// Tag rows of one slice in eight single-port banks, SECDED per entry, with a write buffer.
+// Tag rows of one slice in eight single-port banks, SECDED per entry, with a write stage and buffer.
 module ia_tag_array
   import ia_llc_pkg::*;
 #(
@@ -24,13 +24,9 @@ module ia_tag_array
   localparam int unsigned SetBits = $clog2(SetsPerSlice);
   localparam int unsigned RowsPerBank = SetsPerSlice / NumBanks;
   localparam int unsigned RowBits = $clog2(RowsPerBank);
-  localparam int unsigned BufferEntries = 2;
-  localparam int unsigned BufferIdxBits = $clog2(BufferEntries);
-  localparam int unsigned BufferCountBits = $clog2(BufferEntries + 1);
 
   typedef logic [RowBits-1:0] row_t;
   typedef logic [BankBits-1:0] bank_t;
-  typedef logic [BufferIdxBits-1:0] buffer_idx_t;
 
   typedef struct packed {
     row_t  row;
@@ -87,166 +83,117 @@ module ia_tag_array
     end
   end
 
-  // WRITE BUFFER STATE
-  // At most one entry per set: a write to a buffered set overwrites that entry.
-  logic     [BufferEntries-1:0] buffer_valid_q;
-  logic     [BufferEntries-1:0] buffer_valid_d;
-  set_key_t                     buffer_key_q  [BufferEntries];
-  set_key_t                     buffer_key_d  [BufferEntries];
-  tag_row_t                     buffer_row_q  [BufferEntries];
-  tag_row_t                     buffer_row_d  [BufferEntries];
-  logic     [BufferEntries-1:0] buffer_rd_hit;
-  logic     [BufferEntries-1:0] buffer_wr_hit;
-  logic     [BufferEntries-1:0] buffer_free;
+  // WRITE STAGE AND BUFFER
+  // Every row write is registered first, so the check-bit encoder and the
+  // macro write data sit behind a register rather than on the path from the
+  // pipe's row decision. The staged row goes to its bank in the next cycle,
+  // or into the one-row buffer when a read or the buffer's own drain takes
+  // that bank. The buffer drains when no read uses its bank.
+  logic     stage_valid_q;
+  set_key_t stage_key_q;
+  tag_row_t stage_row_q;
+  bank_t    stage_bank;
+
+  logic     buffer_valid_q;
+  logic     buffer_valid_d;
+  set_key_t buffer_key_q;
+  set_key_t buffer_key_d;
+  tag_row_t buffer_row_q;
+  tag_row_t buffer_row_d;
+  bank_t    buffer_bank;
+
+  assign stage_bank  = stage_key_q.bank;
+  assign buffer_bank = buffer_key_q.bank;
+
+  // STAGE STEERING
+  // A staged row of the buffered set replaces the buffered row. Otherwise it
+  // is written directly when its bank is free, and pushed into the buffer
+  // when it is not. The stall below keeps the buffer free for the push.
+  logic stage_merge;
+  logic stage_direct;
+  logic stage_push;
+  logic drain;
+
+  assign stage_merge  = stage_valid_q && buffer_valid_q && (buffer_key_q == stage_key_q);
+  assign drain        = buffer_valid_q && !stage_merge &&
+                        !(rd_valid_i && rd_bank == buffer_bank);
+  assign stage_direct = stage_valid_q && !stage_merge &&
+                        !(rd_valid_i && rd_bank == stage_bank) &&
+                        !(drain && buffer_bank == stage_bank);
+  assign stage_push   = stage_valid_q && !stage_merge && !stage_direct;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
-      buffer_rd_hit[entry] = buffer_valid_q[entry] && (buffer_key_q[entry] == rd_key);
-      buffer_wr_hit[entry] = buffer_valid_q[entry] && (buffer_key_q[entry] == wr_key);
+    buffer_valid_d = buffer_valid_q && !drain;
+    buffer_key_d   = buffer_key_q;
+    buffer_row_d   = buffer_row_q;
+    if (stage_merge || stage_push) begin
+      buffer_valid_d = 1'b1;
+      buffer_key_d   = stage_key_q;
+      buffer_row_d   = stage_row_q;
     end
   end
 
-  // DRAIN SELECTION
-  // An entry drains when no read uses its bank. The entry that a same-cycle
-  // write overwrites is held back, so that write always lands in it.
-  logic [BufferEntries-1:0] drain_request;
-  logic [BufferEntries-1:0] drain_grant;
-  buffer_idx_t              drain_idx;
-  logic                     drain_valid;
-  set_key_t                 drain_key;
-  bank_t                    drain_bank;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
-      drain_request[entry] = buffer_valid_q[entry] &&
-                             !(rd_valid_i && buffer_key_q[entry].bank == rd_bank) &&
-                             !(wr_valid_i && buffer_wr_hit[entry]);
-    end
-  end
-
-  ia_rr_arb #(
-    .N(BufferEntries)
-  ) u_drain_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (drain_request),
-    .take_i     (drain_valid),
-    .grant_o    (drain_grant),
-    .grant_idx_o(drain_idx),
-    .valid_o    (drain_valid)
-  );
-
-  assign drain_key  = buffer_key_q[drain_idx];
-  assign drain_bank = drain_key.bank;
-
-  // WRITE STEERING
-  logic        wr_merge;
-  logic        wr_bank_busy;
-  logic        wr_direct;
-  logic        wr_push;
-  buffer_idx_t wr_hit_idx;
-  buffer_idx_t rd_hit_idx;
-  buffer_idx_t alloc_idx;
-  logic        alloc_ok;
-
-  assign wr_merge     = wr_valid_i && (buffer_wr_hit != '0);
-  assign wr_bank_busy = (rd_valid_i && rd_bank == wr_bank) ||
-                        (drain_valid && drain_bank == wr_bank);
-  assign wr_direct    = wr_valid_i && !wr_merge && !wr_bank_busy;
-  assign wr_push      = wr_valid_i && !wr_merge && wr_bank_busy;
-
-  always_comb begin
-    wr_hit_idx = '0;
-    rd_hit_idx = '0;
-    alloc_idx  = '0;
-    alloc_ok   = 1'b0;
-    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
-      buffer_free[entry] = !buffer_valid_q[entry] || (drain_valid && drain_grant[entry]);
-      if (buffer_wr_hit[entry]) wr_hit_idx = buffer_idx_t'(entry);
-      if (buffer_rd_hit[entry]) rd_hit_idx = buffer_idx_t'(entry);
-    end
-    for (int unsigned entry = BufferEntries; entry > 0; entry--) begin
-      if (buffer_free[entry-1]) begin
-        alloc_idx = buffer_idx_t'(entry - 1);
-        alloc_ok  = 1'b1;
-      end
-    end
-  end
-
-  // BUFFER UPDATE
-  logic [BufferCountBits-1:0] buffer_count_d;
-  logic                       stall_q;
-
-  always_comb begin
-    buffer_count_d = '0;
-    for (int unsigned entry = 0; entry < BufferEntries; entry++) begin
-      buffer_valid_d[entry] = buffer_valid_q[entry];
-      buffer_key_d[entry]   = buffer_key_q[entry];
-      buffer_row_d[entry]   = buffer_row_q[entry];
-      if (drain_valid && drain_grant[entry]) buffer_valid_d[entry] = 1'b0;
-      if (wr_merge && buffer_wr_hit[entry]) buffer_row_d[entry] = wr_row_i;
-      if (wr_push && alloc_idx == buffer_idx_t'(entry)) begin
-        buffer_valid_d[entry] = 1'b1;
-        buffer_key_d[entry]   = wr_key;
-        buffer_row_d[entry]   = wr_row_i;
-      end
-      buffer_count_d += BufferCountBits'(buffer_valid_d[entry]);
-    end
-  end
+  // The stage empties in every cycle unless the buffer holds another set of
+  // the staged bank and a read takes that bank, so reads stop for one cycle
+  // whenever the next cycle starts that way.
+  logic stall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_valid_q <= '0;
+      stage_valid_q  <= 1'b0;
+      buffer_valid_q <= 1'b0;
       stall_q        <= 1'b0;
     end else begin
+      stage_valid_q  <= wr_valid_i;
       buffer_valid_q <= buffer_valid_d;
-      stall_q        <= (buffer_count_d == BufferCountBits'(BufferEntries));
+      stall_q        <= wr_valid_i && buffer_valid_d && (buffer_key_d.bank == wr_bank) &&
+                        (buffer_key_d != wr_key);
     end
   end
 
   // Keys and rows are qualified by the valid bits.
   always_ff @(posedge clk_i) begin
+    if (wr_valid_i) begin
+      stage_key_q <= wr_key;
+      stage_row_q <= wr_row_i;
+    end
     buffer_key_q <= buffer_key_d;
     buffer_row_q <= buffer_row_d;
   end
 
-  // A full buffer stops reads, so every buffered bank is free and at least
-  // one entry drains per cycle while the pipe writes at most one row.
   assign rd_stall_o = stall_q;
 
   // ENCODERS
-  tag_code_row_t direct_code_row;
+  tag_code_row_t stage_code_row;
   tag_code_row_t drain_code_row;
   tag_code_row_t forward_code_row;
-  tag_row_t      drain_row;
   tag_row_t      forward_row;
 
-  logic        rd_valid_q;
-  bank_t       rd_bank_q;
-  logic        forward_q;
-  buffer_idx_t forward_idx_q;
+  logic rd_valid_q;
+  bank_t rd_bank_q;
+  logic forward_q;
+  logic forward_stage_q;  // the row is the staged one, else the buffered one
 
-  assign drain_row   = buffer_row_q[drain_idx];
-  assign forward_row = buffer_row_q[forward_idx_q];
+  assign forward_row = forward_stage_q ? stage_row_q : buffer_row_q;
 
   for (genvar way = 0; way < NumWays; way++) begin : gen_way_enc
-    assign direct_code_row[way].entry  = wr_row_i[way];
-    assign drain_code_row[way].entry   = drain_row[way];
+    assign stage_code_row[way].entry   = stage_row_q[way];
+    assign drain_code_row[way].entry   = buffer_row_q[way];
     assign forward_code_row[way].entry = forward_row[way];
 
     ia_secded_enc #(
       .DataBits (TagEntryBits),
       .CheckBits(TagCheckBits)
-    ) u_direct_enc (
-      .data_i (wr_row_i[way]),
-      .check_o(direct_code_row[way].check)
+    ) u_stage_enc (
+      .data_i (stage_row_q[way]),
+      .check_o(stage_code_row[way].check)
     );
 
     ia_secded_enc #(
       .DataBits (TagEntryBits),
       .CheckBits(TagCheckBits)
     ) u_drain_enc (
-      .data_i (drain_row[way]),
+      .data_i (buffer_row_q[way]),
       .check_o(drain_code_row[way].check)
     );
 
@@ -263,7 +210,7 @@ module ia_tag_array
   tag_code_row_t bank_rdata[NumBanks];
   logic [NumBanks-1:0] bank_rd_sel;
   logic [NumBanks-1:0] bank_drain_sel;
-  logic [NumBanks-1:0] bank_direct_sel;
+  logic [NumBanks-1:0] bank_stage_sel;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     logic          ram_ce;
@@ -271,9 +218,9 @@ module ia_tag_array
     row_t          ram_addr;
     tag_code_row_t ram_wdata;
 
-    assign bank_rd_sel[bank]     = rd_valid_i && rd_bank == bank_t'(bank);
-    assign bank_drain_sel[bank]  = drain_valid && drain_bank == bank_t'(bank);
-    assign bank_direct_sel[bank] = wr_direct && wr_bank == bank_t'(bank);
+    assign bank_rd_sel[bank]    = rd_valid_i && rd_bank == bank_t'(bank);
+    assign bank_drain_sel[bank] = drain && buffer_bank == bank_t'(bank);
+    assign bank_stage_sel[bank] = stage_direct && stage_bank == bank_t'(bank);
 
     always_comb begin
       if (!init_done_q) begin
@@ -282,11 +229,11 @@ module ia_tag_array
         ram_addr  = init_row_q;
         ram_wdata = zero_code_row;
       end else begin
-        ram_ce    = bank_rd_sel[bank] || bank_drain_sel[bank] || bank_direct_sel[bank];
-        ram_we    = bank_drain_sel[bank] || bank_direct_sel[bank];
+        ram_ce    = bank_rd_sel[bank] || bank_drain_sel[bank] || bank_stage_sel[bank];
+        ram_we    = bank_drain_sel[bank] || bank_stage_sel[bank];
         ram_addr  = bank_rd_sel[bank] ? rd_key.row :
-                    bank_drain_sel[bank] ? drain_key.row : wr_key.row;
-        ram_wdata = bank_drain_sel[bank] ? drain_code_row : direct_code_row;
+                    bank_drain_sel[bank] ? buffer_key_q.row : stage_key_q.row;
+        ram_wdata = bank_drain_sel[bank] ? drain_code_row : stage_code_row;
       end
     end
 
@@ -306,32 +253,35 @@ module ia_tag_array
     );
 
     `IA_ASSERT(OneAccessPerBank, $onehot0({bank_rd_sel[bank], bank_drain_sel[bank],
-                                           bank_direct_sel[bank]}))
+                                           bank_stage_sel[bank]}))
   end
 
   // READ FORWARDING
-  // A read returns the buffered row of its set if there is one after this
-  // cycle's write, otherwise the macro output. The buffer entry stays put for
-  // the next cycle because its bank is being read and cannot drain.
-  logic        forward_d;
-  buffer_idx_t forward_idx_d;
-  logic        wr_same_set;
+  // A read of the set written in the same cycle takes the staged row in the
+  // next cycle. A read of the staged or buffered set finds that row in the
+  // buffer in the next cycle, because its bank is being read, so the staged
+  // row is pushed or merged there and the buffer does not drain.
+  logic forward_d;
+  logic wr_same_set;
+  logic stage_rd_hit;
+  logic buffer_rd_hit;
 
   assign wr_same_set   = wr_valid_i && wr_key == rd_key;
-  assign forward_d     = rd_valid_i && (wr_same_set || buffer_rd_hit != '0);
-  assign forward_idx_d = !wr_same_set ? rd_hit_idx : wr_merge ? wr_hit_idx : alloc_idx;
+  assign stage_rd_hit  = stage_valid_q && stage_key_q == rd_key;
+  assign buffer_rd_hit = buffer_valid_q && buffer_key_q == rd_key;
+  assign forward_d     = rd_valid_i && (wr_same_set || stage_rd_hit || buffer_rd_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q    <= 1'b0;
-      rd_bank_q     <= '0;
-      forward_q     <= 1'b0;
-      forward_idx_q <= '0;
+      rd_valid_q      <= 1'b0;
+      rd_bank_q       <= '0;
+      forward_q       <= 1'b0;
+      forward_stage_q <= 1'b0;
     end else begin
-      rd_valid_q    <= rd_valid_i;
-      rd_bank_q     <= rd_bank;
-      forward_q     <= forward_d;
-      forward_idx_q <= forward_idx_d;
+      rd_valid_q      <= rd_valid_i;
+      rd_bank_q       <= rd_bank;
+      forward_q       <= forward_d;
+      forward_stage_q <= wr_same_set;
     end
   end
 
@@ -375,21 +325,16 @@ module ia_tag_array
   `IA_ASSERT(NoReadBeforeInit, rd_valid_i |-> init_done_q)
   `IA_ASSERT(NoWriteBeforeInit, wr_valid_i |-> init_done_q)
   `IA_ASSERT(NoReadWhileStalled, rd_valid_i |-> !stall_q)
-  `IA_ASSERT(BufferNoOverflow, wr_push |-> alloc_ok)
+  `IA_ASSERT(StageEmpties, stage_push |-> !buffer_valid_q || drain)
   `IA_ASSERT(InitDoneSticky, init_done_q |=> init_done_q)
   `IA_ASSERT(ReadKeyKnown, rd_valid_i |-> !$isunknown(rd_key))
   `IA_ASSERT(WriteKeyKnown, wr_valid_i |-> !$isunknown(wr_key))
   `IA_ASSERT(ReadRowKnown, rd_valid_q |-> !$isunknown({rd_row_o, rd_corr_o, rd_uncorr_o}))
-  `IA_COVER(BufferFull, stall_q)
+  `IA_ASSERT(ForwardedRowHeld, forward_q && !forward_stage_q |-> buffer_valid_q)
+  `IA_COVER(Stalled, stall_q)
+  `IA_COVER(StagePushed, stage_push)
+  `IA_COVER(StageMerged, stage_merge)
   `IA_COVER(ForwardFromBuffer, forward_d && !wr_same_set)
   `IA_COVER(ForwardSameCycle, forward_d && wr_same_set)
-
-  // One entry per set.
-  for (genvar first = 0; first < BufferEntries; first++) begin : gen_unique
-    for (genvar second = first + 1; second < BufferEntries; second++) begin : gen_pair
-      `IA_ASSERT(KeysUnique, !(buffer_valid_q[first] && buffer_valid_q[second] &&
-                               buffer_key_q[first] == buffer_key_q[second]))
-    end
-  end
 
 endmodule
