@@ -21,6 +21,9 @@ rtl/slice/ia_data_beat_enc.sv
 rtl/slice/ia_data_beat_dec.sv
 rtl/slice/ia_data_array.sv
 rtl/slice/ia_pool_alloc.sv
+rtl/slice/ia_pool_lanes.sv
+rtl/slice/ia_pool_readers.sv
+rtl/slice/ia_mem_wr.sv
 rtl/slice/ia_pool_out.sv
 rtl/slice/ia_mem_if.sv
 rtl/slice/ia_tracker.sv

@@ -3,6 +3,15 @@ package ia_slice_pkg;
 
   import ia_llc_pkg::*;
 
+  // LINE BUFFER POOL
+  // One row holds half a line with its strobes.
+  typedef struct packed {
+    logic [BeatBytes-1:0]                    strb;
+    logic                                    poison;
+    logic [BeatBits/64-1:0][DataCheckBits-1:0] check;
+    logic [BeatBits-1:0]                     data;
+  } pool_row_t;  // 321 bits
+
   // DATA ARRAY
   localparam int unsigned DatTagBits = 12;  // opaque requester tag carried with a read
   typedef logic [DatTagBits-1:0] dat_tag_t;

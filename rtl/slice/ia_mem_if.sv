@@ -119,16 +119,10 @@ module ia_mem_if (
   localparam int unsigned PoolBankBits = $clog2(PoolBanks);
   localparam int unsigned Rows = 2 * PoolEntries / PoolBanks;  // 32 rows per bank
   localparam int unsigned RowBits = $clog2(Rows);
-  localparam int unsigned BeatWords = BeatBits / 64;
   localparam int unsigned Lanes = WdLanes;
   localparam int unsigned ErrSources = 5;
 
-  typedef struct packed {
-    logic [BeatBytes-1:0] strb;
-    logic                 poison;
-    logic [BeatWords-1:0][DataCheckBits-1:0] check;
-    logic [BeatBits-1:0]  data;
-  } pool_row_t;  // 321 bits
+  typedef ia_slice_pkg::pool_row_t pool_row_t;
 
   localparam int unsigned PoolRowBits = $bits(pool_row_t);
 
@@ -158,6 +152,7 @@ module ia_mem_if (
   logic [Lanes-1:0]      lane_last;
   pool_idx_t [Lanes-1:0] lane_entry;
   logic [Lanes-1:0]      lane_entry_ok;
+  logic [Lanes-1:0][Banks-1:0] lane_held;
   logic [FreePorts-1:0]  free_req;
   pool_idx_t [FreePorts-1:0] free_idx;
 
@@ -170,6 +165,7 @@ module ia_mem_if (
     .lane_last_i      (lane_last),
     .lane_entry_o     (lane_entry),
     .lane_entry_ok_o  (lane_entry_ok),
+    .lane_held_i      (lane_held),
     .pool_cand_valid_o(pool_cand_valid_o),
     .pool_cand_o      (pool_cand_o),
     .pool_take_i      (pool_take_i),
@@ -205,11 +201,23 @@ module ia_mem_if (
   trk_idx_t  vh1_idx_q;
   pool_row_t vh1_row_q;
 
-  // ROW MERGE STATE
-  logic      mg_write_q;  // row read last cycle, merged and written now
-  logic      mg_lane_q;
-  pool_idx_t mg_entry_q;
-  logic      mg_half_q;
+  // CLIENT LANE STATE
+  logic [Lanes-1:0]      lane_write;
+  pool_idx_t [Lanes-1:0] lane_write_entry;
+  logic [Lanes-1:0]      lane_write_half;
+  pool_row_t [Lanes-1:0] lane_row;
+  logic [Banks-1:0]      lane_busy;
+  logic                  mg_read;
+  pool_idx_t             mg_read_entry;
+  logic                  mg_read_half;
+  logic                  mg_write;
+  pool_idx_t             mg_write_entry;
+  logic                  mg_write_half;
+  pool_row_t             mg_beat_row;
+  logic [Banks-1:0]      mg_busy;
+  logic [Banks-1:0]      mg_reserve;
+  logic [Lanes-1:0]      lane_held_valid;
+  pool_idx_t [Lanes-1:0] lane_held_entry;
 
   // FILL STAGE
   logic      rs_valid_q;
@@ -233,7 +241,7 @@ module ia_mem_if (
   assign rs_go    = rs_valid_q &&
                     !(hb_valid_i && (bank_of_entry(hb_entry_i) == bank_of_entry(rs_entry))) &&
                     !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(rs_entry))) &&
-                    !(mg_write_q && (bank_of_entry(mg_entry_q) == bank_of_entry(rs_entry)));
+                    !(mg_write && (bank_of_entry(mg_write_entry) == bank_of_entry(rs_entry)));
 
   ia_data_beat_enc u_rs_enc (
     .data_i  (rs_data_q),
@@ -308,74 +316,37 @@ module ia_mem_if (
   end
 
   // CLIENT LANES
-  // The two lanes always point at different banks, so they never meet each other.
-  // Bytes without a strobe are stored as zero, which the row merge relies on.
-  // A beat for a half that its line already wrote is a merge, taken only by
-  // the merge below.
-  logic [Lanes-1:0][BeatBits-1:0]          lane_data;
-  pool_row_t [Lanes-1:0]                   lane_row;
-  logic [Banks-1:0]                        lane_busy;
-  logic [Lanes-1:0]                        lane_write;
-  logic [Lanes-1:0][BeatsPerLine-1:0]      lane_seen_q;  // halves written by the open line
-  logic [Lanes-1:0]                        mg_want;
-  logic [Lanes-1:0]                        mg_go;
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
-    for (genvar byte_index = 0; byte_index < BeatBytes; byte_index++) begin : gen_byte
-      assign lane_data[lane][byte_index*8+:8] = wd_i[lane].data[byte_index*8+:8] &
-                                                {8{wd_i[lane].strb[byte_index]}};
-    end
-
-    ia_data_beat_enc u_enc (
-      .data_i  (lane_data[lane]),
-      .poison_i(1'b0),
-      .check_o (lane_row[lane].check)
-    );
-    assign lane_row[lane].data   = lane_data[lane];
-    assign lane_row[lane].poison = 1'b0;
-    assign lane_row[lane].strb   = wd_i[lane].strb;
-    assign mg_want[lane]    = wd_valid_i[lane] && lane_seen_q[lane][wd_i[lane].half];
-    assign wd_ready_o[lane] = mg_want[lane] ? (mg_write_q && (mg_lane_q == 1'(lane))) :
-                              (lane_entry_ok[lane] && !top_busy[bank_of_entry(lane_entry[lane])]);
-    assign lane_fire[lane]  = wd_valid_i[lane] && wd_ready_o[lane];
-    assign lane_write[lane] = lane_fire[lane] && !mg_want[lane];
-    assign lane_last[lane]  = wd_i[lane].last;
-    assign wd_entry_o[lane] = lane_entry[lane];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_seen_q <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (lane_fire[lane]) begin
-          if (wd_i[lane].last) begin
-            lane_seen_q[lane] <= '0;
-          end else begin
-            lane_seen_q[lane][wd_i[lane].half] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    lane_busy = '0;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (lane_write[lane]) lane_busy[bank_of_entry(lane_entry[lane])] = 1'b1;
-    end
-  end
-
-  // ROW MERGE
-  // A merge beat only adds bytes that the row holds as zero, and the check
-  // bits are linear in the data, so the merged row is the stored row XOR the
-  // coded beat, with the strobes ORed. The row is read in one cycle and
-  // written in the next, when the lane's beat is taken. A bit error in the
-  // stored row passes through unchanged and is corrected when the row is read
-  // out. The bank is kept from readers and victim rows in both cycles and
-  // from the fill stage in the write cycle, so the write never waits.
-  logic [Banks-1:0] mg_busy;
-  pool_row_t        mg_beat_row;
+  ia_pool_lanes u_lanes (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .wd_valid_i      (wd_valid_i),
+    .wd_ready_o      (wd_ready_o),
+    .wd_i            (wd_i),
+    .wd_entry_o      (wd_entry_o),
+    .lane_entry_i    (lane_entry),
+    .lane_entry_ok_i (lane_entry_ok),
+    .lane_fire_o     (lane_fire),
+    .lane_last_o     (lane_last),
+    .lane_held_o     (lane_held),
+    .top_busy_i      (top_busy),
+    .hb_next_bank_i  (hb_next_bank_i),
+    .write_o         (lane_write),
+    .write_entry_o   (lane_write_entry),
+    .write_half_o    (lane_write_half),
+    .write_row_o     (lane_row),
+    .lane_busy_o     (lane_busy),
+    .mg_read_o       (mg_read),
+    .mg_read_entry_o (mg_read_entry),
+    .mg_read_half_o  (mg_read_half),
+    .mg_write_o      (mg_write),
+    .mg_write_entry_o(mg_write_entry),
+    .mg_write_half_o (mg_write_half),
+    .mg_beat_row_o   (mg_beat_row),
+    .mg_busy_o       (mg_busy),
+    .mg_reserve_o    (mg_reserve),
+    .held_o          (lane_held_valid),
+    .held_entry_o    (lane_held_entry)
+  );
 
   function automatic pool_row_t merge_row(pool_row_t stored, pool_row_t beat);
     pool_row_t merged;
@@ -385,38 +356,6 @@ module ia_mem_if (
     merged.data   = stored.data ^ beat.data;
     return merged;
   endfunction
-
-  assign mg_go[0] = !mg_write_q && mg_want[0] && !top_busy[bank_of_entry(lane_entry[0])] &&
-                    !hb_next_bank_i[bank_of_entry(lane_entry[0])];
-  assign mg_go[1] = !mg_write_q && mg_want[1] && !mg_want[0] &&
-                    !top_busy[bank_of_entry(lane_entry[1])] &&
-                    !hb_next_bank_i[bank_of_entry(lane_entry[1])];
-
-  always_comb begin
-    mg_busy = '0;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (mg_go[lane]) mg_busy[bank_of_entry(lane_entry[lane])] = 1'b1;
-    end
-    if (mg_write_q) mg_busy[bank_of_entry(mg_entry_q)] = 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mg_write_q <= 1'b0;
-      mg_lane_q  <= 1'b0;
-      mg_entry_q <= '0;
-      mg_half_q  <= 1'b0;
-    end else begin
-      mg_write_q <= (mg_go != '0);
-      if (mg_go != '0) begin
-        mg_lane_q  <= mg_go[1];
-        mg_entry_q <= lane_entry[mg_go[1]];
-        mg_half_q  <= wd_i[mg_go[1]].half;
-      end
-    end
-  end
-
-  assign mg_beat_row = lane_row[mg_lane_q];
 
   // VICTIM DATA FROM PORT B
   trk_idx_t  b_idx;
@@ -438,12 +377,20 @@ module ia_mem_if (
     assign b_row[half].strb   = '1;
   end
 
+  // The second half is written in the next cycle, after anything that may
+  // take its bank then but a host beat. A host beat on that bank makes it
+  // wait, and the next response waits with it, so the handshake never waits
+  // for the beat pairing.
   logic [Banks-1:0] b_blocked;
+  logic             vh1_go;
 
-  assign b_blocked         = top_busy | lane_busy | mg_busy | hb_next_bank_i;
+  assign vh1_go            = vh1_valid_q &&
+                             !(hb_valid_i && (bank_of_entry(hb_entry_i) == bank_of_entry(vh1_entry_q)));
+  assign b_blocked         = top_busy | lane_busy | mg_reserve;
   // The entry lookup is only meaningful under valid, so ready is held high
   // otherwise and never carries an unknown tag into the data array.
-  assign dat_b_rsp_ready_o = !(dat_b_rsp_valid_i && b_blocked[bank_of_entry(b_entry)]);
+  assign dat_b_rsp_ready_o = !(dat_b_rsp_valid_i &&
+                               (b_blocked[bank_of_entry(b_entry)] || (vh1_valid_q && !vh1_go)));
   assign b_fire            = dat_b_rsp_valid_i && dat_b_rsp_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -452,7 +399,7 @@ module ia_mem_if (
       vh1_entry_q <= '0;
       vh1_idx_q   <= '0;
     end else begin
-      vh1_valid_q <= b_fire;
+      vh1_valid_q <= b_fire || (vh1_valid_q && !vh1_go);
       if (b_fire) begin
         vh1_entry_q <= b_entry;
         vh1_idx_q   <= b_idx;
@@ -464,121 +411,56 @@ module ia_mem_if (
     if (b_fire) vh1_row_q <= b_row[1];
   end
 
-  assign victim_done_o     = vh1_valid_q;
+  assign victim_done_o     = vh1_go;
   assign victim_done_idx_o = vh1_idx_q;
 
   // READERS
   // Reader 0 and 1 are the two engines toward the data array and the
   // response port, reader 2 feeds memory writes. They share the banks left
-  // over by the writers. The memory writer goes first, because in steady
-  // stashing every line leaves through it, but an engine that has lost its
-  // bank to the memory writer EngineWaitLimit times without a grant goes ahead
-  // of it. The engines alternate between themselves.
+  // over by the writers.
   localparam int unsigned Readers = 3;
   localparam int unsigned OutEngines = 2;
   localparam int unsigned MemReader = 2;
-  localparam int unsigned EngineWaitLimit = 4;
-  localparam int unsigned WaitBits = $clog2(EngineWaitLimit + 1);
 
-  typedef logic [$clog2(Readers)-1:0] reader_t;
-  typedef logic [$clog2(OutEngines)-1:0] engine_t;
-
-  logic [Readers-1:0]      rd_req;
-  pool_idx_t [Readers-1:0] rd_entry;
-  logic [Readers-1:0]      rd_half;
-  logic [Readers-1:0]      rd_gnt;
-  trk_idx_t [OutEngines-1:0] out_land_idx;
-  logic                    engine_turn_q;
-  logic [OutEngines-1:0][WaitBits-1:0] engine_wait_q;
-  logic [OutEngines-1:0]   engine_urgent;
-  reader_t [Readers-1:0]   reader_order;
-  logic [Banks-1:0]        reader_free;
-  logic [Banks-1:0]        bank_taken;
-  logic                    mwr_req;
-  logic                    mwr_half;
-  logic [OutEngines-1:0]   out_free;
-  pool_idx_t [OutEngines-1:0] out_free_idx;
-  logic                    mwr_free;
+  logic [Readers-1:0]                rd_req;
+  pool_idx_t [Readers-1:0]           rd_entry;
+  logic [Readers-1:0]                rd_half;
+  logic [Readers-1:0]                rd_gnt;
+  logic [Readers-1:0]                rd_land;
+  logic [Readers-1:0][BeatBits-1:0]  rd_fixed;
+  logic [Readers-1:0][BeatBytes-1:0] rd_strb;
+  logic [Readers-1:0]                rd_poison;
+  logic [Readers-1:0]                rd_corr;
+  logic [Readers-1:0]                rd_uncorr;
+  trk_idx_t [OutEngines-1:0]         out_land_idx;
+  logic [Banks-1:0]                  reader_free;
+  logic [OutEngines-1:0]             out_free;
+  pool_idx_t [OutEngines-1:0]        out_free_idx;
+  logic                              mwr_free;
 
   assign reader_free = ~(top_busy | lane_busy | mg_busy |
                          (b_fire ? (Banks'(1) << bank_of_entry(b_entry)) : '0));
 
-  // order of the readers in this cycle
-  always_comb begin
-    int unsigned place;
-    engine_t     engine;
-    reader_order = '0;  // every entry is set below, but some tools cannot see it
-    place = 0;
-    for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
-      engine = engine_t'(engine_step) ^ engine_t'(engine_turn_q);
-      if (engine_urgent[engine]) begin
-        reader_order[place] = reader_t'(engine);
-        place++;
-      end
-    end
-    reader_order[place] = reader_t'(MemReader);
-    place++;
-    for (int unsigned engine_step = 0; engine_step < OutEngines; engine_step++) begin
-      engine = engine_t'(engine_step) ^ engine_t'(engine_turn_q);
-      if (!engine_urgent[engine]) begin
-        reader_order[place] = reader_t'(engine);
-        place++;
-      end
-    end
-  end
-
-  // The order indexes views of the readers padded to the range of reader_t.
-  localparam int unsigned ReaderSpace = 1 << $bits(reader_t);
-
-  logic [ReaderSpace-1:0]      rd_req_view;
-  pool_idx_t [ReaderSpace-1:0] rd_entry_view;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ReaderSpace-1:0]      rd_gnt_view;  // the padding is never granted
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rd_req_view   = ReaderSpace'(rd_req);
-  assign rd_entry_view = $bits(rd_entry_view)'(rd_entry);
-  assign rd_gnt        = rd_gnt_view[Readers-1:0];
-
-  always_comb begin
-    bank_taken  = '0;
-    rd_gnt_view = '0;
-    for (int unsigned place = 0; place < Readers; place++) begin
-      if (rd_req_view[reader_order[place]] &&
-          reader_free[bank_of_entry(rd_entry_view[reader_order[place]])] &&
-          !bank_taken[bank_of_entry(rd_entry_view[reader_order[place]])]) begin
-        rd_gnt_view[reader_order[place]] = 1'b1;
-        bank_taken[bank_of_entry(rd_entry_view[reader_order[place]])] = 1'b1;
-      end
-    end
-  end
-
-  for (genvar engine = 0; engine < OutEngines; engine++) begin : gen_engine_wait
-    assign engine_urgent[engine] = (engine_wait_q[engine] == WaitBits'(EngineWaitLimit));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        engine_wait_q[engine] <= '0;
-      end else if (!rd_req[engine] || rd_gnt[engine]) begin
-        engine_wait_q[engine] <= '0;
-      end else if (!engine_urgent[engine] && rd_gnt[MemReader] &&
-                   (bank_of_entry(rd_entry[MemReader]) == bank_of_entry(rd_entry[engine]))) begin
-        engine_wait_q[engine] <= engine_wait_q[engine] + 1'b1;
-      end
-    end
-
-    `IA_ASSERT(UrgentEngineBeforeMemWriter,
-               !(engine_urgent[engine] && rd_req[engine] && !rd_gnt[engine] && rd_gnt[MemReader] &&
-                 (bank_of_entry(rd_entry[MemReader]) == bank_of_entry(rd_entry[engine]))))
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      engine_turn_q <= 1'b0;
-    end else begin
-      engine_turn_q <= !engine_turn_q;
-    end
-  end
+  ia_pool_readers #(
+    .Readers  (Readers),
+    .MemReader(MemReader)
+  ) u_readers (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rd_req_i     (rd_req),
+    .rd_entry_i   (rd_entry),
+    .rd_gnt_o     (rd_gnt),
+    .free_i       (reader_free),
+    .held_i       (lane_held_valid),
+    .held_entry_i (lane_held_entry),
+    .bank_rdata_i (bank_rdata),
+    .land_o       (rd_land),
+    .land_data_o  (rd_fixed),
+    .land_strb_o  (rd_strb),
+    .land_poison_o(rd_poison),
+    .land_corr_o  (rd_corr),
+    .land_uncorr_o(rd_uncorr)
+  );
 
   // HOST BEAT ROW
   pool_row_t hb_row;
@@ -605,7 +487,7 @@ module ia_mem_if (
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(hb_entry_i, hb_half_i);
         bank_wdata[bank] = hb_row;
-      end else if (vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_t'(bank))) begin
+      end else if (vh1_go && (bank_of_entry(vh1_entry_q) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(vh1_entry_q, 1'b1);
@@ -615,29 +497,29 @@ module ia_mem_if (
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(rs_entry, rs_last_q);
         bank_wdata[bank] = rs_row;
-      end else if (mg_write_q && (bank_of_entry(mg_entry_q) == bank_t'(bank))) begin
+      end else if (mg_write && (bank_of_entry(mg_write_entry) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
-        bank_addr[bank]  = row_of(mg_entry_q, mg_half_q);
+        bank_addr[bank]  = row_of(mg_write_entry, mg_write_half);
         bank_wdata[bank] = merge_row(bank_rdata[bank], mg_beat_row);
-      end else if (lane_write[0] && (bank_of_entry(lane_entry[0]) == bank_t'(bank))) begin
+      end else if (lane_write[0] && (bank_of_entry(lane_write_entry[0]) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
-        bank_addr[bank]  = row_of(lane_entry[0], wd_i[0].half);
+        bank_addr[bank]  = row_of(lane_write_entry[0], lane_write_half[0]);
         bank_wdata[bank] = lane_row[0];
-      end else if (lane_write[1] && (bank_of_entry(lane_entry[1]) == bank_t'(bank))) begin
+      end else if (lane_write[1] && (bank_of_entry(lane_write_entry[1]) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
-        bank_addr[bank]  = row_of(lane_entry[1], wd_i[1].half);
+        bank_addr[bank]  = row_of(lane_write_entry[1], lane_write_half[1]);
         bank_wdata[bank] = lane_row[1];
       end else if (b_fire && (bank_of_entry(b_entry) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(b_entry, 1'b0);
         bank_wdata[bank] = b_row[0];
-      end else if ((mg_go != '0) && (bank_of_entry(lane_entry[mg_go[1]]) == bank_t'(bank))) begin
+      end else if (mg_read && (bank_of_entry(mg_read_entry) == bank_t'(bank))) begin
         bank_ce[bank]   = 1'b1;
-        bank_addr[bank] = row_of(lane_entry[mg_go[1]], wd_i[mg_go[1]].half);
+        bank_addr[bank] = row_of(mg_read_entry, mg_read_half);
       end else begin
         for (int unsigned reader = 0; reader < Readers; reader++) begin
           if (rd_gnt[reader] && (bank_of_entry(rd_entry[reader]) == bank_t'(bank))) begin
@@ -649,45 +531,10 @@ module ia_mem_if (
     end
   end
 
-  // ROW DECODE
-  bank_t [Readers-1:0]               rd_bank_q;
-  logic [Readers-1:0]                rd_land_q;
-  pool_row_t [Readers-1:0]           rd_raw;
-  logic [Readers-1:0][BeatBits-1:0]  rd_fixed;
-  logic [Readers-1:0]                rd_poison;
-  logic [Readers-1:0]                rd_corr;
-  logic [Readers-1:0]                rd_uncorr;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_bank_q <= '0;
-      rd_land_q <= '0;
-    end else begin
-      for (int unsigned reader = 0; reader < Readers; reader++) begin
-        rd_bank_q[reader] <= bank_of_entry(rd_entry[reader]);
-      end
-      rd_land_q <= rd_gnt;
-    end
-  end
-
-  for (genvar reader = 0; reader < Readers; reader++) begin : gen_reader_dec
-    assign rd_raw[reader] = bank_rdata[rd_bank_q[reader]];
-
-    ia_data_beat_dec u_dec (
-      .data_i  (rd_raw[reader].data),
-      .check_i (rd_raw[reader].check),
-      .poison_i(rd_raw[reader].poison),
-      .data_o  (rd_fixed[reader]),
-      .poison_o(rd_poison[reader]),
-      .corr_o  (rd_corr[reader]),
-      .uncorr_o(rd_uncorr[reader])
-    );
-  end
-
   logic [OutEngines-1:0][BeatBytes-1:0] out_land_strb;
 
   for (genvar engine = 0; engine < OutEngines; engine++) begin : gen_out_strb
-    assign out_land_strb[engine] = rd_raw[engine].strb;
+    assign out_land_strb[engine] = rd_strb[engine];
   end
 
   // OUTWARD LINES
@@ -734,92 +581,40 @@ module ia_mem_if (
   );
 
   // MEMORY WRITES
-  logic       aw_valid_q;
-  mem_ax_t    aw_q;
-  logic [1:0] mwj_steps_q;   // halves still to read
-  pool_idx_t  mwj_entry_q;
-  logic       mwj_strobed_q;
-  la_t        mwj_line_q;
-  logic [1:0] mwj_steps_left;
-  logic       mwr_land_last_q;
-  logic       mwr_land_strobed_q;
-  logic       wfifo_in_ready;
-  logic [1:0] wfifo_count;
-  mem_w_t     wfifo_in;
-  logic       mw_take;
+  pool_idx_t mwr_entry;
+  la_t       mwr_line;
 
-  assign mwr_half               = !mwj_steps_q[0];
-  assign mwr_req                = (mwj_steps_q != '0) &&
-                                  ((wfifo_count + 2'(rd_land_q[MemReader])) < 2'd2);
-  assign rd_req[MemReader]      = mwr_req;
-  assign rd_entry[MemReader]    = mwj_entry_q;
-  assign rd_half[MemReader]     = mwr_half;
-  assign mwj_steps_left = mwj_steps_q &
-                          ~(rd_gnt[MemReader] ? (mwj_steps_q[0] ? 2'b01 : 2'b10) : 2'b00);
-  assign mwr_free       = rd_gnt[MemReader] && (mwj_steps_left == '0);
-  assign mw_ready_o     = (mwj_steps_left == '0) && (!aw_valid_q || mem_aw_ready_i);
-  assign mw_take        = mw_valid_i && mw_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q         <= 1'b0;
-      aw_q               <= '0;
-      mwj_steps_q        <= '0;
-      mwj_entry_q        <= '0;
-      mwj_strobed_q      <= 1'b0;
-      mwj_line_q         <= '0;
-      mwr_land_last_q    <= 1'b0;
-      mwr_land_strobed_q <= 1'b0;
-    end else begin
-      mwr_land_last_q    <= mwr_half;
-      mwr_land_strobed_q <= mwj_strobed_q;
-      if (mw_take) begin
-        aw_valid_q    <= 1'b1;
-        aw_q.id       <= MemIdWidth'(mw_idx_i);
-        aw_q.addr     <= {mw_line_i, LineOffsetBits'(0)};
-        aw_q.len      <= 8'd1;
-        aw_q.size     <= 3'd5;
-        aw_q.burst    <= AxiBurstIncr;
-        aw_q.cache    <= 4'b0011;
-        aw_q.prot     <= 3'b000;
-        mwj_steps_q   <= 2'b11;
-        mwj_entry_q   <= mw_pool_i;
-        mwj_strobed_q <= mw_strobed_i;
-        mwj_line_q    <= mw_line_i;
-      end else begin
-        mwj_steps_q <= mwj_steps_left;
-        if (mem_aw_ready_i) aw_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign wfifo_in.data   = rd_fixed[MemReader];
-  assign wfifo_in.strb   = mwr_land_strobed_q ? rd_raw[MemReader].strb : '1;
-  assign wfifo_in.last   = mwr_land_last_q;
-  assign wfifo_in.poison = rd_poison[MemReader];
-
-  ia_fifo #(
-    .Depth(2),
-    .T    (mem_w_t)
-  ) u_wfifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_valid_i (rd_land_q[MemReader]),
-    .in_ready_o (wfifo_in_ready),
-    .in_data_i  (wfifo_in),
-    .out_valid_o(mem_w_valid_o),
-    .out_ready_i(mem_w_ready_i),
-    .out_data_o (mem_w_o),
-    .count_o    (wfifo_count)
+  ia_mem_wr u_mem_wr (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .mw_valid_i    (mw_valid_i),
+    .mw_ready_o    (mw_ready_o),
+    .mw_idx_i      (mw_idx_i),
+    .mw_line_i     (mw_line_i),
+    .mw_pool_i     (mw_pool_i),
+    .mw_strobed_i  (mw_strobed_i),
+    .rd_req_o      (rd_req[MemReader]),
+    .rd_entry_o    (rd_entry[MemReader]),
+    .rd_half_o     (rd_half[MemReader]),
+    .rd_gnt_i      (rd_gnt[MemReader]),
+    .land_i        (rd_land[MemReader]),
+    .land_data_i   (rd_fixed[MemReader]),
+    .land_strb_i   (rd_strb[MemReader]),
+    .land_poison_i (rd_poison[MemReader]),
+    .free_o        (mwr_free),
+    .free_idx_o    (mwr_entry),
+    .line_o        (mwr_line),
+    .mem_aw_valid_o(mem_aw_valid_o),
+    .mem_aw_ready_i(mem_aw_ready_i),
+    .mem_aw_o      (mem_aw_o),
+    .mem_w_valid_o (mem_w_valid_o),
+    .mem_w_ready_i (mem_w_ready_i),
+    .mem_w_o       (mem_w_o)
   );
-
-  assign mem_aw_valid_o = aw_valid_q;
-  assign mem_aw_o       = aw_q;
 
   // ENTRIES READ FOR THE LAST TIME
   assign free_req = {mwr_free, out_free, pool_free_i};
-  assign free_idx = {mwj_entry_q, out_free_idx, pool_free_idx_i};
+  assign free_idx = {mwr_entry, out_free_idx, pool_free_idx_i};
 
   // The host side hears of a free one cycle late, which keeps the reader
   // arbitration off its release logic. A late release only delays a slot.
@@ -873,13 +668,13 @@ module ia_mem_if (
     err_new[1].kind  = ErrMemWrite;
     err_new[1].line  = entry_mw_line_i[trk_idx_t'(mem_b_i.id)];
     for (int unsigned engine = 0; engine < OutEngines; engine++) begin
-      err_new[2+engine].valid = rd_land_q[engine] && (rd_corr[engine] || rd_uncorr[engine]);
+      err_new[2+engine].valid = rd_land[engine] && (rd_corr[engine] || rd_uncorr[engine]);
       err_new[2+engine].kind  = rd_uncorr[engine] ? ErrBufUncorr : ErrBufCorr;
       err_new[2+engine].line  = entry_line_i[out_land_idx[engine]];
     end
-    err_new[4].valid = rd_land_q[MemReader] && (rd_corr[MemReader] || rd_uncorr[MemReader]);
+    err_new[4].valid = rd_land[MemReader] && (rd_corr[MemReader] || rd_uncorr[MemReader]);
     err_new[4].kind  = rd_uncorr[MemReader] ? ErrBufUncorr : ErrBufCorr;
-    err_new[4].line  = mwj_line_q;
+    err_new[4].line  = mwr_line;
   end
 
   ia_err_gather #(
@@ -904,6 +699,9 @@ module ia_mem_if (
   la_t                       wr_line_q [TrackerEntries];
   logic                      ar_meets_write;
   logic                      aw_meets_write;
+  logic                      mw_take;
+
+  assign mw_take = mw_valid_i && mw_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -932,37 +730,16 @@ module ia_mem_if (
 `endif
 
   `IA_ASSERT_INIT(ErrorInputPerReader, ErrSources == Readers + 2)
-  `IA_ASSERT(WriteFifoNeverFull, rd_land_q[MemReader] |-> wfifo_in_ready)
   `IA_ASSERT(HostBeatOwnsBank, hb_valid_i |->
-             !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(hb_entry_i))) &&
-             !(mg_write_q && (bank_of_entry(mg_entry_q) == bank_of_entry(hb_entry_i))))
-  `IA_ASSERT(MergeHeldByLane, mg_write_q |->
-             wd_valid_i[mg_lane_q] && mg_want[mg_lane_q] && (wd_i[mg_lane_q].half == mg_half_q) &&
-             (lane_entry[mg_lane_q] == mg_entry_q))
-  `IA_ASSERT(MergeWriteOwnsBank, mg_write_q |->
-             !top_busy[bank_of_entry(mg_entry_q)] && !lane_busy[bank_of_entry(mg_entry_q)])
-  `IA_ASSERT(MergeReadOwnsBank, (mg_go != '0) |->
-             !lane_busy[bank_of_entry(lane_entry[mg_go[1]])])
-  `IA_ASSERT(MergeTakenOnlyAtWrite, (lane_fire & mg_want) != '0 |-> mg_write_q)
+             !(vh1_go && (bank_of_entry(vh1_entry_q) == bank_of_entry(hb_entry_i))) &&
+             !(mg_write && (bank_of_entry(mg_write_entry) == bank_of_entry(hb_entry_i))))
   `IA_ASSERT(MergeAddsNewBytes,
-             mg_write_q |-> (bank_rdata[bank_of_entry(mg_entry_q)].strb & mg_beat_row.strb) == '0)
-  `IA_ASSERT(MergeInsideLine, (mg_want != '0) |-> (mg_want & ~lane_entry_ok) == '0)
-  `IA_COVER(RowMerged, mg_write_q)
-  `IA_ASSERT(LanesInDifferentBanks, &lane_fire |->
-             bank_of_entry(lane_entry[0]) != bank_of_entry(lane_entry[1]))
+             mg_write |-> (bank_rdata[bank_of_entry(mg_write_entry)].strb & mg_beat_row.strb) == '0)
   `IA_ASSERT(ReadIdInRange, mem_r_valid_i |-> (mem_r_i.id >> TrackerBits) == '0)
   `IA_ASSERT(WriteIdInRange, mem_b_valid_i |-> (mem_b_i.id >> TrackerBits) == '0)
   `IA_ASSERT(VictimTagInRange, dat_b_rsp_valid_i |-> (dat_b_rsp_i.tag >> TrackerBits) == '0)
-  `IA_ASSERT(ReaderGrantsOnFreeBanks, (bank_taken & ~reader_free) == '0)
-  `IA_ASSERT(ReaderGrantsOnePerBank, $countones(rd_gnt) == $countones(bank_taken))
-  `IA_COVER(EngineAheadOfMemWriter, engine_urgent != '0 && rd_req[MemReader])
   `IA_ASSERT_HANDSHAKE(MemArHandshake, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o)
-  `IA_ASSERT_HANDSHAKE(MemAwHandshake, mem_aw_valid_o, mem_aw_ready_i, mem_aw_o)
-  `IA_ASSERT_HANDSHAKE(MemWHandshake, mem_w_valid_o, mem_w_ready_i, mem_w_o)
   `IA_ASSERT_HANDSHAKE(BankRspHandshake, dat_b_rsp_valid_i, dat_b_rsp_ready_o, dat_b_rsp_i)
   `IA_ASSERT_KNOWN(MemArValidKnown, mem_ar_valid_o)
-  `IA_ASSERT_KNOWN(MemAwValidKnown, mem_aw_valid_o)
-  `IA_ASSERT_KNOWN(MemWValidKnown, mem_w_valid_o)
-  `IA_ASSERT_KNOWN(WdReadyKnown, wd_ready_o)
 
 endmodule

@@ -10,6 +10,7 @@ module ia_pool_alloc #(
   input  logic [ia_llc_pkg::WdLanes-1:0]         lane_last_i,
   output ia_llc_pkg::pool_idx_t [ia_llc_pkg::WdLanes-1:0] lane_entry_o,
   output logic [ia_llc_pkg::WdLanes-1:0]         lane_entry_ok_o,
+  input  logic [ia_llc_pkg::WdLanes-1:0][ia_llc_pkg::PoolBanks-1:0] lane_held_i,  // banks still written by accepted beats
 
   // pipeline candidates
   output logic [1:0]                             pool_cand_valid_o,
@@ -121,10 +122,11 @@ module ia_pool_alloc #(
     end
   end
 
-  // banks each lane may still write: its open line and its candidate
+  // banks each lane may still write: its open line, its candidate and a beat
+  // that was accepted but not yet written
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lane_banks[lane] = '0;
+      lane_banks[lane] = lane_held_i[lane];
       if (mid_q[lane]) lane_banks[lane] |= bank_bit(cur_q[lane]);
       if (cand_valid_q[lane]) lane_banks[lane] |= bank_bit(cand_q[lane]);
     end
@@ -238,7 +240,7 @@ module ia_pool_alloc #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lane_held[lane] = '0;
+      lane_held[lane] = lane_held_i[lane];
       if (mid_q[lane]) lane_held[lane] |= bank_bit(cur_q[lane]);
       if (cand_valid_q[lane]) lane_held[lane] |= bank_bit(cand_q[lane]);
     end

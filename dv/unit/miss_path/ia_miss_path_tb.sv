@@ -529,9 +529,29 @@ module ia_miss_path_tb;
     end
   endtask
 
+  // A beat is written when it leaves the lane register, and readers wait
+  // for it, so the flip waits until no lane register holds the entry.
+  bit        double_pending;
+  pool_idx_t double_entry;
+
+  task automatic flip_double();
+    for (int unsigned index = 0; index < WdLanes; index++) begin
+      if (u_dut.u_mem_if.lane_held_valid[index] &&
+          u_dut.u_mem_if.lane_held_entry[index] == double_entry) begin
+        return;
+      end
+    end
+    // Two flipped bits in word 0 of the half written first.
+    flip_row(32'(double_entry[1:0]), 32'({double_entry[5:2], 1'b0}), 3);
+    flip_row(32'(double_entry[1:0]), 32'({double_entry[5:2], 1'b0}), 9);
+    doubles_injected++;
+    double_pending = 1'b0;
+  endtask
+
   task automatic observe_lanes();
     bit both;
     both = 1'b1;
+    if (double_pending) flip_double();
     for (int unsigned index = 0; index < WdLanes; index++) begin
       if (wd_valid[index] && !wd_ready[index]) lane_stalls++;
       if (!(wd_valid[index] && wd_ready[index])) begin
@@ -549,10 +569,8 @@ module ia_miss_path_tb;
       end
       lane[index].sent++;
       if (lane[index].sent == 2 && lane[index].op.through) begin
-        // Two flipped bits in word 0 of the half already written.
-        flip_row(32'(lane[index].entry[1:0]), 32'({lane[index].entry[5:2], 1'b0}), 3);
-        flip_row(32'(lane[index].entry[1:0]), 32'({lane[index].entry[5:2], 1'b0}), 9);
-        doubles_injected++;
+        double_pending = 1'b1;
+        double_entry   = lane[index].entry;
       end
       if (lane[index].sent == 2) begin
         lane[index].op.pool = lane[index].entry;
