@@ -16,6 +16,15 @@ package ia_slice_pkg;
   localparam int unsigned DatTagBits = 12;  // opaque requester tag carried with a read
   typedef logic [DatTagBits-1:0] dat_tag_t;
 
+  // A stored beat with its check bits, SECDED per 64 bits, and its poison.
+  typedef struct packed {
+    logic                                      poison;
+    logic [BeatBits/64-1:0][DataCheckBits-1:0] check;
+    logic [BeatBits-1:0]                       data;
+  } dat_beat_code_t;
+
+  typedef dat_beat_code_t [BeatsPerLine-1:0] dat_line_code_t;
+
   typedef struct packed {
     set_t     set;
     way_t     way;

@@ -31,17 +31,12 @@ module ia_data_array
   localparam int unsigned SetBits = $clog2(SetsPerSlice);
   localparam int unsigned LinesPerBank = SetsPerSlice * NumWays / NumBanks;
   localparam int unsigned LineIdxBits = $clog2(LinesPerBank);
-  localparam int unsigned WordsPerBeat = BeatBits / 64;
   localparam int unsigned AQueueDepth = 4;
   localparam int unsigned BQueueDepth = 2;
   localparam int unsigned WriteEntries = 2;
   localparam int unsigned WaitBits = 3;
   localparam int unsigned WriteWaitLimit = 4;  // cycles a queued write yields to reads
   localparam int unsigned BWaitLimit = 4;  // cycles a queued port B read yields to port A
-  // Each write entry has a RAM of its own, so a load never waits for an
-  // accept. It is given eight rows so that the wrapper maps it to macros
-  // rather than flops, and only row 0 is used.
-  localparam int unsigned WriteRamDepth = 8;
 
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [LineIdxBits-1:0] line_idx_t;
@@ -59,14 +54,6 @@ module ia_data_array
     bank_t                       bank;
     way_t                        way;
   } line_key_t;
-
-  typedef struct packed {
-    logic                                    poison;
-    logic [WordsPerBeat-1:0][DataCheckBits-1:0] check;
-    logic [BeatBits-1:0]                     data;
-  } beat_code_t;
-
-  typedef beat_code_t [BeatsPerLine-1:0] line_code_t;
 
   function automatic write_idx_t other_entry(write_idx_t entry);
     return ~entry;
@@ -123,11 +110,10 @@ module ia_data_array
 
   // Writes wait in two line-wide entries. Each keeps a mask of the queued
   // reads of its line that were accepted before it.
-  // The coded data of each entry is in a RAM, and the strobes stay in flops.
+  // The coded data of each entry and its strobes are in a RAM.
   logic                    w_valid_q [WriteEntries];
   logic                    w_busy_q  [WriteEntries];  // merge read issued
   line_key_t               w_key_q   [WriteEntries];
-  logic [LineBytes-1:0]    w_strb_q  [WriteEntries];
   logic                    w_full_q  [WriteEntries];
   wait_t                   w_age_q   [WriteEntries];
   a_mask_t                 w_wait_a_q[WriteEntries];
@@ -150,12 +136,10 @@ module ia_data_array
   line_key_t  la2_key_q;
   dat_tag_t   la2_tag_q;
   write_idx_t la2_widx_q;
-  line_code_t la2_raw_q;
+  dat_line_code_t la2_raw_q;
 
   // Lane B carries port B reads: macro, raw output register, correct.
-  logic       lb1_valid_q;
-  line_key_t  lb1_key_q;
-  dat_tag_t   lb1_tag_q;
+  logic       b_lane_free;
 
   // SCHEDULING INPUTS
   logic      merge_write;
@@ -263,7 +247,7 @@ module ia_data_array
     if (merge_write) taken[merge_bank] = 1'b1;
 
     // expired port B read
-    b_slot_free  = !lb1_valid_q && (!b_rsp_valid_o || b_rsp_ready_i);
+    b_slot_free  = b_lane_free;
     b_ok         = b_head_valid && b_wait_q[b_head] == '0 && b_slot_free;
     b_expired    = (b_age_q >= wait_t'(BWaitLimit));
     b_go_expired = b_ok && b_expired && !taken[b_head_key.bank];
@@ -456,91 +440,43 @@ module ia_data_array
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (w_accept) w_strb_q[w_alloc_idx] <= w_req_i.strb;
+  // WRITE DATA
+  // A full write takes the corrected line of its entry. The merged line of a
+  // partial write is coded in its third cycle.
+  dat_line_code_t          encoded_line;
+  logic                    used_corr;
+  logic                    used_uncorr;
+  logic [WriteEntries-1:0] w_valid_vec;
+  logic [LineBits-1:0]     la2_data;
+  logic [BeatsPerLine-1:0] la2_poison;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < WriteEntries; entry++) w_valid_vec[entry] = w_valid_q[entry];
   end
 
-  // WRITE DATA RAMS
-  // An accepted line is coded and written in its cycle, and read back in the
-  // next one.
-  line_code_t                          w_in_code;
-  line_code_t [WriteEntries-1:0]       staged_code;
-  logic [WriteEntries-1:0]             load_go;
-  logic [WriteEntries-1:0][LineBits-1:0]     staged_data;
-  logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_poison;
-  line_code_t [WriteEntries-1:0]       staged_line;  // corrected and coded again
-
-  // An error in the write data is corrected, or poisons its beat, on the way
-  // to the bank, and is logged as a buffer error.
-  logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_corr;
-  logic [WriteEntries-1:0][BeatsPerLine-1:0] staged_uncorr;
-
-  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_w_in_enc
-    assign w_in_code[beat].data   = w_req_i.data[beat*BeatBits+:BeatBits];
-    assign w_in_code[beat].poison = w_req_i.poison[beat];
-
-    ia_data_beat_enc u_enc (
-      .data_i  (w_req_i.data[beat*BeatBits+:BeatBits]),
-      .poison_i(w_req_i.poison[beat]),
-      .check_o (w_in_code[beat].check)
-    );
-  end
-
-  for (genvar entry = 0; entry < WriteEntries; entry++) begin : gen_write_ram
-    logic accept_here;
-
-    assign accept_here  = w_accept && (w_alloc_idx == write_idx_t'(entry));
-    assign load_go[entry] = w_valid_q[entry] && !staged_q[entry];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        staged_q[entry] <= 1'b0;
-      end else if (load_go[entry]) begin
-        staged_q[entry] <= 1'b1;
-      end else if (w_leaving[entry]) begin
-        staged_q[entry] <= 1'b0;
-      end
-    end
-
-    // Error injection in simulation goes through this instance's backdoor
-    // tasks, as gen_write_ram[entry].u_ram.backdoor_flip(0, bit), where bit
-    // indexes the beat_code_t pair as in the banks.
-    ia_ram #(
-      .Depth(WriteRamDepth),
-      .Width(LineCodeBits)
-    ) u_ram (
-      .clk_i  (clk_i),
-      .ce_i   (accept_here || load_go[entry]),
-      .we_i   (accept_here),
-      .addr_i ('0),
-      .wdata_i(w_in_code),
-      .rdata_o(staged_code[entry])
-    );
-
-    for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_dec
-      ia_data_beat_dec u_dec (
-        .data_i  (staged_code[entry][beat].data),
-        .check_i (staged_code[entry][beat].check),
-        .poison_i(staged_code[entry][beat].poison),
-        .data_o  (staged_data[entry][beat*BeatBits+:BeatBits]),
-        .poison_o(staged_poison[entry][beat]),
-        .corr_o  (staged_corr[entry][beat]),
-        .uncorr_o(staged_uncorr[entry][beat])
-      );
-
-      assign staged_line[entry][beat].data   = staged_data[entry][beat*BeatBits+:BeatBits];
-      assign staged_line[entry][beat].poison = staged_poison[entry][beat];
-
-      ia_data_beat_enc u_enc (
-        .data_i  (staged_data[entry][beat*BeatBits+:BeatBits]),
-        .poison_i(staged_poison[entry][beat]),
-        .check_o (staged_line[entry][beat].check)
-      );
-    end
-
-    `IA_ASSERT(LoadNeverWithAccept, !(accept_here && load_go[entry]))
-    `IA_ASSERT(StagedEntryValid, staged_q[entry] |-> w_valid_q[entry])
-  end
+  ia_data_wbuf #(
+    .Entries(WriteEntries)
+  ) u_wbuf (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .accept_i       (w_accept),
+    .accept_idx_i   (w_alloc_idx),
+    .data_i         (w_req_i.data),
+    .strb_i         (w_req_i.strb),
+    .poison_i       (w_req_i.poison),
+    .valid_i        (w_valid_vec),
+    .leaving_i      (w_leaving),
+    .staged_o       (staged_q),
+    .write_i        (full_write || merge_read),
+    .write_idx_i    (write_idx),
+    .merge_i        (merge_write),
+    .merge_idx_i    (la2_widx_q),
+    .stored_data_i  (la2_data),
+    .stored_poison_i(la2_poison),
+    .line_o         (encoded_line),
+    .corr_o         (used_corr),
+    .uncorr_o       (used_uncorr)
+  );
 
   // READY
   // Each ready is registered and leaves room for one more request.
@@ -578,31 +514,12 @@ module ia_data_array
     end
   end
 
-  // WRITE DATA
-  // A full write takes the coded line of its entry. The merged line of a
-  // partial write is coded in its third cycle.
-  logic [LineBits-1:0]     merged_data;
-  logic [BeatsPerLine-1:0] merged_poison;
-  line_code_t              merged_line;
-  line_code_t              encoded_line;
-  line_key_t               write_key;
+  line_key_t write_key;
 
-  assign encoded_line = merge_write ? merged_line : staged_line[write_idx];
-  assign write_key    = merge_write ? la2_key_q : w_key_q[write_idx];
-
-  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_beat_enc
-    assign merged_line[beat].data   = merged_data[beat*BeatBits+:BeatBits];
-    assign merged_line[beat].poison = merged_poison[beat];
-
-    ia_data_beat_enc u_enc (
-      .data_i  (merged_data[beat*BeatBits+:BeatBits]),
-      .poison_i(merged_poison[beat]),
-      .check_o (merged_line[beat].check)
-    );
-  end
+  assign write_key = merge_write ? la2_key_q : w_key_q[write_idx];
 
   // BANKS
-  line_code_t          bank_rdata[NumBanks];
+  dat_line_code_t [NumBanks-1:0] bank_rdata;
   logic [NumBanks-1:0] bank_a_sel;
   logic [NumBanks-1:0] bank_b_sel;
   logic [NumBanks-1:0] bank_w_sel;
@@ -628,7 +545,7 @@ module ia_data_array
 
     // Error injection in simulation goes through this instance's backdoor
     // tasks, as gen_bank[bank].u_ram.backdoor_flip(line, bit), where line is
-    // {set[SetBits-1:3], way} and bit indexes the beat_code_t pair (beat 1 on top).
+    // {set[SetBits-1:3], way} and bit indexes the dat_beat_code_t pair (beat 1 on top).
     ia_ram #(
       .Depth(LinesPerBank),
       .Width(LineCodeBits)
@@ -673,8 +590,6 @@ module ia_data_array
     end
   end
 
-  logic [LineBits-1:0]     la2_data;
-  logic [BeatsPerLine-1:0] la2_poison;
   logic [BeatsPerLine-1:0] la2_corr;
   logic [BeatsPerLine-1:0] la2_uncorr;
 
@@ -690,29 +605,6 @@ module ia_data_array
     );
   end
 
-  // MERGE
-  // Bytes without a strobe come from the corrected stored line. A beat that
-  // the write covers completely takes the write's poison alone.
-  logic [LineBits-1:0]     merge_new_data;
-  logic [LineBytes-1:0]    merge_strb;
-  logic [BeatsPerLine-1:0] merge_new_poison;
-
-  assign merge_new_data   = staged_data[la2_widx_q];
-  assign merge_strb       = w_strb_q[la2_widx_q];
-  assign merge_new_poison = staged_poison[la2_widx_q];
-
-  always_comb begin
-    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
-      merged_data[byte_index*8+:8] = merge_strb[byte_index] ?
-                                     merge_new_data[byte_index*8+:8] :
-                                     la2_data[byte_index*8+:8];
-    end
-    for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
-      merged_poison[beat] = merge_new_poison[beat] ||
-                            (la2_poison[beat] && merge_strb[beat*BeatBytes+:BeatBytes] != '1);
-    end
-  end
-
   // PORT A RESPONSE
   // The corrected line leaves in the cycle after the raw register, and the
   // receiver registers it.
@@ -722,77 +614,29 @@ module ia_data_array
   assign a_rsp_o.poison = la2_poison;
 
   // LANE B
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lb1_valid_q <= 1'b0;
-    end else begin
-      lb1_valid_q <= b_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_go) begin
-      lb1_key_q <= b_head_key;
-      lb1_tag_q <= b_tag_q[b_head];
-    end
-  end
-
-  // The raw row is registered ahead of the decoders, which keeps the macro
-  // output off the error hold register. The register also holds the
-  // response until it is taken.
-  logic        b_rsp_valid_q;
-  logic        lb2_new_q;  // first cycle of the held response
-  line_code_t  lb2_raw_q;
-  line_key_t   lb2_key_q;
-  dat_tag_t    lb2_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_rsp_valid_q <= 1'b0;
-      lb2_new_q     <= 1'b0;
-    end else begin
-      lb2_new_q <= lb1_valid_q;
-      if (lb1_valid_q) begin
-        b_rsp_valid_q <= 1'b1;
-      end else if (b_rsp_ready_i) begin
-        b_rsp_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lb1_valid_q) begin
-      lb2_raw_q <= bank_rdata[lb1_key_q.bank];
-      lb2_key_q <= lb1_key_q;
-      lb2_tag_q <= lb1_tag_q;
-    end
-  end
-
-  logic [LineBits-1:0]     lb2_data;
-  logic [BeatsPerLine-1:0] lb2_poison;
+  logic                    lb2_new;
+  line_key_t               lb2_key;
   logic [BeatsPerLine-1:0] lb2_corr;
   logic [BeatsPerLine-1:0] lb2_uncorr;
 
-  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_lane_b_dec
-    ia_data_beat_dec u_dec (
-      .data_i  (lb2_raw_q[beat].data),
-      .check_i (lb2_raw_q[beat].check),
-      .poison_i(lb2_raw_q[beat].poison),
-      .data_o  (lb2_data[beat*BeatBits+:BeatBits]),
-      .poison_o(lb2_poison[beat]),
-      .corr_o  (lb2_corr[beat]),
-      .uncorr_o(lb2_uncorr[beat])
-    );
-  end
-
-  dat_rd_rsp_t b_rsp;
-
-  assign b_rsp.tag    = lb2_tag_q;
-  assign b_rsp.data   = lb2_data;
-  assign b_rsp.poison = lb2_poison;
-
-  assign b_rsp_valid_o = b_rsp_valid_q;
-  assign b_rsp_o       = b_rsp;
+  ia_data_bout #(
+    .KeyBits($bits(line_key_t))
+  ) u_bout (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .issue_i     (b_go),
+    .issue_key_i (b_head_key),
+    .issue_tag_i (b_tag_q[b_head]),
+    .slot_free_o (b_lane_free),
+    .bank_rdata_i(bank_rdata),
+    .rsp_valid_o (b_rsp_valid_o),
+    .rsp_ready_i (b_rsp_ready_i),
+    .rsp_o       (b_rsp_o),
+    .new_o       (lb2_new),
+    .key_o       (lb2_key),
+    .corr_o      (lb2_corr),
+    .uncorr_o    (lb2_uncorr)
+  );
 
   // WRITE DONE
   logic         w_done_q;
@@ -821,14 +665,7 @@ module ia_data_array
   localparam int unsigned ErrInputs = 3;
 
   err_event_t [ErrInputs-1:0] err_new;
-  write_idx_t                 used_idx;
-  logic                       used_corr;
-  logic                       used_uncorr;
   logic                       unused_busy;
-
-  assign used_idx    = merge_write ? la2_widx_q : write_idx;
-  assign used_corr   = staged_corr[used_idx] != '0;
-  assign used_uncorr = staged_uncorr[used_idx] != '0;
 
   always_comb begin
     err_new = '0;
@@ -838,10 +675,10 @@ module ia_data_array
     err_new[0].set   = set_t'({la2_key_q.upper, la2_key_q.bank});
     err_new[0].way   = la2_key_q.way;
 
-    err_new[1].valid = lb2_new_q && (lb2_corr != '0 || lb2_uncorr != '0);
+    err_new[1].valid = lb2_new && (lb2_corr != '0 || lb2_uncorr != '0);
     err_new[1].kind  = (lb2_uncorr != '0) ? ErrDataUncorr : ErrDataCorr;
-    err_new[1].set   = set_t'({lb2_key_q.upper, lb2_key_q.bank});
-    err_new[1].way   = lb2_key_q.way;
+    err_new[1].set   = set_t'({lb2_key.upper, lb2_key.bank});
+    err_new[1].way   = lb2_key.way;
 
     err_new[2].valid = (full_write || merge_write) && (used_corr || used_uncorr);
     err_new[2].kind  = used_uncorr ? ErrBufUncorr : ErrBufCorr;
@@ -871,20 +708,15 @@ module ia_data_array
   `IA_ASSERT_KNOWN(AValidKnown, a_valid_i)
   `IA_ASSERT_KNOWN(BValidKnown, b_valid_i)
   `IA_ASSERT_KNOWN(WValidKnown, w_valid_i)
-  `IA_ASSERT_KNOWN(BReadyKnown, b_rsp_ready_i)
   `IA_ASSERT_HANDSHAKE(AHandshake, a_valid_i, a_ready_o, a_req_i)
   `IA_ASSERT_HANDSHAKE(BHandshake, b_valid_i, b_ready_o, b_req_i)
   `IA_ASSERT_HANDSHAKE(WHandshake, w_valid_i, w_ready_o, w_req_i)
-  `IA_ASSERT_HANDSHAKE(BRspHandshake, b_rsp_valid_o, b_rsp_ready_i, b_rsp_o)
   `IA_ASSERT(AQueueNoOverflow, a_push |-> !a_slot_valid_q[a_wptr_q])
   `IA_ASSERT(BQueueNoOverflow, b_accept |-> !b_slot_valid_q[b_wptr_q])
   `IA_ASSERT(WriteNoOverflow, w_accept |-> !w_valid_q[w_alloc_idx])
   `IA_ASSERT(OneWritePerCycle, !(full_write && merge_write))
-  `IA_ASSERT(LaneBLandsFree, lb1_valid_q |-> !b_rsp_valid_q || b_rsp_ready_i)
   `IA_ASSERT(MergeEntryBusy, merge_write |-> w_valid_q[la2_widx_q] && w_busy_q[la2_widx_q])
   `IA_ASSERT(AResponseKnown, a_rsp_valid_o |-> !$isunknown(a_rsp_o.tag))
-  `IA_ASSERT(WriteIssuesStaged, (full_write || merge_read) |-> staged_q[write_idx])
-  `IA_ASSERT(MergeUsesStaged, merge_write |-> staged_q[la2_widx_q])
   `IA_COVER(FastPathRead, a_fast)
   `IA_COVER(ExpiredWrite, exp_write_any)
   `IA_COVER(ExpiredBRead, b_go_expired)
@@ -892,6 +724,6 @@ module ia_data_array
   `IA_COVER(ReadWaitsForWrite, a_push && a_new_wait != '0)
   `IA_COVER(WriteWaitsForRead, w_accept && (w_new_wait_a != '0 || w_new_wait_b != '0))
   `IA_COVER(HitReadAndWriteTogether, a_go && full_write)
-  `IA_COVER(LoadBesideAccept, load_go != '0 && w_accept)
+  `IA_COVER(LoadBesideAccept, (w_valid_vec & ~staged_q) != '0 && w_accept)
 
 endmodule

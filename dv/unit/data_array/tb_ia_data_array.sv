@@ -724,8 +724,8 @@ module tb_ia_data_array;
       if (dut.w_valid_q[index] && !dut.staged_q[index]) entry = index;
     end
     case (entry)
-      0: dut.gen_write_ram[0].u_ram.backdoor_flip(0, position);
-      1: dut.gen_write_ram[1].u_ram.backdoor_flip(0, position);
+      0: dut.u_wbuf.gen_write_ram[0].u_ram.backdoor_flip(0, position);
+      1: dut.u_wbuf.gen_write_ram[1].u_ram.backdoor_flip(0, position);
       default: fail("no write entry waits for its load");
     endcase
   endtask
