@@ -148,7 +148,6 @@ module ia_dir_hold
   end
 
   assign dbi_valid_o = dbi_valid_q;
-  assign dbi_more_o  = dbi_valid_q && pick_valid;
   assign dbi_o.agent = dbi_agent_q;
   assign dbi_o.op    = hold_q[dbi_idx_q].bi_op;
   assign dbi_o.line  = line_q[dbi_idx_q];
@@ -207,6 +206,54 @@ module ia_dir_hold
     end
   end
 
+  // BACK-INVALIDATE PROMISE
+  // The promise of a following message goes to the host port from a
+  // register. The offered message is one of the back-invalidates still to
+  // send, so another follows when the next cycle has two of them. The count
+  // is taken on this cycle's entries after this cycle's send, counted up to
+  // two per entry, and an ending update only chooses between the counts with
+  // and without its entry, so the pipe's decision stays off the count. A
+  // hold opened in this cycle is left out, which can only withhold a promise.
+  logic                    dbi_valid_d;
+  logic                    dbi_more_q;
+  logic [Entries-1:0][1:0] left_count;    // 0, 1, or 2 for two or more
+  logic [1:0]              left_total;
+  logic [Entries-1:0][1:0] left_without;  // the total without that entry
+
+  function automatic logic [1:0] add_upto_two(logic [1:0] a, logic [1:0] b);
+    return ((3'(a) + 3'(b)) >= 3'd2) ? 2'd2 : 2'(a + b);
+  endfunction
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      agent_vec_t left;
+      left = live_q[e] ? send_q[e] : '0;
+      if (dbi_fire && (dbi_idx_q == IdxBits'(e))) left[dbi_agent_q] = 1'b0;
+      left_count[e] = (left == '0) ? 2'd0 : ((left & (left - 1'b1)) == '0) ? 2'd1 : 2'd2;
+    end
+    left_total = '0;
+    for (int unsigned e = 0; e < Entries; e++) left_total = add_upto_two(left_total, left_count[e]);
+    for (int unsigned e = 0; e < Entries; e++) begin
+      left_without[e] = '0;
+      for (int unsigned f = 0; f < Entries; f++) begin
+        if (f != e) left_without[e] = add_upto_two(left_without[e], left_count[f]);
+      end
+    end
+  end
+
+  assign dbi_valid_d = (!dbi_valid_q || dbi_fire) ? pick_valid : dbi_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbi_more_q <= 1'b0;
+    end else begin
+      dbi_more_q <= dbi_valid_d && (upd_ends ? (left_without[upd_idx_i] == 2'd2) :
+                                               (left_total == 2'd2));
+    end
+  end
+
+  assign dbi_more_o = dbi_more_q;
+
   // Entry payload is qualified by live_q and needs no reset.
   always_ff @(posedge clk_i) begin
     if (new_valid_i) begin
@@ -238,5 +285,7 @@ module ia_dir_hold
   `IA_ASSERT(DbiOfLiveEntry, dbi_valid_o |-> live_q[dbi_idx_q] && send_q[dbi_idx_q][dbi_agent_q])
   `IA_ASSERT_HANDSHAKE(DbiHandshake, dbi_valid_o, dbi_ready_i, dbi_o)
   `IA_ASSERT_KNOWN(DbiValidKnown, dbi_valid_o)
+  `IA_ASSERT(DbiMoreKept, dbi_more_q |-> dbi_valid_q && pick_valid)
+  `IA_COVER(DbiMoreWithheld, !dbi_more_q && dbi_valid_q && pick_valid)
 
 endmodule

@@ -362,8 +362,35 @@ module ia_slice_pipe_host
   assign go_pop_o      = ddat_fire && (go_state_q == GoBeat1);
 
   // A GO is followed by a waiting WbCmp, because its beats keep the next GO
-  // back. A WbCmp is followed by the next one in the queue.
-  assign drsp_more_o = pick_go ? wb_valid : (wb_count > ($clog2(WbCmpDepth + 1))'(1));
+  // back. A WbCmp is followed by the next one in the queue. The promise goes
+  // to the host port from a register, worked out from the next cycle's state.
+  // A GO counts as offered there only when it is sure to be, so a GO that
+  // arrives in that cycle beside a single WbCmp promises nothing. A WbCmp
+  // pushed in this cycle only chooses between two results at the end, so the
+  // pass's commit stays off the rest.
+  typedef logic [$clog2(WbCmpDepth+1)-1:0] wb_count_t;
+
+  wb_count_t wb_count_keep;  // next count without this cycle's push
+  logic      go_sure_d;
+  logic      more_kept;
+  logic      more_pushed;
+  logic      drsp_more_q;
+
+  assign wb_count_keep = wb_count - wb_count_t'(wb_pop);
+  assign go_sure_d     = (drsp_valid_o && !drsp_ready_i) ? pick_go :
+                         (go_valid_i && (go_state_q == GoIdle) && !(drsp_fire && pick_go));
+  assign more_kept     = go_sure_d ? (wb_count_keep != '0) : (wb_count_keep > wb_count_t'(1));
+  assign more_pushed   = go_sure_d || (wb_count_keep != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drsp_more_q <= 1'b0;
+    end else begin
+      drsp_more_q <= wb_push ? more_pushed : more_kept;
+    end
+  end
+
+  assign drsp_more_o = drsp_more_q;
   assign ddat_more_o = (go_state_q == GoBeat0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -437,5 +464,7 @@ module ia_slice_pipe_host
   `IA_ASSERT_HANDSHAKE(DdatHandshake, ddat_valid_o, ddat_ready_i, ddat_o)
   `IA_ASSERT_KNOWN(DrspValidKnown, drsp_valid_o)
   `IA_ASSERT_KNOWN(DdatValidKnown, ddat_valid_o)
+  `IA_ASSERT(DrspMoreKept, drsp_more_o |-> drsp_valid_o &&
+                           (pick_go ? wb_valid : (wb_count > wb_count_t'(1))))
 
 endmodule
