@@ -32,7 +32,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/common/ia_fifo.sv gold/rtl/slice/ia_pool_alloc.sv gold/rtl/slice/ia_pool_out.sv gold/rtl/slice/ia_mem_if.sv --top ia_mem_if
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/common/ia_fifo.sv gold/rtl/slice/ia_pool_alloc.sv gold/rtl/slice/ia_pool_out.sv gold/rtl/slice/ia_pool_lanes.sv gold/rtl/slice/ia_pool_readers.sv gold/rtl/slice/ia_mem_wr.sv gold/rtl/slice/ia_mem_if.sv --top ia_mem_if
 hierarchy -top ia_mem_if
 proc
 flatten
@@ -45,7 +45,7 @@ expose -cut w:reader_order
 rename ia_mem_if gold_top
 design -stash gold
 
-read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/common/ia_fifo.sv gate/rtl/slice/ia_pool_alloc.sv gate/rtl/slice/ia_pool_out.sv gate/rtl/slice/ia_mem_if.sv --top ia_mem_if
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/common/ia_fifo.sv gate/rtl/slice/ia_pool_alloc.sv gate/rtl/slice/ia_pool_out.sv gate/rtl/slice/ia_pool_lanes.sv gate/rtl/slice/ia_pool_readers.sv gate/rtl/slice/ia_mem_wr.sv gate/rtl/slice/ia_mem_if.sv --top ia_mem_if
 hierarchy -top ia_mem_if
 proc
 flatten
