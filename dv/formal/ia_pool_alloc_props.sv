@@ -8,6 +8,7 @@ module ia_pool_alloc_props
   input logic                            rst_ni,
   input logic      [WdLanes-1:0]         lane_fire_i,
   input logic      [WdLanes-1:0]         lane_last_i,
+  input logic      [WdLanes-1:0][PoolBanks-1:0] lane_held_i,  // any banks, which only narrow the choice
   input logic      [1:0]                 pool_take_i,
   input logic      [FreePorts-1:0]       pool_free_i,
   input pool_idx_t [FreePorts-1:0]       pool_free_idx_i
@@ -31,6 +32,7 @@ module ia_pool_alloc_props
     .lane_last_i      (lane_last_i),
     .lane_entry_o     (lane_entry),
     .lane_entry_ok_o  (lane_entry_ok),
+    .lane_held_i      (lane_held_i),
     .pool_cand_valid_o(cand_valid),
     .pool_cand_o      (cand),
     .pool_take_i      (pool_take_i),

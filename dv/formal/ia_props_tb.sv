@@ -62,6 +62,7 @@ module ia_props_tb;
   // POOL
   logic      [WdLanes-1:0]   lane_fire;
   logic      [WdLanes-1:0]   lane_last;
+  logic      [WdLanes-1:0][PoolBanks-1:0] lane_held;
   logic      [1:0]           pool_take;
   logic      [FreePorts-1:0] pool_free;
   pool_idx_t [FreePorts-1:0] pool_free_idx;
@@ -73,6 +74,7 @@ module ia_props_tb;
     .rst_ni         (rst_n),
     .lane_fire_i    (lane_fire),
     .lane_last_i    (lane_last),
+    .lane_held_i    (lane_held),
     .pool_take_i    (pool_take),
     .pool_free_i    (pool_free),
     .pool_free_idx_i(pool_free_idx)
@@ -120,6 +122,7 @@ module ia_props_tb;
     credit_return  = '0;
     lane_fire      = '0;
     lane_last      = '0;
+    lane_held      = '0;
     pool_take      = '0;
     pool_free      = '0;
     pool_free_idx  = '0;
@@ -161,6 +164,9 @@ module ia_props_tb;
         lane_fire[lane] = u_pool.lane_entry_ok[lane] && ($urandom_range(1) != 0);
         lane_last[lane] = 1'b0;
       end
+    end
+    for (int unsigned lane = 0; lane < WdLanes; lane++) begin
+      lane_held[lane] = ($urandom_range(3) == 0) ? PoolBanks'($urandom) : '0;
     end
     pool_take = u_pool.cand_valid & 2'($urandom);
     drive_maint();

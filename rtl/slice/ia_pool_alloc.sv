@@ -240,7 +240,7 @@ module ia_pool_alloc #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lane_held[lane] = lane_held_i[lane];
+      lane_held[lane] = '0;
       if (mid_q[lane]) lane_held[lane] |= bank_bit(cur_q[lane]);
       if (cand_valid_q[lane]) lane_held[lane] |= bank_bit(cand_q[lane]);
     end
