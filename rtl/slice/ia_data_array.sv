@@ -201,8 +201,8 @@ module ia_data_array
   endfunction
 
   // BANK ARBITRATION
-  // Order: an expired write, an expired port B read, the head of port A's
-  // queue, port B, then a write that fits in what is left.
+  // Order: an expired write, an expired port B read, port A (queue head or
+  // the new request), port B, then a write that fits in what is left.
   logic        exp_write_any;
   write_idx_t  exp_write_idx;
   logic        exp_write_merge;
@@ -217,6 +217,7 @@ module ia_data_array
   line_key_t   a_cand_key;
   dat_tag_t    a_cand_tag;
   logic        a_go;
+  logic        a_fast;
 
   logic        b_go;
 
@@ -253,12 +254,17 @@ module ia_data_array
     if (b_go_expired) taken[b_head_key.bank] = 1'b1;
 
     // port A
-    // A read always enters the queue first, so the macro enables and address
-    // come from the queue's registers and not from the pipeline's request.
-    a_cand     = a_head_valid && (a_wait_q[a_head] == '0);
-    a_cand_key = a_head_key;
-    a_cand_tag = a_tag_q[a_head];
-    a_go       = a_cand && !(exp_write_any && exp_write_merge) && !taken[a_cand_key.bank];
+    if (a_head_valid) begin
+      a_cand     = (a_wait_q[a_head] == '0);
+      a_cand_key = a_head_key;
+      a_cand_tag = a_tag_q[a_head];
+    end else begin
+      a_cand     = a_accept && (a_new_wait == '0);
+      a_cand_key = a_new_key;
+      a_cand_tag = a_req_i.tag;
+    end
+    a_go   = a_cand && !(exp_write_any && exp_write_merge) && !taken[a_cand_key.bank];
+    a_fast = a_go && !a_head_valid;
     if (a_go) taken[a_cand_key.bank] = 1'b1;
 
     // port B
@@ -290,8 +296,8 @@ module ia_data_array
   logic        a_push;
   logic        b_pop;
 
-  assign a_pop  = a_go;
-  assign a_push = a_accept;
+  assign a_pop  = a_go && a_head_valid;
+  assign a_push = a_accept && !a_fast;
   assign b_pop  = b_go;
 
   always_comb begin
@@ -714,6 +720,7 @@ module ia_data_array
   `IA_ASSERT(OneWritePerCycle, !(full_write && merge_write))
   `IA_ASSERT(MergeEntryBusy, merge_write |-> w_valid_q[la2_widx_q] && w_busy_q[la2_widx_q])
   `IA_ASSERT(AResponseKnown, a_rsp_valid_o |-> !$isunknown(a_rsp_o.tag))
+  `IA_COVER(FastPathRead, a_fast)
   `IA_COVER(ExpiredWrite, exp_write_any)
   `IA_COVER(ExpiredBRead, b_go_expired)
   `IA_COVER(MergeWrite, merge_write)

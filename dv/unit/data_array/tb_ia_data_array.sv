@@ -10,7 +10,7 @@ module tb_ia_data_array;
   localparam int unsigned SetBits = $clog2(SetsPerSlice);
   localparam int unsigned NumLines = SetsPerSlice * NumWays;
   localparam int unsigned WatchdogCycles = 400000;
-  localparam int unsigned IdleLatency = 3;  // queue register, macro, raw register
+  localparam int unsigned FastLatency = 2;
 
   logic         clk;
   logic         rst_n;
@@ -418,9 +418,9 @@ module tb_ia_data_array;
     line_a = 5 * NumWays + 3;
     a_todo.push_back(make_read(line_a));
     drain();
-    if (last_a_latency != IdleLatency) begin
+    if (last_a_latency != FastLatency) begin
       fail($sformatf("port A latency %0d on an idle bank, expected %0d", last_a_latency,
-                     IdleLatency));
+                     FastLatency));
     end
 
     // a hit read and a queued write in other banks go in the same cycle, once
@@ -434,9 +434,9 @@ module tb_ia_data_array;
     tick();
     if (last_w_done_tick != tick_count - 1) fail("write did not go beside the hit read");
     drain();
-    if (last_a_latency != IdleLatency) begin
+    if (last_a_latency != FastLatency) begin
       fail($sformatf("port A latency %0d beside a write, expected %0d", last_a_latency,
-                     IdleLatency));
+                     FastLatency));
     end
 
     // port B output stalled: port A keeps its latency, even to the same bank
@@ -447,7 +447,7 @@ module tb_ia_data_array;
     idle(10);
     a_todo.push_back(make_read(line_a + 5));
     idle(6);
-    if (last_a_latency != IdleLatency || a_expect.size() != 0) begin
+    if (last_a_latency != FastLatency || a_expect.size() != 0) begin
       fail($sformatf("port A latency %0d with port B stalled", last_a_latency));
     end
     b_ready_percent = 100;
