@@ -215,7 +215,6 @@ module ia_mem_if (
   logic                  mg_write_half;
   pool_row_t             mg_beat_row;
   logic [Banks-1:0]      mg_busy;
-  logic [Banks-1:0]      mg_reserve;
   logic [Lanes-1:0]      lane_held_valid;
   pool_idx_t [Lanes-1:0] lane_held_entry;
 
@@ -343,7 +342,6 @@ module ia_mem_if (
     .mg_write_half_o (mg_write_half),
     .mg_beat_row_o   (mg_beat_row),
     .mg_busy_o       (mg_busy),
-    .mg_reserve_o    (mg_reserve),
     .held_o          (lane_held_valid),
     .held_entry_o    (lane_held_entry)
   );
@@ -380,13 +378,23 @@ module ia_mem_if (
   // The second half is written in the next cycle, after anything that may
   // take its bank then but a host beat. A host beat on that bank makes it
   // wait, and the next response waits with it, so the handshake never waits
-  // for the beat pairing.
+  // for the beat pairing. The handshake avoids every bank that a writer holds
+  // a row for, whether or not that writer goes in this cycle, so it is worked
+  // out from registers and the data array's bank choice does not wait for
+  // the writers' own arbitration.
   logic [Banks-1:0] b_blocked;
   logic             vh1_go;
 
-  assign vh1_go            = vh1_valid_q &&
-                             !(hb_valid_i && (bank_of_entry(hb_entry_i) == bank_of_entry(vh1_entry_q)));
-  assign b_blocked         = top_busy | lane_busy | mg_reserve;
+  assign vh1_go = vh1_valid_q &&
+                  !(hb_valid_i && (bank_of_entry(hb_entry_i) == bank_of_entry(vh1_entry_q)));
+
+  always_comb begin
+    b_blocked = lane_held[0] | lane_held[1];
+    if (hb_valid_i) b_blocked[bank_of_entry(hb_entry_i)] = 1'b1;
+    if (vh1_valid_q) b_blocked[bank_of_entry(vh1_entry_q)] = 1'b1;
+    if (rs_valid_q) b_blocked[bank_of_entry(rs_entry)] = 1'b1;
+  end
+
   // The entry lookup is only meaningful under valid, so ready is held high
   // otherwise and never carries an unknown tag into the data array.
   assign dat_b_rsp_ready_o = !(dat_b_rsp_valid_i &&
@@ -730,6 +738,8 @@ module ia_mem_if (
 `endif
 
   `IA_ASSERT_INIT(ErrorInputPerReader, ErrSources == Readers + 2)
+  `IA_ASSERT(VictimRowOnFreeBank, b_fire |-> !top_busy[bank_of_entry(b_entry)] &&
+             !lane_busy[bank_of_entry(b_entry)] && !mg_busy[bank_of_entry(b_entry)])
   `IA_ASSERT(HostBeatOwnsBank, hb_valid_i |->
              !(vh1_go && (bank_of_entry(vh1_entry_q) == bank_of_entry(hb_entry_i))) &&
              !(mg_write && (bank_of_entry(mg_write_entry) == bank_of_entry(hb_entry_i))))

@@ -39,7 +39,6 @@ module ia_pool_lanes
   output logic                  mg_write_half_o,
   output pool_row_t             mg_beat_row_o,
   output logic [PoolBanks-1:0]  mg_busy_o,
-  output logic [PoolBanks-1:0]  mg_reserve_o,  // mg_busy_o without the host beat's bank
 
   // entries whose beat is still in a lane register
   output logic      [WdLanes-1:0] held_o,
@@ -198,18 +197,6 @@ module ia_pool_lanes
     if (mg_write_q) mg_busy_o[bank_of_entry(mg_entry_q)] = 1'b1;
   end
 
-  // Banks a merge may read now or writes now, found without the host beat's
-  // bank, so that the victim handshake does not wait for the beat pairing.
-  always_comb begin
-    mg_reserve_o = '0;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (!mg_write_q && mg_want[lane] && !top_busy_i[bank_of_entry(beat_entry_q[lane])]) begin
-        mg_reserve_o[bank_of_entry(beat_entry_q[lane])] = 1'b1;
-      end
-    end
-    if (mg_write_q) mg_reserve_o[bank_of_entry(mg_entry_q)] = 1'b1;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mg_write_q <= 1'b0;
@@ -241,7 +228,6 @@ module ia_pool_lanes
   `IA_ASSERT(LanesInDifferentBanks, &beat_valid_q |->
              bank_of_entry(beat_entry_q[0]) != bank_of_entry(beat_entry_q[1]))
   `IA_ASSERT(AcceptOnlyWithEntry, (accept & ~lane_entry_ok_i) == '0)
-  `IA_ASSERT(MergeReserveCoversBusy, (mg_busy_o & ~mg_reserve_o) == '0)
   `IA_ASSERT_KNOWN(WdReadyKnown, wd_ready_o)
   `IA_COVER(RowMerged, mg_write_q)
   `IA_COVER(BeatWaits, beat_valid_q[0] && !beat_go[0])
