@@ -60,8 +60,8 @@ Cycle  Work
 2      slice ingress arbitration in the crossbar
 3      pipeline arbitration (S0), tag macro address, tracker CAM
 4      tag data, raw compare on 16 ways, syndromes, CAM result (S1)
-5      decision (S2), data macro address, tag row write
-6      data macro output registered
+5      decision (S2), data macro address, tag row registered
+6      data macro output registered, tag row write
 7      SECDED correction and poison
 8      slice response register, response crossbar
 9      reorder buffer write
@@ -119,7 +119,11 @@ Write path
 A port assembles narrow beats into 32-byte beats with strobes and sends every
 line as two beats, one for each half, over one of the two write-data lanes of
 its slice. The slice allocates a pool entry on the first beat and returns its
-index, and the port then sends the line request carrying it. Client data may
+index, and the port then sends the line request carrying it. Each lane ends
+in a register at the slice's pool (``ia_pool_lanes``), which holds the beat
+with its entry until the row is written. The register takes the next beat in
+the cycle its row is written, so a lane still carries a beat every cycle, and
+the front end's write registers reach no further than this register. Client data may
 hold at most 24 of the 64 pool entries. Two lanes per slice let both stash ports
 write into one slice in the same cycle, because a single lane would cap the
 two ports at 0.875 lines per cycle against the 0.939 the stash target needs.
@@ -493,9 +497,18 @@ Host data entries used as client data are freed by their reader in the same
 way. The pool passes every free of the cycle, up to four, to ``ia_dir_hdat``,
 which releases the slot of a host entry.
 
-Writers take the pool banks first: fill beats, the second half of a victim,
-row merges, the two write-data lanes and the first half of a victim. Three
-readers share the banks that are left. The two out engines feed the data
+Writers take the pool banks first: host data beats, the second half of a
+victim, fill beats, row merges, the two lane registers and the first half of
+a victim. The second half of a victim waits while a host beat takes its bank,
+and the next victim line waits with it. The port B handshake avoids every
+bank that a writer holds a row for in its registers, whether or not that
+writer goes in the cycle, so it depends neither on the beat pairing of
+``ia_dir_hdat`` nor on the other writers' arbitration. A beat accepted into a lane
+register has its entry allocated at once. The allocator keeps the other
+lane's candidate off the bank of a registered beat, so the two lane
+registers never write the same bank, and a reader waits while its entry still
+has a beat in a lane register. Three readers (``ia_pool_readers``) share the
+banks that are left. The two out engines feed the data
 array write port and the response port, and the memory writer feeds the
 memory W channel. The memory writer goes first, because in steady stashing
 every line leaves the slice through it. An out engine that has lost its bank
@@ -520,12 +533,13 @@ reads and W carries writes.
 
 - Port A: macro, raw register, correction. The corrected line goes straight
   to the response queue of the pipeline, which registers it.
-- Port B: macro, raw register, correction. The raw register also holds the
-  line until the pool takes it, so both the victim data and the error log
-  start from a register rather than from the macro.
-- W: two write entries. The coded line of each entry is written into a RAM of
-  its own in the accept cycle and read back in the next, and the RAM output
-  then holds it until the entry leaves. A write issues one cycle later than it
+- Port B: macro, raw register, correction (``ia_data_bout``). The raw
+  register also holds the line until the pool takes it, so both the victim
+  data and the error log start from a register rather than from the macro.
+- W: two write entries (``ia_data_wbuf``). The coded line of each entry and
+  its strobes are written into a RAM of its own in the accept cycle and read
+  back in the next, and the RAM output then holds them until the entry
+  leaves. A write issues one cycle later than it
   would from flops, and the port takes at most two writes every three cycles.
   A single-bit error in this RAM is corrected on the way to the bank, and a
   double-bit error poisons its beat. Either is logged as ``ErrBufCorr`` or
@@ -533,11 +547,25 @@ reads and W carries writes.
 
 A write goes when every older read and write of its line has gone. A partial
 write reads the stored line in lane A, merges the bytes without a strobe in
-the third cycle and writes the coded result.
+the third cycle and writes the coded result. When neither entry has waited
+past its limit, the write entry is chosen among the ready ones before the
+reads take their banks, so the write data and key do not depend on the read
+requests of the cycle. If the chosen entry's bank is taken, no write goes in
+that cycle. A port A read that meets an empty queue issues in its own cycle,
+because the pipeline's hit response credits cover a fixed round trip, and a
+cycle more held a slice to 0.80 hit reads a cycle in the slice unit test.
 
-The tag array writes a row straight to its bank when no read uses the bank,
-and otherwise holds it in a write buffer of two rows until the bank is free.
-A read of a buffered set takes the buffered row.
+The tag array registers every row write in a stage register, so the
+check-bit encoder and the macro write data sit behind a register rather than
+on the path from the pipeline's row decision. In the next cycle the staged
+row goes to its bank when no read or buffer drain uses it, and otherwise into
+a buffer of one row, which drains when no read uses its bank. A staged row of
+the buffered set replaces the buffered row. Reads stop for one cycle when the
+next cycle would start with the buffered row and a new staged row of another
+set in the same bank. A read of the set written in the same cycle takes the
+staged row, and a read of a staged or buffered set takes the buffered row in
+the next cycle. The stage and the buffer hold two rows in flops, as the
+two-row buffer did.
 
 Arrays
 ------
@@ -549,8 +577,7 @@ Tag                slice     2048 x 768      24 of 256x256
 Data               slice     32768 x 578     512 (256x256 x2,
                                              256x34, 256x32 per
                                              256-row group)
-Data write entry   slice     2 x 578         10 (64x256 x2, 64x25,
-                                             64x21, 64x20 per
+Data write entry   slice     2 x 642         6 (64x256 x3 per
                                              entry)
 Line buffer pool   slice     128 x 321       64-deep macros
 Reorder buffer     port      128 x 289       64-deep macros
@@ -564,8 +591,71 @@ them onto the platform's single-port fakeram macros. Smaller ones are flops,
 with three exceptions that the wrapper is told to place in macros. The read
 burst queue would otherwise take 1,728 bits of flops in each of the eight
 ports. Each data write entry is declared with eight rows, of which only the
-first is used, which trades macro area for about a thousand flops in each
-slice. The event counter columns would take 1,536 bits of flops each.
+first is used, which trades macro area for about 1,300 flops in each slice.
+The entry's 64 strobes share its row with the coded line, so they take no
+flops, and the 642-bit row fits three 64x256 macros. The event counter columns would take 1,536 bits of flops each.
+
+Timing and size
+---------------
+
+The block is built for 360 MHz (2,778 ps) at the ASAP7 slow corner. Paths
+that crossed a unit boundary with a long decision on each side now stop at a
+register:
+
+========================================  ========================================
+Path                                      Register
+========================================  ========================================
+Front-end write register, crossbar, pool  beat register of each write-data lane
+allocation, data array enables            (``ia_pool_lanes``)
+Slice ``more`` into the host port's       ``dbi_more_q`` (``ia_dir_hold``) and
+arbiters                                  ``drsp_more_q`` (``ia_slice_pipe_host``)
+Host data input, beat pairing, pool       none: the handshake is worked out from
+bank, data array port B handshake         the pool writers' registers
+Pipeline row decision, tag check-bit      tag stage register (``ia_tag_array``)
+encoder, tag macro write data
+========================================  ========================================
+
+``make synth`` of the full build with these registers gives the following.
+Flops are storage cells outside macros.
+
+=========================================  ===============================
+Figure                                     Result
+=========================================  ===============================
+Flops per slice                            19,851 to 19,852
+Flops of front end, host port and          19,929 (14,525 + 1,446 + 3,958)
+configuration unit
+Worst setup slack, estimate of the layout  +44.0 ps
+Worst path of the netlist before repair    -2,138.7 ps
+Run time                                   984 s on three threads
+=========================================  ===============================
+
+The slice grew by 466 flops over the design before these changes (19,386).
+In ``make synth-unit UNIT=ia_slice`` at the reduced size, with the submodules
+kept, the two lane registers take 607 flops, and the data array holds 128
+fewer, because its write strobes moved into the write entries' RAM rows. The
+worst paths of the estimate are the following, as the synthesis report lists
+them.
+
+=====  ==========  ============================================================
+Rank   Slack (ps)  Path
+=====  ==========  ============================================================
+1      +44.0       quota flags into the retry queue's ready bits (slice 3)
+2      +49.9       the same, another ready bit
+3      +64.4       the same, another ready bit
+4      +65.3       the same, another ready bit
+5      +82.1       reorder buffer bank register to client R data (port 0)
+6      +98.2       the same on port 1
+7      +110.2      the same on port 7
+8      +112.5      the same on port 5
+9      +143.7      APB address into the configuration unit's read data
+10     +154.4      the same, another read data bit
+=====  ==========  ============================================================
+
+Before repair, the longest paths run from the pipeline's decision registers
+through the data array's direct port A issue into the bank enables and
+addresses. Sending every port A read through the queue first would cut them,
+but the cycle it adds held a slice to 0.80 hit reads a cycle, so the direct
+issue stays.
 
 Directory engine
 ----------------
@@ -670,8 +760,9 @@ HDAT credit and no second beat could follow. ``ia_dir_hdat``
 pairs each beat with a slot by
 agent and line (a new pair takes a free slot) and writes it into the pool
 one cycle later. The bank of that write is kept free by blocking, one cycle
-ahead, the victim read and row merge that would otherwise write it, and by
-stalling a fill beat or lane write to it in the write cycle. The message's
+ahead, a row merge that would otherwise write it, by holding back the second
+half of a victim line in the write cycle, and by stalling a fill beat or lane
+write to it in the write cycle. The message's
 pass sees its data ready from the cycle after the second beat is written.
 
 Data goes on in a tracker entry that the data pass allocates: a write of
@@ -704,11 +795,11 @@ layout. With the 16 host data slots of the current design the same target
 counts 18,547 flops for the slice, 930 of them in ``ia_dir_hdat``, and
 meets the clock with 70 ps to spare.
 
-The longest path of the host side runs from the host data input through the
-beat pairing to the pool bank that it keeps free, and from there into the
-data array's port B handshake. It meets the clock only after the
-synthesis repair steps, so it is the first path to register if the slice
-misses timing.
+The host data input used to reach the data array's port B handshake through
+the beat pairing and the pool bank it keeps free. The victim handshake no
+longer looks at that bank, because the second half of a victim line now
+waits for a host beat in its write cycle, so the beat pairing only feeds the
+row merge and the pool banks.
 
 ==========================================================  =====
 Part                                                        Flops
@@ -971,7 +1062,14 @@ slice's own registers then move to that message at the end of the
 handshake, and one slice can fill every cycle of a channel without a copy
 in the port. The directory's holds assert ``more`` while another
 back-invalidate is waiting, the DRSP sender while a WbCmp waits behind the
-one offered (or behind a GO), and the DDAT sender for half 0 of a GO. A
+one offered (or behind a GO), and the DDAT sender for half 0 of a GO. Every
+``more`` leaves the slice from a register, worked out from the state of the
+next cycle, so no path runs from a slice's pick logic into the arbiters. The
+pipeline's decision of the cycle only selects between results worked out
+without it. A hold opened in the same cycle, or a GO that arrives in the
+cycle it is first offered beside a single waiting WbCmp, withholds the
+promise once, which can cost one idle link cycle but never promises a
+message that does not follow. A
 credit pulse is counted at the end of its cycle,
 so it is used in the next cycle at the earliest. The three channels share
 nothing, and a channel without credits never holds up another one. A slice
