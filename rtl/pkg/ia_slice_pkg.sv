@@ -3,9 +3,27 @@ package ia_slice_pkg;
 
   import ia_llc_pkg::*;
 
+  // LINE BUFFER POOL
+  // One row holds half a line with its strobes.
+  typedef struct packed {
+    logic [BeatBytes-1:0]                    strb;
+    logic                                    poison;
+    logic [BeatBits/64-1:0][DataCheckBits-1:0] check;
+    logic [BeatBits-1:0]                     data;
+  } pool_row_t;  // 321 bits
+
   // DATA ARRAY
   localparam int unsigned DatTagBits = 12;  // opaque requester tag carried with a read
   typedef logic [DatTagBits-1:0] dat_tag_t;
+
+  // A stored beat with its check bits, SECDED per 64 bits, and its poison.
+  typedef struct packed {
+    logic                                      poison;
+    logic [BeatBits/64-1:0][DataCheckBits-1:0] check;
+    logic [BeatBits-1:0]                       data;
+  } dat_beat_code_t;
+
+  typedef dat_beat_code_t [BeatsPerLine-1:0] dat_line_code_t;
 
   typedef struct packed {
     set_t     set;
