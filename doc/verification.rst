@@ -423,6 +423,15 @@ simulator, and Verilator serves the coverage run (see Line and branch coverage).
      - 15
      - Single-line reads to 2,048 resident lines on all eight ports, fails
        below 3.0 lines per cycle or on any miss
+   * - perf_window
+     - reduced
+     - 102
+     - The reads of throughput over a fixed window of 20,000 cycles. Every
+       port is kept at 64 reads queued or outstanding from the first AR to
+       the end of the window, which starts 1,000 cycles after the first AR.
+       Fails below 3.0 lines per cycle over the window, on any memory read
+       after the warm-up, on a read that does not complete, or when a port
+       falls to 32 reads pending inside the window
    * - occupancy
      - reduced
      - 16
@@ -1357,6 +1366,11 @@ the host credit changes) and have not been taken again.
      - 3.0 lines per cycle
      - 3.08 lines per cycle (seed 15)
      - throughput
+   * - All-hit read throughput, 8 ports, over 20,000 cycles
+     - 3.0 lines per cycle
+     - 3.099 lines per cycle, 61,988 lines in cycles 2,278 to 22,278 of
+       the run, no miss (seed 102)
+     - perf_window
    * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
      - 0.994 lines per cycle (seed 27)
@@ -1380,6 +1394,15 @@ the host credit changes) and have not been taken again.
 The throughput figure is the sustained rate over 1,932 cycles, from 64
 cycles after the first beat until the first port has no read left. The whole
 run of 6,400 lines, ramp and tail included, gives 2.97.
+
+perf_window measures the same traffic over a window long enough to leave the
+ramp and the tail out. The window is fixed in cycles, not in reads, so the
+ports are kept fed until its end and drained afterwards. In seed 102 it ran
+from cycle 2,278 to cycle 22,278 of the run, each port took between 0.384
+and 0.391 lines per cycle, and none of the 65,585 reads went to memory. The
+test simulates 22,459 cycles and took 23 seconds of wall time (12 seconds
+of processor time) on a loaded machine. It was run by ``dv/top/run.sh`` from
+its row of the test list, as ``make test`` runs it.
 
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
