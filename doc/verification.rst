@@ -642,8 +642,9 @@ client front end's capacity and ordering.
        32nd-last write. A port alone fails below one line every two cycles
        at AW, or when its AW-to-B time grows by more than 32 cycles over that
        span. The eight ports together fail when the sum of their rates at AW
-       or at B is below 1.8 lines per cycle. Prints a MEASURED line per port
-       and run, and one for the sums
+       or at B is below 1.8 lines per cycle, or when their run lasts longer
+       than the slice bound given under Measured targets. Prints a MEASURED
+       line per port and run, one for the sums and one for the slice bound
    * - read_order
      - reduced
      - 48
@@ -1462,13 +1463,39 @@ third is the write rate of the client ports.
      - Alone, 0.500 lines per cycle on every port. All eight ports together,
        1.897 to 1.957 over three seeds
      - write_stream
+   * - Eight ports writing together, from the first AW to the last B,
+       against the slice bound
+     - 1,686 to 1,704 cycles against bounds of 1,625 to 1,670 (1.878 to
+       1.898 lines per cycle against floors of 1.916 to 1.969), seeds 40
+       to 42
+     - write_stream
 
-Each slice takes at most one full-line write every two cycles, because the
-three line slots of the pool output stage bind, so the four slices take at
-most 2.0 lines per cycle and eight ports cannot all write at 0.5.
-write_stream therefore judges each port alone at 0.5 and all eight together
-against a floor of 1.8 lines per cycle. That floor was set below the three
-measured seeds, not derived.
+The interface specification (Performance targets) states that each slice
+writes at most one full line into its data array every two cycles, so the
+four slices take at most 2.0 lines per cycle and eight ports cannot all
+write at 0.5. It also sets 1.8 lines per cycle for the eight ports together,
+and write_stream keeps that check on the sum of the port rates.
+
+The run of the eight ports is also held to a bound derived from the slice
+limit and the test's own addresses:
+
+- The test counts the writes of the run that go to each slice, by the slice
+  hash of the specification (Address mapping) applied to each address it
+  issues.
+- The busiest slice, with *n* writes, needs at least 2 *n* cycles at 0.5
+  lines per cycle, and no run can be shorter.
+- One idle AW-to-B time is allowed on top, for the first write to reach its
+  slice and the last B to come back. It is taken from the first write of
+  port 0 alone, on an idle block, in the same run (13 or 14 cycles).
+- The run, from the first AW handshake of any port to the last B, fails when
+  it is longer than 2 *n* plus that time. The floor printed with it is the
+  number of writes over the bound.
+
+The bound assumes that the busiest slice is never without a write to take.
+It fails in all three seeds measured, by 16 to 75 cycles, so write_stream is
+listed as a known issue. The specification notes that a port whose next line
+goes to a busy slice waits while another slice can be idle, which is the
+likely cause, but that was not probed.
 
 Synthesis
 ~~~~~~~~~
@@ -2002,6 +2029,14 @@ Known failures
 
 These tests fail against the merged design and are listed in
 ``dv/top/known_issues.list``, so they do not fail the run.
+
+- write_stream with seed 40 misses the slice bound. The eight ports took
+  1,700 cycles from the first AW to the last B for 3,200 writes, while the
+  busiest slice's 806 writes at one every two cycles and an idle AW-to-B
+  time of 13 cycles bound the run at 1,625 cycles (1.882 lines per cycle
+  against a floor of 1.969). Seeds 41 and 42 miss their bounds by 43 and 16
+  cycles. The sum of the port rates, 1.957 lines per cycle, meets the 1.8
+  of the specification.
 
 - host_victims_tight with seeds 93 and 101 stops in its first round: a
   RdShared of agent 0 gets no answer for 20,000 cycles while the block holds

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -11,6 +12,7 @@ namespace {
 // WRITE STREAMING
 constexpr double kWriteStreamTarget = 0.5;  // one single-line write every two cycles per port
 constexpr double kWriteStreamAllPorts = 1.8;  // lines per cycle of all eight ports together
+constexpr double kSliceWriteRate = 0.5;       // full-line writes per cycle one slice takes at most
 constexpr int kStreamWrites = 400;
 constexpr int kStreamSkip = 32;  // handshakes left out at each end of a run
 constexpr uint64_t kStreamLines = 4096;
@@ -33,13 +35,16 @@ double handshake_rate(const std::vector<uint64_t>& cycles) {
 }
 
 // Ports in the mask stream full-line writes to resident lines, so every write hits and the slices have room.
-std::vector<StreamRate> stream_writes(Tb& tb, int mask, const std::vector<uint64_t>& lines) {
+// per_slice counts the writes of the run that go to each slice.
+std::vector<StreamRate> stream_writes(Tb& tb, int mask, const std::vector<uint64_t>& lines,
+                                      std::array<uint64_t, kNumSlices>* per_slice = nullptr) {
   for (int p = 0; p < kNumPorts; p++) {
     tb.client[p]->aw_handshakes.clear();
     tb.client[p]->b_handshakes.clear();
     if (!((mask >> p) & 1)) continue;
     for (int n = 0; n < kStreamWrites; n++) {
       uint64_t line = lines[tb.rng.below(lines.size())];
+      if (per_slice) (*per_slice)[slice_of(line & la_mask())]++;
       tb.client[p]->push(tb.traffic.full_line(true, line, n & 15));
     }
   }
@@ -99,12 +104,49 @@ void test_write_stream(Tb& tb) {
   // one port at a time, then all together
   bool keep = tb.keep_going;
   tb.keep_going = true;
+  int64_t idle_latency = -1;  // AW-to-B time of the first write of port 0 alone, on an idle block
   for (int p = 0; p < kNumPorts && !tb.stop; p++) {
     auto rates = stream_writes(tb, 1 << p, lines);
+    if (p == 0 && !tb.client[0]->b_handshakes.empty()) {
+      idle_latency = static_cast<int64_t>(tb.client[0]->b_handshakes[0] - tb.client[0]->aw_handshakes[0]);
+    }
     judge("alone", p, rates[p], kWriteStreamTarget);
   }
   if (!tb.stop) {
-    auto rates = stream_writes(tb, 0xFF, lines);
+    std::array<uint64_t, kNumSlices> per_slice{};
+    auto rates = stream_writes(tb, 0xFF, lines, &per_slice);
+
+    // Slice bound. The busiest slice takes its writes at no more than one every two cycles, so the run lasts at least
+    // that long. The idle AW-to-B time is allowed once on top, for the first write to reach its slice and the last B
+    // to return.
+    uint64_t busiest = *std::max_element(per_slice.begin(), per_slice.end());
+    uint64_t first_aw = ~0ULL, last_b = 0, all_writes = 0;
+    for (int p = 0; p < kNumPorts; p++) {
+      const AxiClient& client = *tb.client[p];
+      all_writes += client.b_handshakes.size();
+      if (!client.aw_handshakes.empty()) first_aw = std::min(first_aw, client.aw_handshakes.front());
+      if (!client.b_handshakes.empty()) last_b = std::max(last_b, client.b_handshakes.back());
+    }
+    double slice_cycles = static_cast<double>(busiest) / kSliceWriteRate;
+    double bound = slice_cycles + static_cast<double>(idle_latency);
+    double run = last_b >= first_aw ? static_cast<double>(last_b - first_aw + 1) : 0.0;
+    double floor = static_cast<double>(all_writes) / bound;
+    std::printf("MEASURED write_stream slice bound: writes per slice %llu %llu %llu %llu, busiest slice needs %.0f "
+                "cycles at %.1f lines per cycle, idle AW-to-B %lld cycles, bound %.0f cycles, run took %.0f cycles "
+                "from first AW to last B (%.3f lines per cycle against a floor of %.3f)\n",
+                static_cast<unsigned long long>(per_slice[0]), static_cast<unsigned long long>(per_slice[1]),
+                static_cast<unsigned long long>(per_slice[2]), static_cast<unsigned long long>(per_slice[3]),
+                slice_cycles, kSliceWriteRate, static_cast<long long>(idle_latency), bound, run,
+                run > 0.0 ? static_cast<double>(all_writes) / run : 0.0, floor);
+    if (idle_latency <= 0 || all_writes != static_cast<uint64_t>(kNumPorts) * kStreamWrites || run <= 0.0 ||
+        run > bound) {
+      below++;
+      Log::get().error("write_stream slice bound: %llu writes took %.0f cycles from first AW to last B, the busiest "
+                       "slice's %llu writes bound the run at %.0f cycles",
+                       static_cast<unsigned long long>(all_writes), run, static_cast<unsigned long long>(busiest),
+                       bound);
+    }
+
     double total_aw = 0.0, total_b = 0.0;
     for (int p = 0; p < kNumPorts; p++) {
       judge("all ports", p, rates[p], 0.0);
@@ -120,7 +162,7 @@ void test_write_stream(Tb& tb) {
     }
   }
   tb.keep_going = keep;
-  std::printf("write_stream: %d of 9 judged runs missed their target\n", below);
+  std::printf("write_stream: %d of 10 judged runs missed their target\n", below);
 }
 
 // SAME-ID READS OF ONE LINE
