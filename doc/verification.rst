@@ -1989,8 +1989,8 @@ pass, and together they close every line and branch point of ``rtl/cfg``:
        strobes 2 and 3 keeps the count and one with byte 1 clears it, and no
        interrupt is raised
 
-The points still missed after the two tests are reachable, and they are
-test gaps:
+The points still missed after the two tests are reachable. They were
+listed as test gaps:
 
 - In the host directory engine: a host request or response for a line that
   was lost to a tag error while it was snooped, a clean orphan or illegal
@@ -2009,6 +2009,81 @@ test gaps:
   meeting a clear (maintenance sequencer), parity starvation and a queue at
   its slot limit (read path), and a read and a write waiting for each other
   (data array).
+
+The tests below, in ``dv/env/tests/cov_gaps.cpp``, were written for the
+host points of the first two items from the interface specification. Each
+checks every read and every GO against the golden model, runs the host
+inclusion and directory checks of the other host tests every cycle, and
+ends with the agents' copies, the tag recount and every host credit back.
+The points have no harness cover counter, and no coverage build was run
+with these tests, so whether each point is now hit has not been measured.
+The last column gives what each test does to reach its points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Points aimed at, and what is checked
+   * - cov_host_messages
+     - 103
+     - HRSP message dropped: an RspIFwdM message and an HDAT beat while the
+       link level is low, which must log exactly two ErrHostProto.
+       Unexpected responses with data: RspIFwdM to a resident line,
+       RspSFwdM from an agent holding the line in S, and RspIFwdM to a line
+       that is not resident, none of them answering a back-invalidate. Each
+       must log one ErrHostProto, and the line must read back unchanged.
+       Clean orphan and illegal writebacks: a CleanEvict of a line neither
+       resident nor held (one ErrOrphanWb), CleanEvicts of a resident and of
+       a shared line from agents that are not sharers, and a DirtyEvict of
+       a shared line from a third agent (one ErrHostProto each). Every
+       writeback gets its WbCmp and the sharers keep their copies
+   * - cov_clean_wb_evicted
+     - 104
+     - Clean writeback absorbed by an evicted line. The line held in E and
+       then in S is the only usable way of its set, and the agent's
+       CleanEvict is sent from two cycles before to six after the client
+       miss that evicts it. No host error may be logged, the CleanEvict
+       gets exactly one WbCmp and the agent ends in I
+   * - cov_locked_line
+     - 105
+     - Client read of a locked line and eviction of a locked line. A
+       client write sends BISnpInv to the line's owner (clean in two
+       rounds, modified in two), whose delivery the link holds back. A
+       client read of the line and a client miss that must evict it (the
+       line is the set's only usable way) arrive while it waits, and in
+       two rounds a host RdShared of it too. The test prints whether the
+       read was still waiting after 300 cycles (it was, in all four
+       rounds). No host error may be logged and the owner ends in I
+   * - cov_victims_no_credit
+     - 106
+     - Host-held victim with no host resources free. Agents hold every
+       way of six sets, in S or M, and the link holds back every message to
+       them. Eighteen client misses to those sets then choose host-held
+       victims. The test prints the DBI credits left at the block while
+       they wait (none, in seeds 106 and 206), which is not judged because
+       the specification bounds the credits the block may use rather than
+       the number it must use. No host error may be logged, and every miss
+       and a share of the victims are read back
+   * - cov_tag_lost_snooped
+     - 107
+     - Host request and response for a line lost while snooped. A client
+       write sends BISnpInv to the agent holding the line in M, delivery is
+       held back, and a double-bit error is put into the line's tag entry
+       and found by a hit in the set. In the second round another agent
+       sends RdShared for the line before the answer. The test requires one
+       ErrTagUncorr, no ErrHostProto or ErrOrphanWb, the owner in I, and the
+       line read back after the error-set table is cleared
+
+All five pass with their seeds and with seeds 203 to 207. They simulate
+1,732, 70,430, 17,202, 8,947 and 2,537 cycles, and the five together took
+about two minutes of wall time with two jobs. No test was written for the
+eviction of a line with no sharers as a separate case. cov_clean_wb_evicted
+may reach it when the CleanEvict clears the only sharer before the eviction
+is set up, but that was not measured. No test was written for the three
+early-return branches or the twelve SV cover properties, so they remain
+gaps, and none of the points is known to be unreachable.
 
 Time in CI
 ~~~~~~~~~~

@@ -288,8 +288,19 @@ void HostModel::send_raw_writeback(int agent, int op, uint64_t line, const std::
   hwb_q_.push_back(msg);
 }
 
-void HostModel::send_raw_response(int agent, int op, uint64_t line) {
-  hrsp_q_.push_back({{agent, op, line}, {}, false});
+void HostModel::send_raw_response(int agent, int op, uint64_t line, const std::array<uint8_t, kLineBytes>* data) {
+  OutMsg msg{{agent, op, line}, {}, false};
+  if (op == kRspIFwdM || op == kRspSFwdM) {
+    for (int h = 0; h < 2; h++) {
+      HostData d;
+      d.agent = agent;
+      d.line = line;
+      d.half = h;
+      if (data) std::copy(data->begin() + 32 * h, data->begin() + 32 * (h + 1), d.data.begin());
+      msg.beats.push_back(d);
+    }
+  }
+  hrsp_q_.push_back(msg);
 }
 
 void HostModel::force_pins(const HostPinsOut& pins) { forced_.push_back(pins); }

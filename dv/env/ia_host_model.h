@@ -107,7 +107,8 @@ class HostModel {
   void send_raw_request(int agent, int op, uint64_t line);
   // The agent waits for WbCmp as for its own writeback, because the block answers every writeback.
   void send_raw_writeback(int agent, int op, uint64_t line, const std::array<uint8_t, kLineBytes>* data);
-  void send_raw_response(int agent, int op, uint64_t line);
+  // RspIFwdM and RspSFwdM carry the given data, zeros when none is given
+  void send_raw_response(int agent, int op, uint64_t line, const std::array<uint8_t, kLineBytes>* data = nullptr);
   // driven for one cycle whatever the levels and credits
   void force_pins(const HostPinsOut& pins);
   // The next BISnpInv to a clean copy is answered with RspS before its RspI.
