@@ -2010,11 +2010,12 @@ listed as test gaps:
   its slot limit (read path), and a read and a write waiting for each other
   (data array).
 
-The tests below, in ``dv/env/tests/cov_gaps.cpp``, were written for the
-host points of the first two items from the interface specification. Each
-checks every read and every GO against the golden model, runs the host
-inclusion and directory checks of the other host tests every cycle, and
-ends with the agents' copies, the tag recount and every host credit back.
+The tests below, in ``dv/env/tests/cov_gaps.cpp``, were written from the
+interface specification for the host points of the first two items and for
+the two error log clears. Each checks every read against the golden model.
+The host tests also check every GO, run the host inclusion and directory
+checks of the other host tests every cycle, and end with the agents'
+copies, the tag recount and every host credit back.
 The points have no harness cover counter, and no coverage build was run
 with these tests, so whether each point is now hit has not been measured.
 The last column gives what each test does to reach its points.
@@ -2076,14 +2077,28 @@ The last column gives what each test does to reach its points.
        ErrTagUncorr, no ErrHostProto or ErrOrphanWb, the owner in I, and the
        line read back after the error-set table is cleared
 
-All five pass with their seeds and with seeds 203 to 207. They simulate
-1,732, 70,430, 17,202, 8,947 and 2,537 cycles, and the five together took
-about two minutes of wall time with two jobs. No test was written for the
-eviction of a line with no sharers as a separate case. cov_clean_wb_evicted
-may reach it when the CleanEvict clears the only sharer before the eviction
-is set up, but that was not measured. No test was written for the three
-early-return branches or the twelve SV cover properties, so they remain
-gaps, and none of the points is known to be unreachable.
+   * - cov_errlog_clears
+     - 108
+     - Status and capture clears that meet an event (error log cover
+       properties). Every memory write answers SLVERR while write misses
+       over 30,000 lines evict a dirty line with nearly every write, and
+       the status bit, the capture and the count of ErrMemWrite are cleared
+       975 times among 13,616 events. The count after the last clear must
+       lie between the errors the memory models answered after the clear
+       and those answered from 20 cycles before it, the status bit must be
+       set, the capture must hold an ErrMemWrite and no other kind may be
+       set. The 20 cycles allow for the time from a memory write's last W
+       beat to its logged event, with the models' B sent at once
+
+All six pass with their seeds and with seeds 203 to 208. They simulate
+1,732, 70,430, 17,202, 8,947, 2,537 and 21,421 cycles. The first five took
+about two minutes of wall time together with two jobs, and cov_errlog_clears
+took 11 seconds. No test was written for the eviction of a line with no
+sharers as a separate case. cov_clean_wb_evicted may reach it when the
+CleanEvict clears the only sharer before the eviction is set up, but that
+was not measured. No test was written for the three early-return branches
+or for the ten SV cover properties outside the error log, so they remain
+gaps. None of the points is known to be unreachable.
 
 Time in CI
 ~~~~~~~~~~

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <vector>
@@ -360,12 +361,97 @@ void test_cov_tag_lost_snooped(Tb& tb) {
   }
 }
 
+// ERROR LOG CLEARS UNDER A STREAM OF EVENTS
+// Every memory write answers SLVERR, and write misses over more lines than the cache holds evict a dirty line with
+// nearly every write. Software clears the status bit, the capture and the count of ErrMemWrite over and over while
+// the events stream in, so clears meet events. The last count clear falls well before the end of the traffic, and
+// the count afterwards must equal the errors the memory models answered after it. The window around the clear allows
+// for the time from a B response to the log.
+constexpr uint64_t kLogLatency = 20;  // cycles allowed from the last W beat of a memory write to the logged event
+
+void test_cov_errlog_clears(Tb& tb) {
+  if (!bring_up(tb)) return;
+  clear_error_log(tb);
+  // The memory models count an error at the last W beat, so B follows at once to keep that count close to the log.
+  for (auto& m : tb.mem) {
+    m->p_write_error = 1.0;
+    m->write_latency = 0;
+  }
+  std::vector<uint64_t> errors_at;  // memory write errors answered up to each cycle
+  const uint64_t start = tb.cycle;
+  tb.cycle_hook = [&errors_at, start](Tb& t) {
+    uint64_t sum = 0;
+    for (auto& m : t.mem) sum += m->write_errors;
+    if (t.cycle >= start) {
+      errors_at.resize(t.cycle - start + 1, sum);
+      errors_at.back() = sum;
+    }
+  };
+  auto errors_by = [&](uint64_t cycle) {
+    if (errors_at.empty()) return uint64_t{0};
+    uint64_t k = cycle < start ? 0 : std::min<uint64_t>(cycle - start, errors_at.size() - 1);
+    return errors_at[k];
+  };
+
+  const uint64_t base = 0x4000000 >> 6;
+  const uint64_t kLines = 30000;
+  const uint64_t kClearUntil = 26000;
+  const uint32_t bit = 1U << IA_LLC_ERR_MEM_WRITE;
+  const uint16_t count_reg = static_cast<uint16_t>(IA_LLC_ERR_COUNT_OFFSET(IA_LLC_ERR_MEM_WRITE));
+  uint64_t issued = 0, clears = 0, last_clear_begin = 0, last_clear_end = 0;
+  while (!tb.stop && issued < kLines) {
+    for (auto& c : tb.client) {
+      while (issued < kLines && c->pending() < 16) {
+        c->push(tb.traffic.full_line(true, base + issued, static_cast<int>(issued & 3)));
+        issued++;
+      }
+    }
+    if (issued < kClearUntil && errors_by(tb.cycle) > 100) {
+      tb.apb_write(IA_LLC_ERR_STATUS_OFFSET, bit);
+      tb.apb_write(IA_LLC_ERR_CAPTURE_OFFSET, IA_LLC_ERR_CAPTURE_VALID_MASK);
+      last_clear_begin = tb.cycle;
+      tb.apb_write(count_reg, 0);
+      last_clear_end = tb.cycle;
+      clears++;
+    } else {
+      tb.step();
+    }
+  }
+  tb.drain(100000);
+  tb.steps(200);
+  tb.cycle_hook = nullptr;
+  for (auto& m : tb.mem) m->p_write_error = 0.0;
+  if (tb.stop) return;
+
+  uint64_t total = errors_by(tb.cycle);
+  uint64_t after_most = total - errors_by(last_clear_begin > kLogLatency ? last_clear_begin - kLogLatency : 0);
+  uint64_t after_least = total - errors_by(last_clear_end + kLogLatency);
+  uint32_t status = tb.apb_read(IA_LLC_ERR_STATUS_OFFSET);
+  uint32_t count = tb.apb_read(count_reg);
+  Capture capture = read_capture(tb);
+  std::printf("cov_errlog_clears: %llu clears of status, capture and count among %llu memory write errors, count %u "
+              "after the last clear, %llu to %llu errors answered after it\n",
+              ull(clears), ull(total), count, ull(after_least), ull(after_most));
+  if (clears < 100) Log::get().error("only %llu clears met the stream of events", ull(clears));
+  if (after_least < 1000) Log::get().error("only %llu events followed the last clear", ull(after_least));
+  if (!(status & bit)) Log::get().error("ERR_STATUS.MEM_WRITE clear after %llu later events", ull(after_least));
+  if (count < after_least || count > after_most) {
+    Log::get().error("ERR_COUNT of ErrMemWrite is %u, expected %llu to %llu", count, ull(after_least), ull(after_most));
+  }
+  if (!capture.valid || capture.kind != IA_LLC_ERR_MEM_WRITE) {
+    Log::get().error("ERR_CAPTURE valid %d kind %u after the last clear, expected an ErrMemWrite", capture.valid,
+                     capture.kind);
+  }
+  if ((status & IA_LLC_ERR_KIND_MASK & ~bit) != 0) Log::get().error("ERR_STATUS %08x shows other kinds", status);
+}
+
 const TestTable kTests = {
     {"cov_host_messages", test_cov_host_messages},
     {"cov_clean_wb_evicted", test_cov_clean_wb_evicted},
     {"cov_locked_line", test_cov_locked_line},
     {"cov_victims_no_credit", test_cov_victims_no_credit},
     {"cov_tag_lost_snooped", test_cov_tag_lost_snooped},
+    {"cov_errlog_clears", test_cov_errlog_clears},
 };
 
 }  // namespace
