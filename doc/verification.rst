@@ -2012,10 +2012,11 @@ listed as test gaps:
 
 The tests below, in ``dv/env/tests/cov_gaps.cpp``, were written from the
 interface specification for the host points of the first two items and for
-the two error log clears. Each checks every read against the golden model.
-The host tests also check every GO, run the host inclusion and directory
-checks of the other host tests every cycle, and end with the agents'
-copies, the tag recount and every host credit back.
+the two error log clears. The host tests check every read and every GO
+against the golden model, run the host inclusion and directory checks of
+the other host tests every cycle, and end with the agents' copies, the tag
+recount and every host credit back. cov_errlog_clears checks the error log
+registers as given below.
 The points have no harness cover counter, and no coverage build was run
 with these tests, so whether each point is now hit has not been measured.
 The last column gives what each test does to reach its points.
