@@ -425,6 +425,15 @@ simulator, and Verilator serves the coverage run (see Line and branch coverage).
      - 15
      - Single-line reads to 2,048 resident lines on all eight ports, fails
        below 3.0 lines per cycle or on any miss
+   * - perf_window
+     - reduced
+     - 102
+     - The reads of throughput over a fixed window of 20,000 cycles. Every
+       port is kept at 64 reads queued or outstanding from the first AR to
+       the end of the window, which starts 1,000 cycles after the first AR.
+       Fails below 3.0 lines per cycle over the window, on any memory read
+       after the warm-up, on a read that does not complete, or when a port
+       falls to 32 reads pending inside the window
    * - occupancy
      - reduced
      - 16
@@ -635,8 +644,9 @@ client front end's capacity and ordering.
        32nd-last write. A port alone fails below one line every two cycles
        at AW, or when its AW-to-B time grows by more than 32 cycles over that
        span. The eight ports together fail when the sum of their rates at AW
-       or at B is below 1.8 lines per cycle. Prints a MEASURED line per port
-       and run, and one for the sums
+       or at B is below 1.8 lines per cycle, or when their run lasts longer
+       than the slice bound given under Measured targets. Prints a MEASURED
+       line per port and run, one for the sums and one for the slice bound
    * - read_order
      - reduced
      - 48
@@ -1614,6 +1624,11 @@ the host credit changes) and have not been taken again.
      - 3.0 lines per cycle
      - 3.08 lines per cycle (seed 15)
      - throughput
+   * - All-hit read throughput, 8 ports, over 20,000 cycles
+     - 3.0 lines per cycle
+     - 3.099 lines per cycle, 61,988 lines in cycles 2,278 to 22,278 of
+       the run, no miss (seed 102)
+     - perf_window
    * - Stash rate, ports 0 and 1, while the cache fills
      - 0.939 lines per cycle
      - 0.994 lines per cycle (seed 27)
@@ -1637,6 +1652,15 @@ the host credit changes) and have not been taken again.
 The throughput figure is the sustained rate over 1,932 cycles, from 64
 cycles after the first beat until the first port has no read left. The whole
 run of 6,400 lines, ramp and tail included, gives 2.97.
+
+perf_window measures the same traffic over a window long enough to leave the
+ramp and the tail out. The window is fixed in cycles, not in reads, so the
+ports are kept fed until its end and drained afterwards. In seed 102 it ran
+from cycle 2,278 to cycle 22,278 of the run, each port took between 0.384
+and 0.391 lines per cycle, and none of the 65,585 reads went to memory. The
+test simulates 22,459 cycles and took 23 seconds of wall time (12 seconds
+of processor time) on a loaded machine. It was run by ``dv/top/run.sh`` from
+its row of the test list, as ``make test`` runs it.
 
 The stash rate counts B responses on ports 0 and 1. The target concerns
 steady operation, in which stashed headers are dirty lines that get evicted.
@@ -1696,13 +1720,39 @@ third is the write rate of the client ports.
      - Alone, 0.500 lines per cycle on every port. All eight ports together,
        1.897 to 1.957 over three seeds
      - write_stream
+   * - Eight ports writing together, from the first AW to the last B,
+       against the slice bound
+     - 1,686 to 1,704 cycles against bounds of 1,625 to 1,670 (1.878 to
+       1.898 lines per cycle against floors of 1.916 to 1.969), seeds 40
+       to 42
+     - write_stream
 
-Each slice takes at most one full-line write every two cycles, because the
-three line slots of the pool output stage bind, so the four slices take at
-most 2.0 lines per cycle and eight ports cannot all write at 0.5.
-write_stream therefore judges each port alone at 0.5 and all eight together
-against a floor of 1.8 lines per cycle. That floor was set below the three
-measured seeds, not derived.
+The interface specification (Performance targets) states that each slice
+writes at most one full line into its data array every two cycles, so the
+four slices take at most 2.0 lines per cycle and eight ports cannot all
+write at 0.5. It also sets 1.8 lines per cycle for the eight ports together,
+and write_stream keeps that check on the sum of the port rates.
+
+The run of the eight ports is also held to a bound derived from the slice
+limit and the test's own addresses:
+
+- The test counts the writes of the run that go to each slice, by the slice
+  hash of the specification (Address mapping) applied to each address it
+  issues.
+- The busiest slice, with *n* writes, needs at least 2 *n* cycles at 0.5
+  lines per cycle, and no run can be shorter.
+- One idle AW-to-B time is allowed on top, for the first write to reach its
+  slice and the last B to come back. It is taken from the first write of
+  port 0 alone, on an idle block, in the same run (13 or 14 cycles).
+- The run, from the first AW handshake of any port to the last B, fails when
+  it is longer than 2 *n* plus that time. The floor printed with it is the
+  number of writes over the bound.
+
+The bound assumes that the busiest slice is never without a write to take.
+It fails in all three seeds measured, by 16 to 75 cycles, so write_stream is
+listed as a known issue. The specification notes that a port whose next line
+goes to a busy slice waits while another slice can be idle, which is the
+likely cause, but that was not probed.
 
 Synthesis
 ~~~~~~~~~
@@ -2463,8 +2513,8 @@ pass, and together they close every line and branch point of ``rtl/cfg``:
        strobes 2 and 3 keeps the count and one with byte 1 clears it, and no
        interrupt is raised
 
-The points still missed after the two tests are reachable, and they are
-test gaps:
+The points still missed after the two tests are reachable. They were
+listed as test gaps:
 
 - In the host directory engine: a host request or response for a line that
   was lost to a tag error while it was snooped, a clean orphan or illegal
@@ -2483,6 +2533,97 @@ test gaps:
   meeting a clear (maintenance sequencer), parity starvation and a queue at
   its slot limit (read path), and a read and a write waiting for each other
   (data array).
+
+The tests below, in ``dv/env/tests/cov_gaps.cpp``, were written from the
+interface specification for the host points of the first two items and for
+the two error log clears. The host tests check every read and every GO
+against the golden model, run the host inclusion and directory checks of
+the other host tests every cycle, and end with the agents' copies, the tag
+recount and every host credit back. cov_errlog_clears checks the error log
+registers as given below.
+The points have no harness cover counter, and no coverage build was run
+with these tests, so whether each point is now hit has not been measured.
+The last column gives what each test does to reach its points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Points aimed at, and what is checked
+   * - cov_host_messages
+     - 103
+     - HRSP message dropped: an RspIFwdM message and an HDAT beat while the
+       link level is low, which must log exactly two ErrHostProto.
+       Unexpected responses with data: RspIFwdM to a resident line,
+       RspSFwdM from an agent holding the line in S, and RspIFwdM to a line
+       that is not resident, none of them answering a back-invalidate. Each
+       must log one ErrHostProto, and the line must read back unchanged.
+       Clean orphan and illegal writebacks: a CleanEvict of a line neither
+       resident nor held (one ErrOrphanWb), CleanEvicts of a resident and of
+       a shared line from agents that are not sharers, and a DirtyEvict of
+       a shared line from a third agent (one ErrHostProto each). Every
+       writeback gets its WbCmp and the sharers keep their copies
+   * - cov_clean_wb_evicted
+     - 104
+     - Clean writeback absorbed by an evicted line. The line held in E and
+       then in S is the only usable way of its set, and the agent's
+       CleanEvict is sent from two cycles before to six after the client
+       miss that evicts it. No host error may be logged, the CleanEvict
+       gets exactly one WbCmp and the agent ends in I
+   * - cov_locked_line
+     - 105
+     - Client read of a locked line and eviction of a locked line. A
+       client write sends BISnpInv to the line's owner (clean in two
+       rounds, modified in two), whose delivery the link holds back. A
+       client read of the line and a client miss that must evict it (the
+       line is the set's only usable way) arrive while it waits, and in
+       two rounds a host RdShared of it too. The test prints whether the
+       read was still waiting after 300 cycles (it was, in all four
+       rounds). No host error may be logged and the owner ends in I
+   * - cov_victims_no_credit
+     - 106
+     - Host-held victim with no host resources free. Agents hold every
+       way of six sets, in S or M, and the link holds back every message to
+       them. Eighteen client misses to those sets then choose host-held
+       victims. The test prints the DBI credits left at the block while
+       they wait (none, in seeds 106 and 206), which is not judged because
+       the specification bounds the credits the block may use rather than
+       the number it must use. No host error may be logged, and every miss
+       and a share of the victims are read back
+   * - cov_tag_lost_snooped
+     - 107
+     - Host request and response for a line lost while snooped. A client
+       write sends BISnpInv to the agent holding the line in M, delivery is
+       held back, and a double-bit error is put into the line's tag entry
+       and found by a hit in the set. In the second round another agent
+       sends RdShared for the line before the answer. The test requires one
+       ErrTagUncorr, no ErrHostProto or ErrOrphanWb, the owner in I, and the
+       line read back after the error-set table is cleared
+
+   * - cov_errlog_clears
+     - 108
+     - Status and capture clears that meet an event (error log cover
+       properties). Every memory write answers SLVERR while write misses
+       over 30,000 lines evict a dirty line with nearly every write, and
+       the status bit, the capture and the count of ErrMemWrite are cleared
+       975 times among 13,616 events. The count after the last clear must
+       lie between the errors the memory models answered after the clear
+       and those answered from 20 cycles before it, the status bit must be
+       set, the capture must hold an ErrMemWrite and no other kind may be
+       set. The 20 cycles allow for the time from a memory write's last W
+       beat to its logged event, with the models' B sent at once
+
+All six pass with their seeds and with seeds 203 to 208. They simulate
+1,732, 70,430, 17,202, 8,947, 2,537 and 21,421 cycles. The first five took
+about two minutes of wall time together with two jobs, and cov_errlog_clears
+took 11 seconds. No test was written for the eviction of a line with no
+sharers as a separate case. cov_clean_wb_evicted may reach it when the
+CleanEvict clears the only sharer before the eviction is set up, but that
+was not measured. No test was written for the three early-return branches
+or for the ten SV cover properties outside the error log, so they remain
+gaps. None of the points is known to be unreachable.
 
 Time in CI
 ~~~~~~~~~~
@@ -2503,6 +2644,14 @@ Known failures
 
 These tests fail against the merged design and are listed in
 ``dv/top/known_issues.list``, so they do not fail the run.
+
+- write_stream with seed 40 misses the slice bound. The eight ports took
+  1,700 cycles from the first AW to the last B for 3,200 writes, while the
+  busiest slice's 806 writes at one every two cycles and an idle AW-to-B
+  time of 13 cycles bound the run at 1,625 cycles (1.882 lines per cycle
+  against a floor of 1.969). Seeds 41 and 42 miss their bounds by 43 and 16
+  cycles. The sum of the port rates, 1.957 lines per cycle, meets the 1.8
+  of the specification.
 
 - host_victims_tight with seeds 93 and 101 stops in its first round: a
   RdShared of agent 0 gets no answer for 20,000 cycles while the block holds
