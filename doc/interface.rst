@@ -1689,7 +1689,11 @@ often its slice retries or replays it. A WRAP burst that returns to the line
 it started in is counted once for that line. A line access served without
 allocating its line (a read bypass, a write-through or a stash written
 through) counts as a miss. A host request is counted when it is granted, as
-a miss if its line had to be allocated for it and as a hit otherwise.
+a miss if its line had to be allocated for it and as a hit otherwise. A host
+request that loses its line before its grant, for example to an
+uncorrectable tag error, allocates the line again and is still one request.
+It counts one MISS, and one QUOTA_OVERRIDE if any of its allocations took a
+way outside the quota rules.
 
 CNT_LO[k][p] (0x0800 + 0x100k + 8p) and CNT_HI[k][p] (0x0804 + 0x100k + 8p),
 for kind k from 0 to 4 and partition p from 0 to 31

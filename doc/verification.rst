@@ -1167,7 +1167,9 @@ cycle after the pass that decides it. A retried or replayed pass gives none,
 and a host request is a miss when one of its passes allocated the line. A
 directed case adds a second read of a line and a write that meets the line's
 pending fill and is retried until the install, and expects one hit and one
-miss from each pair.
+miss from each pair. Another sends a RdShared at its partition's maximum and
+flips two bits of its pending tag entry during the fill, so the request
+allocates twice before its grant, and expects one QUOTA_OVERRIDE.
 
 We read the tally in ``ia_count_model.h`` against the Event counters
 section of the specification, case by case. Each row says what the

@@ -87,6 +87,7 @@ module ia_slice_pipe_row
   logic                          stat_miss;
   logic                          client_counted;
   logic                          hreq_missed_q;  // waiting host request has allocated its line
+  logic                          hreq_override_q;  // and took a way outside the quota rules
 
   assign p2_client = p2_valid_i && (p2_src_i == SrcClient);
   assign p2_hreq   = p2_valid_i && (p2_src_i == SrcHreq);
@@ -212,17 +213,22 @@ module ia_slice_pipe_row
 
   // COUNTER EVENTS
   // A host request is retried until its grant and is counted there, as a
-  // miss if one of its passes allocated the line. The host port holds the
-  // request until the grant, so one flag per slice is enough.
+  // miss if one of its passes allocated the line. A request that loses its
+  // line before the grant allocates again, so a quota override is counted
+  // at the grant too. The host port holds the request until the grant, so
+  // one pair of flags per slice is enough.
   assign client_counted = p2_client && !p2_req_i.again;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hreq_missed_q <= 1'b0;
+      hreq_missed_q   <= 1'b0;
+      hreq_override_q <= 1'b0;
     end else if (host_go_i) begin
-      hreq_missed_q <= 1'b0;
+      hreq_missed_q   <= 1'b0;
+      hreq_override_q <= 1'b0;
     end else if (p2_hreq && do_alloc_i) begin
-      hreq_missed_q <= 1'b1;
+      hreq_missed_q   <= 1'b1;
+      hreq_override_q <= hreq_override_q || quota_override_i;
     end
   end
 
@@ -238,7 +244,7 @@ module ia_slice_pipe_row
       stat_q.miss           <= stat_miss;
       stat_q.part           <= p2_req_i.part;
       stat_q.stash_wt       <= stash_wt_i;
-      stat_q.quota_override <= quota_override_i;
+      stat_q.quota_override <= host_go_i && hreq_override_q;
     end
   end
 
@@ -264,6 +270,7 @@ module ia_slice_pipe_row
   `IA_ASSERT(GrantOnlyInHostRequestPass, host_go_i |-> p2_hreq)
   `IA_ASSERT(SecondReadIsRead, p2_client && p2_req_i.again |-> p2_read)
   `IA_ASSERT(OneOutcomePerPass, !(stat_hit && stat_miss))
+  `IA_ASSERT(OverrideOnlyByHostAllocation, quota_override_i |-> p2_hreq && do_alloc_i)
   `IA_ASSERT(WalkerRowOnlyInOwnPass, (maint_clear_i | maint_clean_i) != '0
              |-> p2_valid_i && (p2_src_i == SrcMaint) && !p2_err_i)
 

@@ -166,6 +166,7 @@ module ia_slice_tb;
   longint count_hits;
   longint count_misses;
   longint count_failed;  // client passes retried, host request passes before the grant
+  longint count_overrides;
   bit     event_due_q;
   bit     event_miss_q;
   bit     host_allocated;
@@ -191,6 +192,7 @@ module ia_slice_tb;
       end
       if (stat.hit) count_hits++;
       if (stat.miss) count_misses++;
+      if (stat.quota_override) count_overrides++;
       if (req_valid && req_ready && !req.again) count_requests++;
       if (granted) count_requests++;
 
@@ -1720,6 +1722,93 @@ module ia_slice_tb;
     host_errors_expected = 1'b0;
   endtask
 
+  // A RdShared at its partition's maximum takes a way outside the quota
+  // rules. Its line is lost to an uncorrectable tag error while the fill is
+  // in flight, so the request allocates a second time before its grant. It
+  // is one host request, so QUOTA_OVERRIDE counts it once.
+  task automatic case_host_override_once();
+    la_t        h;
+    hreq_msg_t  rq;
+    host_line_t e;
+    int         waited;
+    int         fills;
+    longint     overrides;
+    int unsigned saved;
+    $display("case: host request at its partition maximum that allocates twice");
+    h = make_line(3950, 56);
+    errors_expected = 1'b1;
+    tag_events.delete();
+    agent_part[1]    = part_t'(5);
+    quota.at_max[5]  = 1'b1;
+    saved            = mem_latency;
+    mem_latency      = 300;
+    fills            = host_fill_count;
+    overrides        = count_overrides;
+    host_fill_way.delete(h);
+
+    rq.agent  = 3'd1;
+    rq.op     = HreqRdShared;
+    rq.line   = h;
+    e         = hget(1, h);
+    e.req_out = 1'b1;
+    hl[1][h]  = e;
+    hreq_q.push_back(rq);
+    waited = 0;
+    while (!host_fill_way.exists(h) && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!host_fill_way.exists(h)) fail("RdShared of the line did not allocate it");
+    settle(20);
+    flip_tag_bit(56, host_fill_way[h], TagEntryTagBit + 3);
+    flip_tag_bit(56, host_fill_way[h], TagEntryTagBit + 9);
+    // The set leaves the error-set table before the second fill, which would
+    // otherwise be poisoned.
+    waited = 0;
+    while (!saw_event(ErrTagUncorr, 56) && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    cfg.errset_clear = 1'b1;
+    @(posedge clk);
+    cfg.errset_clear = 1'b0;
+    waited = 0;
+    while (!hget(1, h).go_seen && waited < OpTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hget(1, h).go_seen) fail("RdShared of the line was not granted");
+    e         = hget(1, h);
+    e.go_seen = 1'b0;
+    hl[1][h]  = e;
+    begin
+      hrsp_msg_t ack;
+      ack.agent = 3'd1;
+      ack.op    = HrspGoAck;
+      ack.line  = h;
+      hrsp_q.push_back(ack);
+    end
+    settle(20);
+    $display("  %0d allocations, %0d quota overrides counted", host_fill_count - fills,
+             count_overrides - overrides);
+    if (!saw_event(ErrTagUncorr, 56)) fail("no uncorrectable tag error on the pending line");
+    if (host_fill_count - fills != 2) begin
+      fail($sformatf("the request allocated %0d times, the case needs two", host_fill_count - fills));
+    end
+    if (count_overrides - overrides != 1) begin
+      fail($sformatf("one host request counted %0d times as a quota override", count_overrides - overrides));
+    end
+
+    quota            = '0;
+    agent_part       = '0;
+    mem_latency      = saved;
+    cfg.errset_clear = 1'b1;
+    @(posedge clk);
+    cfg.errset_clear = 1'b0;
+    settle(10);
+    errors_expected = 1'b0;
+  endtask
+
   function automatic bit host_quiet();
     if (hreq_q.size() != 0 || hwb_q.size() != 0 || hrsp_q.size() != 0 || go_open
         || beat_q.size() != 0)
@@ -2204,6 +2293,7 @@ module ia_slice_tb;
       settle(200);
     end else if ($test$plusargs("host_only")) begin
       case_host_tag_error();
+      case_host_override_once();
       case_host(20000, 24);
       settle(200);
     end else begin
@@ -2234,6 +2324,7 @@ module ia_slice_tb;
     case_maint_host();
     settle(200);
     case_host_tag_error();
+    case_host_override_once();
     case_host(20000, 24);
     settle(200);
     end
