@@ -105,7 +105,9 @@ Corrected and uncorrectable reorder buffer errors are reported on ``err_o``
 as ``ErrBufCorr`` and ``ErrBufUncorr`` events, which carry no line address.
 Each port flags at most one beat a cycle, and an ``ia_err_gather`` (see
 Error log) counts the flags of all eight ports by kind, so no event is lost
-however fast the ports show damaged beats.
+however fast the ports show damaged beats. Each kind is reported at most
+two cycles after its first waiting event, which gives the bound of six
+cycles from a beat on R to the log for all ports together.
 
 The whole front end (eight ports, crossbars and error merge) synthesized to
 14,464 flops and 104 macros in the full build (``make synth-unit UNIT=ia_fe
@@ -747,18 +749,21 @@ errors in a cycle (lanes A and B and a write entry), the memory interface five
 (an R beat, a B response and three pool readers) and the front end eight.
 These units put their events through ``ia_err_gather``, which keeps a
 counter per kind and the set, way and line of the oldest waiting event of
-each kind. Each cycle the kind with the largest count is reported as one
-batch (the ``more`` field of ``err_event_t``) of up to the source's batch
-size, four for the data array and eight for the memory interface and the
-front end, which is at least what each can meet in a cycle. When no cycle
-brings more than a batch, largest first keeps every counter below
-(kinds + 1) batches, and an assertion checks each counter for overflow. A
-report leaves the gather two cycles after its events. Pool errors are
+each kind. The waiting kinds are reported in turn, one a cycle, and each
+report is the kind's whole backlog as one batch (the ``more`` field of
+``err_event_t``). A report therefore always starts at the held event, so the
+batch is named by its oldest event even when events keep arriving. A kind
+waits at most as many cycles as the gatherer has kinds, so a batch holds at
+most that many cycles of the kind's events: eight for the data array,
+twelve for the memory interface and sixteen for the front end, within batch
+limits of 8, 16 and 16. An assertion checks every batch against its limit
+and each counter for overflow. A report leaves the gather two cycles after
+its events when its kind is first in turn. Pool errors are
 logged as ``ErrBufCorr`` and ``ErrBufUncorr``, like those of the data
 array's write entries. The host side of a slice can meet the event of a
 pass and a data beat lost for want of a slot in one cycle, so it gathers its
 two kinds (ErrOrphanWb and ErrHostProto) in the same way, in batches of up
-to two with the pass taken first. The host port needs no gather, because its
+to four with the pass taken first. The host port needs no gather, because its
 one kind goes out as a single batch of the cycle's drops. The tag path,
 which logs and decrements each damaged entry of a row, is described under
 Victim choice. Every error event of the
@@ -766,8 +771,7 @@ block is therefore counted exactly.
 
 The log knows which kinds each source reports and its batch size, drops any
 other kind, and stages each kind's count of the cycle in as few bits as that
-bound needs. The stage then holds no more flops than it did when every
-report was a single event.
+bound needs.
 
 Event counters
 ~~~~~~~~~~~~~~

@@ -1070,9 +1070,11 @@ word read has a double-bit error and correctable otherwise:
   it reads from the line buffer pool, naming the line of the entry (the
   request's line, or the victim's for a write-back).
 - The front end logs ErrBufCorr or ErrBufUncorr for each beat it reads from a
-  reorder buffer, with no set, way or address. While no other port shows a
-  damaged beat, the event is in the log at most eight cycles after the
-  beat's last cycle on R.
+  reorder buffer, with no set, way or address. The event is in the log at
+  most six cycles after the beat's first cycle on R, whatever the other
+  ports show, so also when all eight ports show damaged beats in the same
+  cycles. A read of ERR_COUNT or ERR_STATUS whose setup phase is six or more
+  cycles after that first cycle includes the event.
 
 Error log
 ~~~~~~~~~
@@ -1082,12 +1084,14 @@ from four sources, and the host port and the front end each report from one
 source of their own. An event carries a kind, the set, the way and, where it
 is known, the line address. A source may report several events of one kind
 together in a batch, and all of them are counted. The set, way and address
-are then those of the oldest of them. The tag path and the data array send
-batches of up to four events, the memory interface and the front end up to
-eight, the host directory up to two and the host port up to seven. The host
-directory of a slice can meet two events in one cycle, one of a pass and one
-of a data beat lost for want of room, and it takes the pass's event as the
-older.
+are then those of the oldest of them, also when events of that kind keep
+arriving while the batch waits. The tag path sends batches of up to 63
+events, the memory interface and the front end up to sixteen, the data array
+up to eight, the host directory up to four and the host port up to seven.
+Events of one kind that a source meets in one cycle are ordered by the
+source, and the host directory of a slice, which can meet the event of a pass
+and the event of a data beat lost for want of room in one cycle, takes the
+pass's event as the older.
 
 .. list-table::
    :header-rows: 1
@@ -1441,7 +1445,7 @@ Error log
 Errors are reported by three kinds of unit. Each slice has four sources,
 numbered as follows, and the host port and the front end have one each, so
 up to eighteen reports can arrive in one cycle. A report carries a batch of
-one to eight events of one kind (Error log under Errors gives the kinds and
+one to 63 events of one kind (Error log under Errors gives the kinds and
 the batch size of each source).
 
 ====== ====================

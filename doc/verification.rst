@@ -768,6 +768,19 @@ unit test draws for each source only the kinds that the specification gives
 it, with a batch of random size up to the source's limit in one report of
 four, and its model counts every event of a batch.
 
+The error gatherer has a unit testbench of its own (``err_gather`` in
+``dv/suite.txt``). It builds the gatherer in the shapes of the front end,
+the memory interface, the data array, the host directory and the tag path,
+each input drawing only its source's kinds, and keeps a queue of events per
+kind. Dense phases put an event on every input in every cycle, with one
+input on one kind and the rest on another for 40 of every 64 cycles, so a
+backlog of one kind never empties while another kind waits. Every report
+must name the set, way and line of its kind's oldest waiting event and take
+no more events than wait, every event must be reported within one cycle
+more than the gatherer has kinds, and nothing may be left at the end. On the
+design before the gatherers reported in turn, the tag path shape named an
+event already reported and every shape let an event wait past that bound.
+
 Host coherence tests
 ~~~~~~~~~~~~~~~~~~~~
 

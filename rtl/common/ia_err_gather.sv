@@ -44,25 +44,52 @@ module ia_err_gather
   end
 
   // PICK
-  // The largest backlog goes first, up to one batch. As long as no cycle
-  // brings more than a batch of events in all, the backlog of every kind
-  // stays below (Kinds + 1) batches.
+  // Waiting kinds are reported in turn, each as its whole backlog, so a
+  // kind waits at most Kinds cycles and a batch holds at most Kinds cycles
+  // of its arrivals. The batch is then named by the kind's held fields,
+  // which belong to its oldest event.
   pend_t      [Kinds-1:0] pend_q;
   pend_t      [Kinds-1:0] pend_d;
+  logic       [Kinds-1:0] waiting;
+  kind_idx_t              turn_q;  // first kind in line this cycle
   kind_idx_t              pick;
-  pend_t                  pick_pend;
+  logic                   pick_valid;
   pend_t                  batch;
 
   always_comb begin
-    pick      = '0;
-    pick_pend = pend_q[0];
-    for (int unsigned kind = 1; kind < Kinds; kind++) begin
-      if (pend_q[kind] > pick_pend) begin
-        pick      = KindBits'(kind);
-        pick_pend = pend_q[kind];
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      waiting[kind] = (pend_q[kind] != '0);
+    end
+  end
+
+  // The kinds from the turn upward come first, then the kinds below it.
+  always_comb begin
+    pick       = '0;
+    pick_valid = 1'b0;
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      if (!pick_valid && waiting[kind] && (KindBits'(kind) >= turn_q)) begin
+        pick       = KindBits'(kind);
+        pick_valid = 1'b1;
       end
     end
-    batch = (pick_pend > PendBits'(MaxBatch)) ? PendBits'(MaxBatch) : pick_pend;
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      if (!pick_valid && waiting[kind]) begin
+        pick       = KindBits'(kind);
+        pick_valid = 1'b1;
+      end
+    end
+    batch = '0;
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      if (pick_valid && (pick == KindBits'(kind))) batch = pend_q[kind];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else if (pick_valid) begin
+      turn_q <= (int'(pick) == Kinds - 1) ? '0 : pick + 1'b1;
+    end
   end
 
   // COUNTERS
@@ -71,7 +98,7 @@ module ia_err_gather
   always_comb begin
     for (int unsigned kind = 0; kind < Kinds; kind++) begin
       pend_d[kind]  = pend_q[kind];
-      if (pick == KindBits'(kind)) pend_d[kind] = pend_q[kind] - batch;
+      if (pick_valid && (pick == KindBits'(kind))) pend_d[kind] = '0;
       drained[kind] = (pend_d[kind] == '0);
       pend_d[kind]  = pend_d[kind] + arrive[kind];
     end
@@ -144,7 +171,7 @@ module ia_err_gather
       out_kind_q  <= '0;
       out_more_q  <= '0;
     end else begin
-      out_valid_q <= (pick_pend != '0);
+      out_valid_q <= pick_valid;
       out_kind_q  <= pick;
       out_more_q  <= ErrMoreBits'(batch - 1'b1);
     end
@@ -160,14 +187,6 @@ module ia_err_gather
     err_o.line  = out_line_q;
     err_o.set   = out_set_q;
     err_o.way   = out_way_q;
-  end
-
-  logic [Kinds-1:0] waiting;
-
-  always_comb begin
-    for (int unsigned kind = 0; kind < Kinds; kind++) begin
-      waiting[kind] = (pend_q[kind] != '0);
-    end
   end
 
   assign busy_o = (waiting != '0);
@@ -194,6 +213,7 @@ module ia_err_gather
   `IA_COVER(BatchOfSeveral, out_valid_q && (out_more_q != '0))
   `IA_COVER(KindsWaitTogether, $countones(waiting) > 1)
 
-  `IA_ASSERT_INIT(BatchFits, MaxBatch <= ErrMaxBatch && PendBits > $clog2(MaxBatch))
+  `IA_ASSERT(BatchFits, pick_valid |-> {1'b0, batch} <= (PendBits + 1)'(MaxBatch))
+  `IA_ASSERT_INIT(BatchLimitFits, MaxBatch <= ErrMaxBatch && PendBits >= $clog2(MaxBatch))
 
 endmodule

@@ -315,7 +315,7 @@ package ia_llc_pkg;
   } err_kind_e;
 
   // An event may stand for several of one kind, reported together.
-  localparam int unsigned ErrMoreBits = 3;
+  localparam int unsigned ErrMoreBits = 6;
   localparam int unsigned ErrMaxBatch = 1 << ErrMoreBits;
 
   typedef struct packed {
@@ -330,13 +330,16 @@ package ia_llc_pkg;
   // error sources per slice: tag path, data array, memory interface, host
   localparam int unsigned SliceErrSources = 4;
 
-  // Largest batch each source reports, as many as it can meet in a cycle
-  localparam int unsigned ErrBatchTag  = 4;
-  localparam int unsigned ErrBatchData = 4;
-  localparam int unsigned ErrBatchMem  = 8;
-  localparam int unsigned ErrBatchHost = 2;      // host directory: a pass and a lost beat
+  // Largest batch each source reports, a power of two. A gatherer reports a
+  // kind's whole backlog, which is at most one cycle's events of that kind
+  // for each kind it gathers.
+  localparam int unsigned ErrBatchTag  = 64;     // backlog below 64, S0 held meanwhile
+  localparam int unsigned ErrBatchData = 8;      // four kinds, two of a kind a cycle
+  localparam int unsigned ErrBatchMem  = 16;     // four kinds, three of a kind a cycle
+  localparam int unsigned ErrBatchHost = 4;      // two kinds, a pass and a lost beat
   localparam int unsigned ErrBatchHostPort = 8;  // seven drops at most, a power of two
-  localparam int unsigned ErrBatchFe   = 8;
+  localparam int unsigned ErrBatchFe   = 16;     // two kinds, eight ports
+  localparam int unsigned ErrTagGroup  = 4;      // ways of one tag event input
 
   localparam int unsigned NumErrKinds = 12;
 

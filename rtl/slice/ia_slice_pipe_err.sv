@@ -79,13 +79,13 @@ module ia_slice_pipe_err
 
   // EVENTS
   // Every damaged entry is one event, so a row can bring sixteen of a kind.
-  // Each group of ErrBatchTag ways is one input, a batch at most. S0 takes
+  // Each group of ErrTagGroup ways is one input. S0 takes
   // no new pass while events wait, so only the passes already in S1 and S2
   // add to a backlog.
-  localparam int unsigned Groups = NumWays / ErrBatchTag;
+  localparam int unsigned Groups = NumWays / ErrTagGroup;
   localparam int unsigned ErrInputs = 2 * Groups + 1;
 
-  typedef logic [ErrBatchTag-1:0] group_mask_t;
+  typedef logic [ErrTagGroup-1:0] group_mask_t;
 
   function automatic err_event_t group_event(logic valid, group_mask_t ways, int unsigned group,
                                              err_kind_e kind, la_t line, set_t set);
@@ -93,10 +93,10 @@ module ia_slice_pipe_err
     logic [ErrMoreBits:0] count;
     event_value = '0;
     count       = '0;
-    for (int signed way = ErrBatchTag - 1; way >= 0; way--) begin
-      if (ways[way]) event_value.way = way_t'(group * ErrBatchTag + unsigned'(way));
+    for (int signed way = ErrTagGroup - 1; way >= 0; way--) begin
+      if (ways[way]) event_value.way = way_t'(group * ErrTagGroup + unsigned'(way));
     end
-    for (int unsigned way = 0; way < ErrBatchTag; way++) begin
+    for (int unsigned way = 0; way < ErrTagGroup; way++) begin
       count += (ErrMoreBits + 1)'(ways[way]);
     end
     event_value.valid = valid && (ways != '0);
@@ -112,9 +112,9 @@ module ia_slice_pipe_err
 
   always_comb begin
     for (int unsigned group = 0; group < Groups; group++) begin
-      err_new[group] = group_event(ev_valid_i, ev_uncorr_i[group*ErrBatchTag+:ErrBatchTag], group,
+      err_new[group] = group_event(ev_valid_i, ev_uncorr_i[group*ErrTagGroup+:ErrTagGroup], group,
                                    ErrTagUncorr, ev_line_i, ev_set_i);
-      err_new[Groups+group] = group_event(ev_valid_i, ev_corr_i[group*ErrBatchTag+:ErrBatchTag],
+      err_new[Groups+group] = group_event(ev_valid_i, ev_corr_i[group*ErrTagGroup+:ErrTagGroup],
                                           group, ErrTagCorr, ev_line_i, ev_set_i);
     end
     err_new[2*Groups]       = '0;
@@ -186,7 +186,7 @@ module ia_slice_pipe_err
   `IA_COVER(SeveralDamagedEntries, ev_valid_i && $countones(ev_uncorr_i) > 1)
 
   `IA_ASSERT_INIT(TableSizePowerOfTwo, (1 << IdxBits) == ErrsetSize)
-  `IA_ASSERT_INIT(WaysInGroups, Groups * ErrBatchTag == NumWays)
+  `IA_ASSERT_INIT(WaysInGroups, Groups * ErrTagGroup == NumWays)
 
   logic unused_maint;
   assign unused_maint = cfg_i.maint_start ^ (^cfg_i.maint);
