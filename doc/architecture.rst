@@ -85,6 +85,15 @@ slice answer is written into the reorder buffer at its slot, and the R cursor
 reads the slots in the same ring order, so a burst needs no record of its
 first slot and a slot is freed when its last beat is read.
 
+A WRAP container of several lines that starts inside a line ends back in
+that line. The splitter asks for each line of the container once, and the
+burst keeps all of its slots until its last beat. The ring's oldest slot is
+then the burst's first line, so the cursor returns to it for the last beats
+without a record of its own, and the last beat frees all the burst's slots
+at once. Its beats therefore come from one read of each line, with no extra
+cycle on R and the same hit latency. A container holds at most eight lines,
+so the slots held this way never stop the splitter on their own.
+
 The attributes that the R stream needs (ID, offset in the line, size, burst
 type and length, 27 bits) wait in a 64-entry queue in one 64x28 macro per
 port. Only the two oldest entries are kept in flops, so that the cursor can

@@ -293,9 +293,12 @@ across the boundary.
 
 The block splits each burst into line accesses, one for each 64-byte line
 the burst touches (one for each beat of a FIXED burst). All the bytes a burst
-writes within one line are written by one line access. A line access is
-performed by the line's slice at one point in time, as described under
-Ordering and outcomes. Lines of one burst are performed independently.
+writes within one line are written by one line access, and all the bytes it
+reads within one line are read by one line access. A WRAP burst that ends in
+the line it started in therefore returns the beats of both visits from one
+read of that line. A line access is performed by the line's slice at one
+point in time, as described under Ordering and outcomes. Lines of one burst
+are performed independently.
 
 WREADY can stay low until the burst's AW handshake. The block takes the
 burst length from AWLEN, so WLAST must agree with it.

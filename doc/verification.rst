@@ -1174,15 +1174,14 @@ part_counters keeps the exact per-access comparison on traffic that never
 overlaps on a line.
 
 The slice unit testbench checks the events pass by pass. Every client
-request the slice accepts, other than a burst's second read of a line, and
-every host request it grants must give exactly one HIT or MISS event in the
-cycle after the pass that decides it. A retried or replayed pass gives none,
-and a host request is a miss when one of its passes allocated the line. A
-directed case adds a second read of a line and a write that meets the line's
-pending fill and is retried until the install, and expects one hit and one
-miss from each pair. Another sends a RdShared at its partition's maximum and
-flips two bits of its pending tag entry during the fill, so the request
-allocates twice before its grant, and expects one QUOTA_OVERRIDE.
+request the slice accepts and every host request it grants must give
+exactly one HIT or MISS event in the cycle after the pass that decides it. A
+retried or replayed pass gives none, and a host request is a miss when one
+of its passes allocated the line. A directed case adds a write that meets
+the line's pending fill and is retried until the install, and expects one
+hit and one miss from the pair. Another sends a RdShared at its partition's
+maximum and flips two bits of its pending tag entry during the fill, so the
+request allocates twice before its grant, and expects one QUOTA_OVERRIDE.
 
 We read the tally in ``ia_count_model.h`` against the Event counters
 section of the specification, case by case. Each row says what the

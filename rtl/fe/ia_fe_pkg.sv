@@ -85,6 +85,16 @@ package ia_fe_pkg;
     return line_beats_t'(remaining);
   endfunction
 
+  // Beats of a WRAP burst that come back to its first line at the end, zero
+  // for a burst that never leaves its line or starts at a line boundary.
+  function automatic burst_beats_t back_beats(logic [LineOffsetBits-1:0] offset, logic [2:0] size,
+                                              axi_burst_e burst, logic [7:0] len);
+    logic [LineOffsetBits-1:0] aligned;
+    aligned = offset & ~LineOffsetBits'(size_mask(size));
+    if (burst != AxiBurstWrap || wrap_mask(len, size) < addr_t'(LineBytes)) return '0;
+    return burst_beats_t'(aligned) >> legal_size(size);
+  endfunction
+
   // Byte lanes of one beat on the 32-byte bus.
   function automatic logic [BeatBytes-1:0] lane_mask(logic [4:0] lane, logic [2:0] size);
     logic [BeatBytes-1:0] span;

@@ -68,7 +68,6 @@ module ia_fe_rd
   axi_burst_e sp_burst_q;
   logic [7:0] sp_len_q;
   part_t sp_part_q;
-  logic sp_returns_q;  // WRAP burst that ends back in its first line
 
   la_t sp_line;
   line_beats_t sp_beats;
@@ -77,6 +76,7 @@ module ia_fe_rd
   logic sp_push;
   logic sp_done;
   logic ar_take;
+  burst_beats_t ar_back_beats;
 
   // REORDER SLOTS
   logic [ReadSlots-1:0] slot_present_q;
@@ -101,7 +101,15 @@ module ia_fe_rd
   logic sram_issue;
   slot_t rsp_slot;
   logic rsp_take;
+  logic line_done;
   logic free_slot;
+  logic free_wrap;
+  logic keep_first;
+  slot_t first_slot;
+  logic cur_returns;
+  burst_beats_t cur_back_beats;
+  slot_t cur_wrap_lines;
+  rd_cursor_t cur_next;
 
   logic [BeatBits-1:0] rob_data;
   logic rob_poison;
@@ -195,8 +203,12 @@ module ia_fe_rd
     push_req_o.part = sp_part_q;
     push_req_o.port = port_t'(PortId);
     push_req_o.tid  = tid_t'(alloc_q[SlotBits-1:0]);
-    push_req_o.again = sp_returns_q && sp_last;
   end
+
+  // A WRAP container of several lines that starts inside a line ends back in
+  // that line. Those last beats come from the first read of the line, so the
+  // line is read once and the burst sees one version of it.
+  assign ar_back_beats = back_beats(offset_t'(ar_i.addr), ar_i.size, ar_i.burst, ar_i.len);
 
   assign sp_push = push_valid_o && push_ready_i;
   assign sp_done = sp_push && sp_last;
@@ -210,21 +222,14 @@ module ia_fe_rd
       sp_burst_q <= AxiBurstIncr;
       sp_len_q   <= '0;
       sp_part_q  <= '0;
-      sp_returns_q <= 1'b0;
     end else if (ar_take) begin
       sp_valid_q <= 1'b1;
       sp_addr_q  <= ar_i.addr;
-      sp_left_q  <= burst_beats_t'(ar_i.len) + 1'b1;
+      sp_left_q  <= burst_beats_t'(ar_i.len) + 1'b1 - ar_back_beats;
       sp_size_q  <= ar_i.size;
       sp_burst_q <= ar_i.burst;
       sp_len_q   <= ar_i.len;
       sp_part_q  <= ar_part;
-      // A WRAP container of several lines that starts inside a line reads
-      // that line again at its end. The second read is marked so that the
-      // line access is counted once.
-      sp_returns_q <= (ar_i.burst == AxiBurstWrap)
-                      && (wrap_mask(ar_i.len, ar_i.size) >= addr_t'(LineBytes))
-                      && ((ar_i.addr[LineOffsetBits-1:0] & ~LineOffsetBits'(size_mask(ar_i.size))) != '0);
     end else if (sp_push) begin
       sp_valid_q <= !sp_last;
       sp_addr_q  <= next_line(sp_addr_q, sp_size_q, sp_burst_q, sp_len_q);
@@ -271,6 +276,26 @@ module ia_fe_rd
   assign cur       = starting ? start_cursor(cur_q.slot, head) : cur_q;
   assign cur_burst = head;
 
+  // RETURN TO THE FIRST LINE
+  // A burst that ends in its first line keeps every slot it reads until its
+  // last beat, so the ring's next slot to free is its first line. The cursor
+  // goes back there for the last beats and then on past the burst's lines.
+  assign first_slot     = free_q[SlotBits-1:0];
+  assign cur_back_beats = back_beats(cur_burst.offset, cur_burst.size, cur_burst.burst, cur_burst.len);
+  assign cur_returns    = (cur_back_beats != '0);
+  assign cur_wrap_lines = slot_t'(wrap_mask(cur_burst.len, cur_burst.size) >> LineOffsetBits) + 1'b1;
+
+  always_comb begin
+    cur_next = advance(cur, cur_burst.size, cur_burst.burst, cur_burst.len);
+    if (cur_returns && (cur.line_left == line_beats_t'(1))) begin
+      if (cur.burst_left == burst_beats_t'(1)) begin
+        cur_next.slot = first_slot + cur_wrap_lines;
+      end else if (cur_next.burst_left == cur_back_beats) begin
+        cur_next.slot = first_slot;
+      end
+    end
+  end
+
   // A read from the buffer keeps off the bank of the held half.
   assign src_sram = (cur_q.active || starting) && slot_present_q[cur.slot] &&
                     !starve_q[cur.slot[0]] &&
@@ -305,7 +330,7 @@ module ia_fe_rd
       starve_q    <= '0;
       refused_q   <= '0;
     end else begin
-      if (sram_issue) cur_q <= advance(cur, cur_burst.size, cur_burst.burst, cur_burst.len);
+      if (sram_issue) cur_q <= cur_next;
       flight_q <= sram_issue;
       // A line refused twice in a row makes the reads yield once. A full-size
       // stream leaves a parity within two beats, so this rarely costs a beat.
@@ -371,8 +396,12 @@ module ia_fe_rd
   end
 
   // A slot is freed when its last beat is read, since the read data then
-  // holds through later writes of the bank.
-  assign free_slot = sram_issue && (cur.line_left == line_beats_t'(1));
+  // holds through later writes of the bank. A burst that returns to its
+  // first line frees all of its slots with its last beat.
+  assign line_done  = sram_issue && (cur.line_left == line_beats_t'(1));
+  assign keep_first = cur_returns && (cur.burst_left != burst_beats_t'(1));
+  assign free_slot  = line_done && !cur_returns;
+  assign free_wrap  = line_done && cur_returns && (cur.burst_left == burst_beats_t'(1));
 
   // SLOT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,18 +413,15 @@ module ia_fe_rd
       if (sp_push) alloc_q <= alloc_q + 1'b1;
       // A held half is written the next cycle; until then reads keep off its bank.
       if (rsp_take) slot_present_q[rsp_slot] <= 1'b1;
-      if (free_slot) begin
-        slot_present_q[cur.slot] <= 1'b0;
-        free_q                   <= free_q + 1'b1;
-      end
+      if (line_done && !(keep_first && (cur.slot == first_slot))) slot_present_q[cur.slot] <= 1'b0;
+      if (free_slot) free_q <= free_q + 1'b1;
+      if (free_wrap) free_q <= free_q + (SlotBits + 1)'(cur_wrap_lines);
     end
   end
 
-  // AR attributes without effect, the port field of a response and the cursor
-  // fields a retiring beat does not need
+  // AR attributes without effect and the port field of a response
   logic unused_fields;
-  assign unused_fields = ^{ar_i.lock, ar_i.cache, ar_i.prot, ar_i.qos, rsp_i.port,
-                           cur_burst.offset};
+  assign unused_fields = ^{ar_i.lock, ar_i.cache, ar_i.prot, ar_i.qos, rsp_i.port};
 
   // ASSERTIONS
   `IA_ASSERT_HANDSHAKE(RHandshake, r_valid_o, r_ready_i, r_o)
@@ -407,6 +433,9 @@ module ia_fe_rd
   `IA_ASSERT(ReadOfPresentSlot, sram_issue |-> slot_present_q[cur.slot])
   `IA_ASSERT(FreeInRingOrder, free_slot |-> cur.slot == free_q[SlotBits-1:0])
   `IA_ASSERT(FreeOfAllocatedSlot, free_slot |-> alloc_q != free_q)
+  `IA_ASSERT(ReturnEndsInFirstLine, free_wrap |-> cur.slot == first_slot)
+  `IA_ASSERT(ReturnFreesAllocatedSlots,
+             free_wrap |-> (SlotBits + 1)'(cur_wrap_lines) <= (alloc_q - free_q))
   `IA_ASSERT(BurstEndsLine,
              sram_issue && cur.burst_left == burst_beats_t'(1) |-> cur.line_left == line_beats_t'(1))
   `IA_ASSERT(NoReadyInInit, !init_done_i |-> !ar_ready_o)

@@ -236,7 +236,6 @@ package ia_llc_pkg;
   typedef struct packed {
     client_op_e op;
     logic       full;  // write or stash with all 64 strobes set
-    logic       again; // read of a line its burst has already read
     la_t        line;
     part_t      part;
     port_t      port;

@@ -553,11 +553,6 @@ module ia_slice_pipe_dec
   assign stash_handover_o = stash_handover;
   assign quota_override_o = quota_override;
 
-  // A burst's second read of a line is decided like any other read.
-  wire unused_ok;
-
-  assign unused_ok = p2_req_i.again;
-
   // ===========================================================================
   // ASSERTIONS
   // ===========================================================================

@@ -85,7 +85,6 @@ module ia_slice_pipe_row
   slice_stat_t                   stat_q;
   logic                          stat_hit;
   logic                          stat_miss;
-  logic                          client_counted;
   logic                          hreq_missed_q;  // waiting host request has allocated its line
   logic                          hreq_override_q;  // and took a way outside the quota rules
 
@@ -217,8 +216,6 @@ module ia_slice_pipe_row
   // line before the grant allocates again, so a quota override is counted
   // at the grant too. The host port holds the request until the grant, so
   // one pair of flags per slice is enough.
-  assign client_counted = p2_client && !p2_req_i.again;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hreq_missed_q   <= 1'b0;
@@ -232,9 +229,9 @@ module ia_slice_pipe_row
     end
   end
 
-  assign stat_hit  = (client_counted && (do_read_hit_i || (do_alloc_i && p2_hit_i) || coal_hit_i))
+  assign stat_hit  = (p2_client && (do_read_hit_i || (do_alloc_i && p2_hit_i) || coal_hit_i))
                      || (host_go_i && !hreq_missed_q);
-  assign stat_miss = (client_counted && do_alloc_i && !p2_hit_i) || (host_go_i && hreq_missed_q);
+  assign stat_miss = (p2_client && do_alloc_i && !p2_hit_i) || (host_go_i && hreq_missed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +265,6 @@ module ia_slice_pipe_row
   `IA_ASSERT(HitReadKnown, dat_a_valid_o |-> !$isunknown(dat_a_req_o))
   `IA_ASSERT_KNOWN(InstDoneKnown, inst_done_o)
   `IA_ASSERT(GrantOnlyInHostRequestPass, host_go_i |-> p2_hreq)
-  `IA_ASSERT(SecondReadIsRead, p2_client && p2_req_i.again |-> p2_read)
   `IA_ASSERT(OneOutcomePerPass, !(stat_hit && stat_miss))
   `IA_ASSERT(OverrideOnlyByHostAllocation, quota_override_i |-> p2_hreq && do_alloc_i)
   `IA_ASSERT(WalkerRowOnlyInOwnPass, (maint_clear_i | maint_clean_i) != '0

@@ -158,10 +158,10 @@ module ia_slice_tb;
   // ===========================================================================
   // HIT AND MISS EVENTS
   // ===========================================================================
-  // Every accepted client request but a burst's second read of a line, and
-  // every granted host request, gives one event in the cycle after the pass
-  // that decides it. Retried and replayed passes give none. A host request
-  // is a miss if one of its passes allocated the line.
+  // Every accepted client request and every granted host request gives one
+  // event in the cycle after the pass that decides it. Retried and replayed
+  // passes give none. A host request is a miss if one of its passes
+  // allocated the line.
   longint count_requests;
   longint count_hits;
   longint count_misses;
@@ -193,13 +193,13 @@ module ia_slice_tb;
       if (stat.hit) count_hits++;
       if (stat.miss) count_misses++;
       if (stat.quota_override) count_overrides++;
-      if (req_valid && req_ready && !req.again) count_requests++;
+      if (req_valid && req_ready) count_requests++;
       if (granted) count_requests++;
 
       event_due_q  <= 1'b0;
       event_miss_q <= 1'b0;
       if (client_pass && dut.u_pipe.rq_done_retry) count_failed++;
-      if (client_pass && !dut.u_pipe.rq_done_retry && !dut.u_pipe.p2_req.again) begin
+      if (client_pass && !dut.u_pipe.rq_done_retry) begin
         event_due_q  <= 1'b1;
         event_miss_q <= dut.u_pipe.do_alloc && !dut.u_pipe.p2_hit;
       end
@@ -492,7 +492,7 @@ module ia_slice_tb;
 
   function automatic int queue_req(client_op_e op, la_t line, port_t port, tid_t tid, pool_idx_t pool,
                                    logic full, part_t part, bit at_accept = 1'b0,
-                                   line_data_t data = '0, line_strb_t strb = '0, bit again = 1'b0);
+                                   line_data_t data = '0, line_strb_t strb = '0);
     req_item_t item;
     item.at_accept = at_accept;
     item.data      = data;
@@ -505,7 +505,6 @@ module ia_slice_tb;
     item.r.port = port;
     item.r.tid  = tid;
     item.r.pool = pool;
-    item.r.again = again;
     item.id     = next_item++;
     req_items.push_back(item);
     return item.id;
@@ -752,34 +751,18 @@ module ia_slice_tb;
   int  random_reads;
   int  random_writes;
 
-  // A read that returns to its line, and a write that meets the line's
-  // pending fill and is retried until the install, are counted once each.
+  // A write that meets the line's pending fill and is retried until the
+  // install is counted once.
   task automatic case_counted_once();
-    la_t    a;
     la_t    b;
     tid_t   tid;
     longint hits;
     longint misses;
     longint failed;
     int     prior;
-    $display("case: hit and miss events of a second read and of a retried write");
-    a      = make_line(9, 30);
+    $display("case: hit and miss events of a retried write");
     b      = make_line(9, 31);
     settle(20);
-    hits   = count_hits;
-    misses = count_misses;
-    do_read(a, "first read", lat);
-    tid   = new_tid();
-    prior = rsp_count.exists(key(3'd4, tid)) ? rsp_count[key(3'd4, tid)] : 0;
-    void'(queue_req(OpRead, a, 3'd4, tid, '0, 1'b0, '0, 1'b0, '0, '0, 1'b1));
-    wait_rsp(3'd4, tid, prior + 1, "second read");
-    do_read(a, "read hit", lat);
-    settle(20);
-    if (count_misses - misses != 1 || count_hits - hits != 1) begin
-      fail($sformatf("second read: %0d hits and %0d misses, expected one of each", count_hits - hits,
-                     count_misses - misses));
-    end
-
     hits   = count_hits;
     misses = count_misses;
     failed = count_failed;
@@ -810,7 +793,7 @@ module ia_slice_tb;
                      count_hits - hits, count_misses - misses));
     end
     if (count_failed == failed) fail("write behind a fill was never retried");
-    check_counts("after the second read and the retried write");
+    check_counts("after the retried write");
   endtask
 
   function automatic bit line_free(la_t line, bit write);
