@@ -503,6 +503,15 @@ simulator, and Verilator serves the coverage run (see Line and branch coverage).
        no line resident. Each line is then read from another port and must
        be OKAY with the burst's data. The first slice of each container
        rotates over the slices
+   * - wrap_read_once
+     - reduced
+     - 111
+     - A 256-byte WRAP read that starts in the upper half of its container's
+       second line, so its last beat returns to that line, while another port
+       writes that line whole. The write starts from six cycles before to 30
+       cycles after the read, twice at each offset. The first and last beats
+       must come from one version of the line, and the sweep must place the
+       write both before and after the read
    * - scrub_under_load
      - reduced
      - 26
@@ -642,6 +651,17 @@ client front end's capacity and ordering.
        rewrite them whole or in 4-byte pieces, with memory jitter. Every byte
        is judged by the same-ID order check, and the test fails when no byte
        was compared
+   * - fe_err_all_ports
+     - reduced
+     - 110
+     - Six rounds. Every port reads four lines with RREADY low, and each
+       beat still in a reorder buffer RAM gets a single-bit error, except one
+       early beat of port 7, which gets a double-bit error. RREADY rises on
+       all ports in one cycle, and ERR_COUNT of the two kinds is read in turn
+       while the beats stream, from another phase in each round. Fails when
+       a read whose setup phase is six or more cycles after a damaged beat's
+       first cycle on R does not count it, when a count runs ahead of the
+       beats shown, or when the final counts differ from the damaged beats
    * - error_buffers
      - reduced
      - 41
@@ -754,10 +774,12 @@ and part_counters pass. error_buffers takes the kinds of buffer errors from
 the register header, which has kinds 10 and 11, so pool and reorder buffer
 errors must be logged as ErrBufCorr and ErrBufUncorr, the reorder buffers
 through the front end, as the interface specification says in Data errors
-and poison. The reorder buffer case reads the log eight cycles after the last R beat, the
-bound that the specification gives for a front end event. It read the log
-at once before, and a probe showed that the read then came in the cycle the
-front end presented the events, two cycles before they were logged.
+and poison. The reorder buffer case reads the log eight cycles after the
+last R beat, two cycles later than the bound of six that the specification
+gives for a front end event. It read the log at once before, and a probe
+showed that the read then came in the cycle the front end presented the
+events, two cycles before they were logged. fe_err_all_ports holds that
+bound with all eight ports showing damaged beats together.
 
 The data array unit test flips one or two bits of a write entry's RAM
 between the accept and the load, and expects one ErrBufCorr or ErrBufUncorr
