@@ -2078,7 +2078,8 @@ Not yet tested
   seen only through the golden memory, not timed.
 - The checker compares bytes one by one, so it would not notice a read that
   returns part of one write and part of an older one where both are allowed
-  byte by byte. The same-ID order check works on candidate writes per byte,
+  byte by byte. Only wrap_read_once checks a line read for one version, on
+  a WRAP burst that returns to its first line. The same-ID order check works on candidate writes per byte,
   so a value that an older and a newer write share hides an order fault in
   that byte.
 - The quota tests judge bounds, not each victim, because the partition model
