@@ -514,6 +514,15 @@ simulator, and Verilator serves the coverage run (see Line and branch coverage).
        no line resident. Each line is then read from another port and must
        be OKAY with the burst's data. The first slice of each container
        rotates over the slices
+   * - wrap_read_once
+     - reduced
+     - 111
+     - A 256-byte WRAP read that starts in the upper half of its container's
+       second line, so its last beat returns to that line, while another port
+       writes that line whole. The write starts from six cycles before to 30
+       cycles after the read, twice at each offset. The first and last beats
+       must come from one version of the line, and the sweep must place the
+       write both before and after the read
    * - scrub_under_load
      - reduced
      - 26
@@ -654,6 +663,17 @@ client front end's capacity and ordering.
        rewrite them whole or in 4-byte pieces, with memory jitter. Every byte
        is judged by the same-ID order check, and the test fails when no byte
        was compared
+   * - fe_err_all_ports
+     - reduced
+     - 110
+     - Six rounds. Every port reads four lines with RREADY low, and each
+       beat still in a reorder buffer RAM gets a single-bit error, except one
+       early beat of port 7, which gets a double-bit error. RREADY rises on
+       all ports in one cycle, and ERR_COUNT of the two kinds is read in turn
+       while the beats stream, from another phase in each round. Fails when
+       a read whose setup phase is six or more cycles after a damaged beat's
+       first cycle on R does not count it, when a count runs ahead of the
+       beats shown, or when the final counts differ from the damaged beats
    * - error_buffers
      - reduced
      - 41
@@ -766,10 +786,12 @@ and part_counters pass. error_buffers takes the kinds of buffer errors from
 the register header, which has kinds 10 and 11, so pool and reorder buffer
 errors must be logged as ErrBufCorr and ErrBufUncorr, the reorder buffers
 through the front end, as the interface specification says in Data errors
-and poison. The reorder buffer case reads the log eight cycles after the last R beat, the
-bound that the specification gives for a front end event. It read the log
-at once before, and a probe showed that the read then came in the cycle the
-front end presented the events, two cycles before they were logged.
+and poison. The reorder buffer case reads the log eight cycles after the
+last R beat, two cycles later than the bound of six that the specification
+gives for a front end event. It read the log at once before, and a probe
+showed that the read then came in the cycle the front end presented the
+events, two cycles before they were logged. fe_err_all_ports holds that
+bound with all eight ports showing damaged beats together.
 
 The data array unit test flips one or two bits of a write entry's RAM
 between the accept and the load, and expects one ErrBufCorr or ErrBufUncorr
@@ -779,6 +801,19 @@ counted, whether they come as single events or in a batch. The configuration
 unit test draws for each source only the kinds that the specification gives
 it, with a batch of random size up to the source's limit in one report of
 four, and its model counts every event of a batch.
+
+The error gatherer has a unit testbench of its own (``err_gather`` in
+``dv/suite.txt``). It builds the gatherer in the shapes of the front end,
+the memory interface, the data array, the host directory and the tag path,
+each input drawing only its source's kinds, and keeps a queue of events per
+kind. Dense phases put an event on every input in every cycle, with one
+input on one kind and the rest on another for 40 of every 64 cycles, so a
+backlog of one kind never empties while another kind waits. Every report
+must name the set, way and line of its kind's oldest waiting event and take
+no more events than wait, every event must be reported within one cycle
+more than the gatherer has kinds, and nothing may be left at the end. On the
+design before the gatherers reported in turn, the tag path shape named an
+event already reported and every shape let an event wait past that bound.
 
 Host coherence tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1342,13 +1377,14 @@ part_counters keeps the exact per-access comparison on traffic that never
 overlaps on a line.
 
 The slice unit testbench checks the events pass by pass. Every client
-request the slice accepts, other than a burst's second read of a line, and
-every host request it grants must give exactly one HIT or MISS event in the
-cycle after the pass that decides it. A retried or replayed pass gives none,
-and a host request is a miss when one of its passes allocated the line. A
-directed case adds a second read of a line and a write that meets the line's
-pending fill and is retried until the install, and expects one hit and one
-miss from each pair.
+request the slice accepts and every host request it grants must give
+exactly one HIT or MISS event in the cycle after the pass that decides it. A
+retried or replayed pass gives none, and a host request is a miss when one
+of its passes allocated the line. A directed case adds a write that meets
+the line's pending fill and is retried until the install, and expects one
+hit and one miss from the pair. Another sends a RdShared at its partition's
+maximum and flips two bits of its pending tag entry during the fill, so the
+request allocates twice before its grant, and expects one QUOTA_OVERRIDE.
 
 We read the tally in ``ia_count_model.h`` against the Event counters
 section of the specification, case by case. Each row says what the
@@ -2736,7 +2772,8 @@ Not yet tested
   seen only through the golden memory, not timed.
 - The checker compares bytes one by one, so it would not notice a read that
   returns part of one write and part of an older one where both are allowed
-  byte by byte. The same-ID order check works on candidate writes per byte,
+  byte by byte. Only wrap_read_once checks a line read for one version, on
+  a WRAP burst that returns to its first line. The same-ID order check works on candidate writes per byte,
   so a value that an older and a newer write share hides an order fault in
   that byte.
 - The victim tests' traffic minimums are not met by many seeds outside the

@@ -85,8 +85,8 @@ module ia_slice_pipe_row
   slice_stat_t                   stat_q;
   logic                          stat_hit;
   logic                          stat_miss;
-  logic                          client_counted;
   logic                          hreq_missed_q;  // waiting host request has allocated its line
+  logic                          hreq_override_q;  // and took a way outside the quota rules
 
   assign p2_client = p2_valid_i && (p2_src_i == SrcClient);
   assign p2_hreq   = p2_valid_i && (p2_src_i == SrcHreq);
@@ -212,23 +212,26 @@ module ia_slice_pipe_row
 
   // COUNTER EVENTS
   // A host request is retried until its grant and is counted there, as a
-  // miss if one of its passes allocated the line. The host port holds the
-  // request until the grant, so one flag per slice is enough.
-  assign client_counted = p2_client && !p2_req_i.again;
-
+  // miss if one of its passes allocated the line. A request that loses its
+  // line before the grant allocates again, so a quota override is counted
+  // at the grant too. The host port holds the request until the grant, so
+  // one pair of flags per slice is enough.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hreq_missed_q <= 1'b0;
+      hreq_missed_q   <= 1'b0;
+      hreq_override_q <= 1'b0;
     end else if (host_go_i) begin
-      hreq_missed_q <= 1'b0;
+      hreq_missed_q   <= 1'b0;
+      hreq_override_q <= 1'b0;
     end else if (p2_hreq && do_alloc_i) begin
-      hreq_missed_q <= 1'b1;
+      hreq_missed_q   <= 1'b1;
+      hreq_override_q <= hreq_override_q || quota_override_i;
     end
   end
 
-  assign stat_hit  = (client_counted && (do_read_hit_i || (do_alloc_i && p2_hit_i) || coal_hit_i))
+  assign stat_hit  = (p2_client && (do_read_hit_i || (do_alloc_i && p2_hit_i) || coal_hit_i))
                      || (host_go_i && !hreq_missed_q);
-  assign stat_miss = (client_counted && do_alloc_i && !p2_hit_i) || (host_go_i && hreq_missed_q);
+  assign stat_miss = (p2_client && do_alloc_i && !p2_hit_i) || (host_go_i && hreq_missed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,7 +241,7 @@ module ia_slice_pipe_row
       stat_q.miss           <= stat_miss;
       stat_q.part           <= p2_req_i.part;
       stat_q.stash_wt       <= stash_wt_i;
-      stat_q.quota_override <= quota_override_i;
+      stat_q.quota_override <= host_go_i && hreq_override_q;
     end
   end
 
@@ -262,8 +265,8 @@ module ia_slice_pipe_row
   `IA_ASSERT(HitReadKnown, dat_a_valid_o |-> !$isunknown(dat_a_req_o))
   `IA_ASSERT_KNOWN(InstDoneKnown, inst_done_o)
   `IA_ASSERT(GrantOnlyInHostRequestPass, host_go_i |-> p2_hreq)
-  `IA_ASSERT(SecondReadIsRead, p2_client && p2_req_i.again |-> p2_read)
   `IA_ASSERT(OneOutcomePerPass, !(stat_hit && stat_miss))
+  `IA_ASSERT(OverrideOnlyByHostAllocation, quota_override_i |-> p2_hreq && do_alloc_i)
   `IA_ASSERT(WalkerRowOnlyInOwnPass, (maint_clear_i | maint_clean_i) != '0
              |-> p2_valid_i && (p2_src_i == SrcMaint) && !p2_err_i)
 
