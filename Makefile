@@ -1,6 +1,13 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS  ?= $(shell nproc)
+export JOBS
+
+# Compiler cache of the C++ builds, kept in the build folder. Paths below the
+# repository are hashed relative to it, so the copies of the mutant runs share
+# the entries of the test build.
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 include tools/tools.mk
 include tools/synth.mk
@@ -23,7 +30,9 @@ all: lint elab formal mutants coverage test
 ci: lint elab formal mutants coverage test
 
 # LINT
-lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+# The four runs are independent, so they go side by side.
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 
 lint-verilator-%: | $(BUILD)
 	@echo "lint (verilator), $* build"
@@ -47,7 +56,8 @@ $(BUILD):
 # ELABORATION CHECK
 # Latches, loops, undriven and multiply driven nets are refused. The macro
 # models are trusted files and stay black boxes, as in synthesis.
-elab: $(foreach b,$(BUILDS),elab-$(b))
+elab:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(foreach b,$(BUILDS),elab-$(b))
 
 elab-%: | $(BUILD)
 	@echo "elaboration check, $* build"
@@ -89,11 +99,11 @@ victim-partition: | $(BUILD)
 # COVERAGE
 # Line and branch coverage of the reduced-build tests, checked against the targets and the test plan's cover points
 coverage: | $(BUILD)
-	@JOBS=$(JOBS) bash dv/coverage.sh $(BUILD)/coverage
+	@bash dv/coverage.sh $(BUILD)/coverage
 
 # The same with the full-build tests added (outside CI)
 coverage-full: | $(BUILD)
-	@JOBS=$(JOBS) COVERAGE_BUILDS="reduced full" bash dv/coverage.sh $(BUILD)/coverage-full
+	@COVERAGE_BUILDS="reduced full" bash dv/coverage.sh $(BUILD)/coverage-full
 
 clean:
 	rm -rf $(BUILD)

@@ -16,7 +16,7 @@ time_limit=${MUTANT_TIME_LIMIT:-600}
 wanted=" $* "
 
 mkdir -p "$scratch"
-jobs=${MUTANT_JOBS:-$(nproc)}
+jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 
 suite_command() {
   awk -v name="$1" '$1 == name { $1 = ""; $2 = ""; sub(/^  */, ""); print; exit }' "$suite"
@@ -61,10 +61,10 @@ run_row() {
     printf '# build test seed\nreduced %s %s\n' "$top_test" "$top_seed" >"$copy/mutant.list"
     # The harness's own verdict decides; a build failure or a run that the
     # wall clock ended is reported in the compiler's error form, not as a kill.
-    command="BUILD_DIR=\$PWD/build/top TESTS=mutant.list TEST_TIMEOUT=$time_limit bash dv/top/run.sh | tee top.out; \
+    command="BUILD_DIR=\$PWD/build/test/top TESTS=mutant.list TEST_TIMEOUT=$time_limit bash dv/top/run.sh | tee top.out; \
       grep -q '^build .* failed' top.out && echo 'mutant.list:1: error: the top level did not build'; \
-      grep -qE '^TEST .*: PASS cycles' build/top/logs/*.log && echo 'TEST PASSED'; \
-      grep -qE '^TEST .*: FAIL cycles' build/top/logs/*.log && echo 'TEST FAILED'; true"
+      grep -qE '^TEST .*: PASS cycles' build/test/top/logs/*.log && echo 'TEST PASSED'; \
+      grep -qE '^TEST .*: FAIL cycles' build/test/top/logs/*.log && echo 'TEST FAILED'; true"
   else
     command=$(suite_command "$test")
   fi

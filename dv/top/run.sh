@@ -14,6 +14,12 @@ KNOWN=$ROOT/dv/top/known_issues.list
 STAGE=${STAGE:-all}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 
+# The compiler cache, where installed, serves the C++ compiles of the generated makefiles. It hashes
+# the flags and the full text of every source and header, so an entry of older sources is never used.
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+fi
+
 mkdir -p "$BUILD_DIR"
 
 # The harness does not write the coverage file, so a module bound into the testbench does it from its final block.
