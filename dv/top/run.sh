@@ -43,10 +43,16 @@ build() {
   local name=$1 sets=$2 pa=$3
   local out=$BUILD_DIR/$name
   local extra=()
+  local optimize=-O1
   if [ "$COVERAGE" = 1 ]; then
     # Inlined, every instance of the SECDED encoder carries its own points, which gave 200 MB of
     # constructor code, so modules stay separate and points are counted per module.
     extra+=(--coverage-line --coverage-user -fno-inline "$BUILD_DIR/ia_coverage_save.sv" "$BUILD_DIR/ia_coverage_save.cpp")
+    # Verilator joins its 500 output files into one compile unit per job, and the first unit took
+    # 35 MB, so the files are compiled one by one instead. The construction code runs once, so it
+    # is compiled without optimisation.
+    extra+=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+    optimize=
   fi
   local lists=(-f "$RTL_LIST")
   if [ -f "$RTL_ROOT/rtl/macros/macros.f" ]; then
@@ -64,7 +70,7 @@ build() {
   (cd "$RTL_ROOT" && $SIM_VERILATE --cc --exe --build -j "$JOBS" --Mdir "$out" -o tb_top \
     --top-module tb_top -GSetsPerSlice="$sets" -GPaWidth="$pa" \
     --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-    -CFLAGS "-O1 -std=c++17 -DIA_SETS_PER_SLICE=$sets -DIA_PA_WIDTH=$pa -I$ROOT/dv/env -I$ROOT/sw" \
+    -CFLAGS "$optimize -std=c++17 -DIA_SETS_PER_SLICE=$sets -DIA_PA_WIDTH=$pa -I$ROOT/dv/env -I$ROOT/sw" \
     -Irtl/common "${extra[@]}" "${lists[@]}" "$ROOT/dv/top/tb_top.sv" \
     "$env/ia_main.cpp" "$env/ia_tb.cpp" "$env/ia_golden.cpp" "$env/ia_axi_client.cpp" \
     "$env/ia_mem_model.cpp" "$env/ia_host_model.cpp" "$env/ia_traffic.cpp" "$env/ia_test_util.cpp" "$env/ia_part_model.cpp" \
