@@ -100,6 +100,24 @@ run_row() {
   echo "$result" >"$copy.result"
 }
 
+# UNCHANGED TOP LEVEL
+# Rows caught by a top-level test rebuild the whole top in their copies. The unchanged tree is
+# built once first, in the same layout, so that those builds find the harness objects in the
+# compiler cache and only the design is compiled again.
+if awk -F'\t' -v wanted="$wanted" 'NR > 1 && $8 ~ /^top\./ && (wanted == "  " || index(wanted, " " $1 " ")) { found = 1 }
+                                   END { exit !found }' "$table"; then
+  unchanged=$scratch/unchanged
+  rm -rf "$unchanged"
+  mkdir -p "$unchanged"
+  (cd "$root" && tar -cf - rtl dv sw) | tar -C "$unchanged" -xf -
+  printf '# build test seed\nreduced smoke 1\n' >"$unchanged/unchanged.list"
+  if ! (cd "$unchanged" && BUILD_DIR=$unchanged/build/test/top TESTS=unchanged.list STAGE=build \
+        bash dv/top/run.sh) >"$unchanged.log" 2>&1; then
+    echo "mutants: the unchanged top level does not build (see $unchanged.log), so no top-level row can be judged"
+    exit 1
+  fi
+fi
+
 # ALL ROWS
 ids=()
 while IFS=$'\t' read -r id unit class file line old new test; do
