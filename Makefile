@@ -27,12 +27,16 @@ MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
 all: lint elab formal mutants coverage test
 
-ci: lint elab formal mutants coverage test
+# The checks ahead of the tests run side by side, JOBS targets at a time, so
+# that one target's serial steps (Verilator's own run, a last long test) leave
+# no core idle. Each prints its output when it ends, and the test count closes
+# the run.
+ci:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab formal mutants coverage
+	@$(MAKE) --no-print-directory test
 
 # LINT
-# The four runs are independent, so they go side by side.
-lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 
 lint-verilator-%: | $(BUILD)
 	@echo "lint (verilator), $* build"
@@ -56,8 +60,7 @@ $(BUILD):
 # ELABORATION CHECK
 # Latches, loops, undriven and multiply driven nets are refused. The macro
 # models are trusted files and stay black boxes, as in synthesis.
-elab:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(foreach b,$(BUILDS),elab-$(b))
+elab: $(foreach b,$(BUILDS),elab-$(b))
 
 elab-%: | $(BUILD)
 	@echo "elaboration check, $* build"
