@@ -1963,16 +1963,211 @@ test gaps:
 Time in CI
 ~~~~~~~~~~
 
-On a clean clone of the merged tree on an eight-core machine, ``bash
-.ci/run`` took 29.5 minutes up to the end of the coverage target (lint,
-elab, formal, mutants and coverage, 83.5 minutes of processor time). The
-coverage build alone took 15.5 minutes and 27 minutes of processor time,
-most of it in one compile unit, and the coverage run 4.6 minutes and 30
-minutes of processor time. ``make test`` took 11.7 minutes and 80 minutes
-of processor time. The 164 processor-minutes of the whole of ``make ci``
-mean at least about 82 minutes on two cores, against the limit of 120. This
-is an estimate, because ``make ci`` was not timed on two cores. The
-coverage build peaked at 7.4 GB of memory.
+We count the time of ``make ci`` in processor time. The machine we measured
+on was shared, with a load average of 9 to 49 on its eight cores, so a wall
+time says more about the load than about the flow. Each target ran on a
+clean clone, pinned to two or three cores with ``taskset`` and
+with ``JOBS`` at the same number, under ``perf stat -e task-clock``. Every
+build, test run, mutant row and proof was timed on its own by
+``/usr/bin/time`` in a copy of the scripts. Processor time grows with the
+load as well, though less: the same unit testbenches took 91 s at a load
+of about 15 and 202 s at about 28, so figures taken at different times
+compare only roughly.
+
+Before the changes below, the processor time went as follows. The figures
+of the coverage run and of the top-level runs of ``make test`` are those of
+the earlier run on an eight-core machine, because those runs are not
+changed and we did not time them again on the old tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - Target
+     - Step
+     - Processor time
+     - Wall time
+   * - lint
+     - Verilator and slang on both builds, one after another
+     - 3.4 min
+     - 3.5 min (3 cores)
+   * - elab
+     - Both builds
+     - 8 s
+     - 9 s
+   * - formal
+     - Five proofs, one after another
+     - 7 s
+     - 9 s
+   * - mutants
+     - 41 rows caught by a unit testbench, 0.4 s to 24 s each
+     - 6.1 min
+     -
+   * -
+     - M031 and M052, each rebuilding the reduced top in the simulator's
+       C++ flow (75 s and 70 s) and running its test (34 s and 2.5 s)
+     - 3.0 min
+     -
+   * -
+     - The whole target
+     - 9.3 min
+     - 8.2 min (3 cores)
+   * - coverage
+     - Verilator build of the reduced top with coverage (27 min and
+       15.5 min on eight cores in the earlier run)
+     - 15.6 min
+     - 14.8 min (2 cores, load about 20)
+   * -
+     - 58 tests under coverage
+     - 30 min
+     - 4.6 min (8 cores)
+   * - test
+     - 31 unit testbenches, one after another (timed only after the
+       change, as below)
+     - 1.5 to 3.4 min
+     -
+   * -
+     - Reduced and full top in the simulator's C++ flow, each about 74 s,
+       of which the design took about 7 s and the C++ harness the rest
+     - 2.5 min
+     -
+   * -
+     - 116 top-level runs (the earlier run's 80 minutes of ``make test``
+       less its builds and unit testbenches)
+     - about 75 min
+     -
+
+Three steps ran on one core only: the lint runs, the unit testbenches and
+the formal proofs. The coverage build was the worst, because it took about
+15 minutes on two cores and on eight alike. Verilator joins its generated
+files into one compile unit per build job, and for the reduced top with
+coverage it wrote 131 MB of C++, so at three jobs the units took 35, 26 and
+24 MB. The largest unit set the build time and its memory (7.4 GB).
+
+We changed the following:
+
+- The coverage build compiles the generated files one by one
+  (``--output-groups 0``), so its 650 files spread over every core. The
+  construction code, which runs once, is compiled without optimisation and
+  the rest at ``-O1`` as before. The build then peaked at 4.8 GB, in
+  Verilator itself. Its processor time fell only from 15.6 to 13.9
+  minutes. The gain is that no unit holds the build up, which the loaded
+  machine could not show in wall time.
+- The C++ compiles of every top-level build go through ccache, which
+  ``.ci/run`` installs, with the cache in ``build/ccache``. A clean clone
+  starts with an empty cache. ccache hashes the compiler, its flags and the
+  text of every source and header (or the preprocessed text), so a changed
+  source never meets an old object. The full build finds most of the
+  harness objects of the reduced build, whose preprocessed text is the
+  same.
+- The mutant target builds the unchanged top once, and the rows caught by
+  a top-level test build in the same layout as ``make test``, so their
+  rebuilds and the reduced build of ``make test`` find the harness objects
+  in the cache and only the design is compiled again.
+- The unit testbenches and the formal proofs run ``JOBS`` at a time, with
+  their lines printed in list order. ``JOBS`` follows ``nproc`` and is
+  passed to every script, the mutant rows included.
+- ``make ci`` runs lint, elab, formal, mutants and coverage side by side,
+  ``JOBS`` targets at a time, so that a target's serial steps (Verilator's
+  own run of about 3.5 minutes, a last long test) leave no core idle. Each
+  target prints its output when it ends, and ``make test`` runs last.
+
+No test was moved from the full build to the reduced one. With the cache
+the full build costs 11 to 13 s, the two maintenance tests on it took
+about 14 s each in the last run, and each full-build test checks what
+depends on the size (the set index and the 40-bit address in full_smoke,
+rand_mix, host_rand_full and host_poison, the walker's range in
+maint_clean_inv_range and maint_drain_multi), so none has the same outcome
+on the reduced build.
+
+After the changes we measured the following, each target alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - Target
+     - Step
+     - Processor time
+     - Wall time
+   * - lint
+     - Verilator and slang on both builds
+     - 3.3 min
+     - 3.4 min, one after another (2 cores)
+   * - elab
+     - Both builds
+     - 8 s
+     - 8 s
+   * - formal
+     - Five proofs, two at a time
+     - 9 s
+     - 8 s (2 cores)
+   * - mutants
+     - Unchanged top with an empty cache
+     - 68 s
+     -
+   * -
+     - 41 rows caught by a unit testbench (the same rows as before, so
+       the difference is the load)
+     - 4.9 min
+     -
+   * -
+     - M031 and M052, each rebuilding the top from the cache (7 s and 8 s)
+       and running its test (22 s and 3.5 s)
+     - 41 s
+     -
+   * -
+     - The whole target
+     - 7.6 min
+     - 10.6 min (2 cores, load 45 falling to 15)
+   * - coverage
+     - Verilator build of the reduced top with coverage, with an empty
+       cache
+     - 13.9 min
+     - 13.1 min (3 cores, load 15 to 24)
+   * -
+     - 58 tests under coverage, 6 s to 90 s each, about twice the
+       processor time of the same tests in the simulator
+     - 26.4 min
+     - 21.1 min (3 cores)
+   * -
+     - The whole target, with the same result as before (99.6% of lines,
+       99.2% of branches, 130 of 130 plan cover points)
+     - 40.1 min
+     - 34 min (3 cores)
+   * - test
+     - 31 unit testbenches, two at a time
+     - 1.5 min
+     -
+   * -
+     - Reduced and full top, from the cache that the mutant target filled
+     - 7 s and 13 s
+     -
+   * -
+     - 116 top-level runs, 1 s to 117 s each (stash_rate_steady the
+       longest), of which the six full-build runs took 2.4 min. These are
+       the runs of the earlier 75 minutes, unchanged, so the difference is
+       the machine and its load
+     - 45.4 min
+     -
+   * -
+     - The whole target, closing with "145 passed, 0 failed" and the two
+       known issues failing
+     - 47.3 min
+     - 37.6 min (2 cores, load 12 to 25)
+
+In the timing of the whole mutant target, M031 was ended by a signal from
+outside the run, so its figures above come from a second run of that row
+alone, and the 7.6 minutes leave it out.
+
+The targets after the changes add up to about 99 minutes of processor
+time, of which about 72 are top-level runs (45 in ``make test`` and 26
+under coverage) that the changes do not touch. Spread perfectly over two
+cores that would be about 50 minutes, but we did not measure ``make ci`` on
+two cores, because the machine was never quiet enough, so no two-core wall
+time is given here. Nor did we time the side-by-side order of ``make ci``
+as a whole. The figures above were taken at loads of 12 to 45 and are
+likely to be higher than on an idle machine.
 
 Known failures
 --------------
