@@ -1,6 +1,13 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS  ?= $(shell nproc)
+export JOBS
+
+# Compiler cache of the C++ builds, kept in the build folder. Paths below the
+# repository are hashed relative to it, so the copies of the mutant runs share
+# the entries of the test build.
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 include tools/tools.mk
 include tools/synth.mk
@@ -20,7 +27,13 @@ MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
 all: lint elab formal mutants coverage test
 
-ci: lint elab formal mutants coverage test
+# The checks ahead of the tests run side by side, JOBS targets at a time, so
+# that one target's serial steps (Verilator's own run, a last long test) leave
+# no core idle. Each prints its output when it ends, and the test count closes
+# the run.
+ci:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab formal mutants coverage
+	@$(MAKE) --no-print-directory test
 
 # LINT
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
@@ -94,11 +107,11 @@ host-seeds: | $(BUILD)
 # COVERAGE
 # Line and branch coverage of the reduced-build tests, checked against the targets and the test plan's cover points
 coverage: | $(BUILD)
-	@JOBS=$(JOBS) bash dv/coverage.sh $(BUILD)/coverage
+	@bash dv/coverage.sh $(BUILD)/coverage
 
 # The same with the full-build tests added (outside CI)
 coverage-full: | $(BUILD)
-	@JOBS=$(JOBS) COVERAGE_BUILDS="reduced full" bash dv/coverage.sh $(BUILD)/coverage-full
+	@COVERAGE_BUILDS="reduced full" bash dv/coverage.sh $(BUILD)/coverage-full
 
 clean:
 	rm -rf $(BUILD)

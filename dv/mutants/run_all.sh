@@ -16,7 +16,7 @@ time_limit=${MUTANT_TIME_LIMIT:-600}
 wanted=" $* "
 
 mkdir -p "$scratch"
-jobs=${MUTANT_JOBS:-$(nproc)}
+jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 
 suite_command() {
   awk -v name="$1" '$1 == name { $1 = ""; $2 = ""; sub(/^  */, ""); print; exit }' "$suite"
@@ -61,10 +61,10 @@ run_row() {
     printf '# build test seed\nreduced %s %s\n' "$top_test" "$top_seed" >"$copy/mutant.list"
     # The harness's own verdict decides; a build failure or a run that the
     # wall clock ended is reported in the compiler's error form, not as a kill.
-    command="BUILD_DIR=\$PWD/build/top TESTS=mutant.list TEST_TIMEOUT=$time_limit bash dv/top/run.sh | tee top.out; \
+    command="BUILD_DIR=\$PWD/build/test/top TESTS=mutant.list TEST_TIMEOUT=$time_limit bash dv/top/run.sh | tee top.out; \
       grep -q '^build .* failed' top.out && echo 'mutant.list:1: error: the top level did not build'; \
-      grep -qE '^TEST .*: PASS cycles' build/top/logs/*.log && echo 'TEST PASSED'; \
-      grep -qE '^TEST .*: FAIL cycles' build/top/logs/*.log && echo 'TEST FAILED'; true"
+      grep -qE '^TEST .*: PASS cycles' build/test/top/logs/*.log && echo 'TEST PASSED'; \
+      grep -qE '^TEST .*: FAIL cycles' build/test/top/logs/*.log && echo 'TEST FAILED'; true"
   else
     command=$(suite_command "$test")
   fi
@@ -99,6 +99,24 @@ run_row() {
   printf '%s %-18s %-8s %s:%s by %s\n' "$id" "$result" "$class" "$file" "$line" "$test" >"$copy.verdict"
   echo "$result" >"$copy.result"
 }
+
+# UNCHANGED TOP LEVEL
+# Rows caught by a top-level test rebuild the whole top in their copies. The unchanged tree is
+# built once first, in the same layout, so that those builds find the harness objects in the
+# compiler cache and only the design is compiled again.
+if awk -F'\t' -v wanted="$wanted" 'NR > 1 && $8 ~ /^top\./ && (wanted == "  " || index(wanted, " " $1 " ")) { found = 1 }
+                                   END { exit !found }' "$table"; then
+  unchanged=$scratch/unchanged
+  rm -rf "$unchanged"
+  mkdir -p "$unchanged"
+  (cd "$root" && tar -cf - rtl dv sw) | tar -C "$unchanged" -xf -
+  printf '# build test seed\nreduced smoke 1\n' >"$unchanged/unchanged.list"
+  if ! (cd "$unchanged" && BUILD_DIR=$unchanged/build/test/top TESTS=unchanged.list STAGE=build \
+        bash dv/top/run.sh) >"$unchanged.log" 2>&1; then
+    echo "mutants: the unchanged top level does not build (see $unchanged.log), so no top-level row can be judged"
+    exit 1
+  fi
+fi
 
 # ALL ROWS
 ids=()
