@@ -6,6 +6,10 @@ export PLATFORM        = asap7
 
 export SDC_FILE = $(PNR_SETTINGS_DIR)../ia_llc.sdc
 
+# The front end and the slice stay modules of their own in the layout, so
+# that the routed netlist can be proved equal to the RTL one unit at a time.
+export OPENROAD_HIERARCHICAL = 1
+
 # MACROS
 # Data and tag arrays, the data array write entries, the memory interface
 # buffers, and the reorder buffers and read burst queues of the eight client
@@ -46,3 +50,8 @@ export PLACE_DENSITY = 0.60
 # stages before it time data pins only.
 export PRE_FLOORPLAN_TCL    = $(PNR_SETTINGS_DIR)data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_SETTINGS_DIR)data_pins_only.tcl
+
+# REPAIRS
+# Timing is repaired after the clock tree and again after global routing.
+export SKIP_CTS_REPAIR_TIMING  = 0
+export SKIP_INCREMENTAL_REPAIR = 0

@@ -1,85 +1,98 @@
-# SUMMARY OF THE FINISHED LAYOUT
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(PNR_REPORT_DB) $::env(PNR_REPORT_SDC)
 
-# Extracted parasitics where the final stage wrote them, else estimates from
-# the placement.
+set failures {}
+set lines {}
+
+proc result {name value verdict} {
+  global failures lines
+  lappend lines [format "%-34s %-24s %s" $name $value $verdict]
+  if {$verdict ne "met"} {
+    lappend failures $name
+  }
+}
+
+# PARASITICS
+# The final stage writes extracted parasitics. The routed stage alone has
+# only the global routes to estimate from.
 set spef $::env(RESULTS_DIR)/[file rootname $::env(PNR_REPORT_DB)].spef
-if { [file exists $spef] } {
+if {[file exists $spef]} {
   read_spef $spef
   set parasitics extracted
+} elseif {$::env(PNR_REPORT_DB) eq "5_route.odb"} {
+  estimate_parasitics -global_routing
+  set parasitics global_route_estimate
 } else {
-  estimate_parasitics -placement
-  set parasitics placement_estimate
+  result parasitics "no $spef" missing
+  set parasitics none
 }
 set_propagated_clock [all_clocks]
 
-set block [ord::get_db_block]
-set out [open $::env(PNR_REPORT_FILE) w]
-puts $out "parasitics $parasitics"
-
-# AREA AND CELLS
-set die [$block getDieArea]
-puts $out [format "die %.3f %.3f" \
-  [expr {[$die dx] / double([$block getDbUnitsPerMicron])}] \
-  [expr {[$die dy] / double([$block getDbUnitsPerMicron])}]]
-
-set macros 0
-set logic 0
-set physical 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if { [$master isBlock] } {
-    incr macros
-  } elseif { [$master isFiller] || [$master isEndCap] || [string match "TAPCELL*" [$master getName]]
-             || [string match "DECAP*" [$master getName]] || [string match "FILLER*" [$master getName]] } {
-    incr physical
-  } else {
-    incr logic
-  }
-}
-puts $out "macros $macros"
-puts $out "standard_cells $logic"
-puts $out "physical_cells $physical"
-
 # ROUTING
 # A signal net that connects two or more pins must carry a routed wire.
+set block [ord::get_db_block]
 set nets 0
 set unrouted 0
 foreach net [$block getNets] {
-  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }
-  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
     continue
   }
   incr nets
-  if { [$net getWire] eq "NULL" } {
+  if {[$net getWire] eq "NULL"} {
     incr unrouted
-    if { $unrouted <= 20 } {
-      puts $out "unrouted_net [$net getName]"
+    if {$unrouted <= 20} {
+      puts "unrouted net [$net getName]"
     }
   }
 }
-puts $out "signal_nets $nets"
-puts $out "unrouted_nets $unrouted"
+if {$nets == 0} {
+  result "unrouted signal nets" "no signal net" missing
+} else {
+  result "unrouted signal nets" "$unrouted of $nets" [expr {$unrouted == 0 ? "met" : "failed"}]
+}
 
-close $out
+# ROUTER DRC
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_report]} {
+  set channel [open $drc_report r]
+  set violations [regexp -all -line {^violation type} [read $channel]]
+  close $channel
+  result "router DRC violations" $violations [expr {$violations == 0 ? "met" : "failed"}]
+} else {
+  result "router DRC violations" "no $drc_report" missing
+}
 
 # TIMING
-# All paths, then register to register, from inputs and to outputs apart.
+# A corner without a timed path has no figure, which fails as well.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set prefix $::env(PNR_REPORT_PATHS)_${corner}_${check}
-    report_checks -path_delay $delay -corner $corner -group_path_count 20 -format end > $prefix.txt
-    report_checks -path_delay $delay -corner $corner -group_path_count 3 -fields {fanout} >> $prefix.txt
-    report_checks -path_delay $delay -corner $corner -from [all_registers] -to [all_registers] \
-      -group_path_count 20 -format end > ${prefix}_internal.txt
-    report_checks -path_delay $delay -corner $corner -from [all_registers] -to [all_registers] \
-      -group_path_count 1 -fields {fanout} >> ${prefix}_internal.txt
-    report_checks -path_delay $delay -corner $corner -from [all_inputs] \
-      -group_path_count 20 -format end > ${prefix}_inputs.txt
-    report_checks -path_delay $delay -corner $corner -to [all_outputs] \
-      -group_path_count 20 -format end > ${prefix}_outputs.txt
+    set slack [worst_slack -corner $corner -$delay]
+    if {![string is double -strict $slack] || abs($slack) > 1e20} {
+      result "worst $check slack, $corner" "no timed path" missing
+      continue
+    }
+    result "worst $check slack, $corner" [format "%.1f ps" $slack] [expr {$slack >= 0 ? "met" : "failed"}]
+    report_checks -path_delay $delay -corner $corner -group_path_count 20 -format end \
+      > $::env(REPORTS_DIR)/7_${corner}_${check}.rpt
+    report_checks -path_delay $delay -corner $corner -group_path_count 3 -fields {fanout} \
+      >> $::env(REPORTS_DIR)/7_${corner}_${check}.rpt
   }
 }
+
+# VERDICT
+# A failed check or a missing figure ends the run with exit status 1.
+set summary [join $lines "\n"]
+puts "stage $::env(PNR_REPORT_DB), $parasitics parasitics"
+puts $summary
+set channel [open $::env(REPORTS_DIR)/7_signoff.txt w]
+puts $channel "stage $::env(PNR_REPORT_DB), $parasitics parasitics"
+puts $channel $summary
+close $channel
+if {[llength $failures] > 0} {
+  puts "sign-off failed: [join $failures {, }]"
+  exit 1
+}
+puts "sign-off met"
