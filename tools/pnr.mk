@@ -1,8 +1,8 @@
-# Place and route of the layout trial block, outside CI: gatesyn's netlist
-# through the ORFS flow on ASAP7, with every stage run by laypnr.
+# Layout of the trial block, outside CI: gatesyn's netlist through the stock
+# ORFS flow on ASAP7, with every stage run by laypnr.
 PNR_DIR     ?= $(BUILD)/pnr
 PNR_STAGE   ?= finish
-PNR_THREADS ?= 2
+PNR_THREADS ?= 4
 PNR_STEPS   ?= synth layout report eqcheck gatesim
 
 .PHONY: pnr
