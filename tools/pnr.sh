@@ -138,6 +138,13 @@ run_eq_job() {
     { print }
   ' "$candidate" > "$dir/in/net.v"
   cp -r "$synth_dir/stages" "$dir/in/stages"
+  # Where the reference holds an x that the RTL leaves open, the netlist may
+  # take any value there, as gatesyn ref advises; the pass line names it.
+  local golden_x=free
+  if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$dir/findings.txt"; then
+    golden_x=dont_care
+    echo "equivalence, $name: the reference names x, so golden_x is dont_care" | tee -a "$out/eq/result.txt"
+  fi
   cat > "$dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -150,7 +157,7 @@ reset: {rst_ni: 0}
 reset_cycles: 3
 coarse_cells: true
 control_rule: off
-golden_x: free
+golden_x: $golden_x
 clock: ['clk_i']
 hints: ['in/stages']
 threads: $threads
