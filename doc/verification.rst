@@ -1475,10 +1475,145 @@ A tag array that sent every row write through a write buffer of three rows,
 to take the check-bit encoder off the path from the pipe's row decision,
 gave 20,071 flops per slice in the same run and was not kept.
 
-The third layout attempt of the trial block (``make pnr``) used 6 um macro
-halos on a 760 um die and routed with no DRC violation. To reach routing in
-the time left, that run skipped the timing repairs after the clock tree and
-after global routing, so it misses timing.
+Layout of the trial block
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` lays out the trial block (the client front end with one
+256 KiB slice) through the stock OpenROAD-flow-scripts flow on ASAP7 at
+360 MHz. The flow's settings are ``syn/pnr/config.mk`` and its constraints
+are ``syn/ia_llc.sdc``, the same file that synthesis reads. The timing
+repairs after the clock tree and after global routing are enabled. The
+front end and the slice stay modules of their own from synthesis to the
+routed netlist, with the ports of the RTL, so that the equivalence proof can
+take them one at a time. The tools that run each step are listed in the
+tools folder.
+
+The sign-off script ``syn/pnr/report.tcl`` runs on the last stage and fails
+on any of the checks below, and also when a figure cannot be found (no
+parasitics of the final stage, no router DRC report, no signal net, or a
+corner without a timed path).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Limit
+   * - Signal nets without a routed wire
+     - 0
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack at WC and at BC
+     - 0 ps or more
+   * - Worst hold slack at WC and at BC
+     - 0 ps or more
+
+Port timing
+^^^^^^^^^^^
+
+In the chip a neighbour of the block sits on the same balanced clock tree
+and sees about the same insertion delay at every corner. Every input and
+output delay therefore counts from the arrival of ``clk_i`` at one flop of
+the block (``-reference_pin`` on the second stage of the reset
+synchronizer), and each port keeps its own minimum and maximum delay. Before
+the tree is built the clock is ideal and the reference sees the plain edge.
+After it, the reference follows the tree at WC and at BC alike, which a
+virtual clock with one fixed latency cannot do. The last layout with such a
+virtual clock (925 ps) missed output hold by 104.3 ps at WC and 452.3 ps at
+BC. Register-to-register paths are timed on ``clk_i`` alone and are not
+eased. Synthesis reads the reference as the clock at that flop, which is the
+same budget, and a unit synthesized alone puts its ports on a virtual clock
+counted from the edge at its registers.
+
+Equivalence
+^^^^^^^^^^^
+
+The block is too large for one proof, so each unit is proved against the
+RTL in a run of its own, on the synthesized and on the routed netlist. In
+each run the reference is the RTL of the whole top with the other units as
+black boxes, and the same units are boxed in a copy of the netlist. Only a
+proof counts as a pass. An undecided run fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Unit
+     - Reference and candidate
+     - Boxed
+   * - glue
+     - top module, reset synchronizer, configuration registers
+     - front end and slice
+   * - fe
+     - top module with the client front end
+     - slice
+   * - slice
+     - top module with the placed slice and its macros
+     - front end
+
+Where the reference holds an x that the RTL leaves open (the slice's
+reference names four, among them the read index of the pool output stage's
+waiter lists), the job lets the netlist take any value there, and the
+checker's pass line says so. Elsewhere the netlist must agree with every
+value of an x.
+
+Results of this state
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Measure
+     - Result
+   * - Synthesized trial block (``make pnr``, step synth)
+     - 314,858 cells, 34,801 registers; the synthesis estimate of the
+       layout misses 360 MHz by 126 ps, on the slice's path from the look
+       stage's row register to the tag array's write data
+   * - Equivalence of the synthesized netlist, glue (``make pnr``, step
+       eqcheck)
+     - proved in 4 s
+   * - Equivalence of the synthesized netlist, front end
+     - undecided (exit 2), so it fails: the search ran out of its share of
+       the budget after 2,507 s without a relation between the registers
+   * - Equivalence of the synthesized netlist, slice
+     - not equivalent (exit 1), so it fails: the error event outputs
+       (``err_o``) and the memory write address differ seven cycles into
+       the run after reset, found in 92 s; the same with x of the reference
+       relaxed, after 1,160 s
+   * - Layout, sign-off checks, routed equivalence and routed reset check
+     - not run, see below
+   * - Top-level test on the reduced build's netlist (``make synth
+       SYNTH_SIZE=reduced``, then ``make synth-gate-test``)
+     - smoke, seed 1, passes in 1,477 cycles on 863,216 cells
+
+The full layout was not run. It is started only with 12 GB of memory free,
+and the shared machine stayed below that once the netlist was ready, so the
+sign-off script has not run on this state either. Keeping the front end and
+the slice with the ports of the RTL costs about 27,000 cells (288,083 cells
+when synthesis may trim their ports), because the tied-off host inputs of
+the slice no longer fold into it.
+
+Both unit results are open. The checker names the registers that no reset
+sets as the likely cause of the undecided front-end proof (1,324 such
+registers had no partner in the slice job), and has not shown yet whether
+the slice difference is a real one or comes from their start values. Until
+then the synthesized netlist is not proved equal to the RTL.
+
+Two deliberate test bugs were run on copies of the netlists. The glue job
+was given a reset synchronizer whose second stage is set one cycle early,
+and the checker found the difference (exit 1). The top-level test was given
+a netlist with two read-data bits of client port 0 swapped, and smoke failed
+in cycle 81 on the first read of that port.
+
+Last routed layout
+^^^^^^^^^^^^^^^^^^
+
+The third layout of the trial block (``make pnr``) ran before the changes
+above, with a flat netlist and port delays on a virtual clock of 925 ps
+latency. It used 6 um macro halos on a 760 um die and routed with no DRC
+violation. To reach routing in the time left, that run skipped the timing
+repairs after the clock tree and after global routing, so it misses timing.
 
 .. list-table::
    :header-rows: 1
@@ -1519,9 +1654,9 @@ must rise within 2,000 cycles. A copy of the netlist with the reset of one
 tag-clear counter bit cut was run as a deliberate test bug and failed, so
 the check can fail.
 
-The layout ran on a tag array that sent every row write through a write
-buffer of two rows. That version was not kept (see Synthesis), so the layout
-has not run on the tag array in the tree.
+That layout ran on a tag array that sent every row write through a write
+buffer of two rows. That version was not kept (see Synthesis), so no layout
+has run on the tag array in the tree.
 
 Front-end unit testbench
 ------------------------
