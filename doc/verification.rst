@@ -1570,8 +1570,8 @@ Results of this state
      - 314,858 cells, 34,801 registers; the synthesis estimate of the
        layout misses 360 MHz by 126 ps, on the slice's path from the look
        stage's row register to the tag array's write data
-   * - Equivalence of the synthesized netlist, glue (``make pnr``, step
-       eqcheck)
+   * - Equivalence of the synthesized netlist, glue (``make pnr``,
+       equivalence step)
      - proved in 4 s
    * - Equivalence of the synthesized netlist, front end
      - undecided (exit 2), so it fails: the search ran out of its share of
@@ -1595,10 +1595,11 @@ when synthesis may trim their ports), because the tied-off host inputs of
 the slice no longer fold into it.
 
 Both unit results are open. The checker names the registers that no reset
-sets as the likely cause of the undecided front-end proof (1,324 such
-registers had no partner in the slice job), and has not shown yet whether
-the slice difference is a real one or comes from their start values. Until
-then the synthesized netlist is not proved equal to the RTL.
+sets as the likely cause of the undecided front-end proof. The slice
+difference stays when, in addition, those registers may start from any
+value chosen after reset (found again at ``err_o`` seven cycles after reset,
+in 330 s), so it is not explained by their start values and must be traced.
+Until then the synthesized netlist is not proved equal to the RTL.
 
 Two deliberate test bugs were run on copies of the netlists. The glue job
 was given a reset synchronizer whose second stage is set one cycle early,
