@@ -960,10 +960,18 @@ Outbound
 
 DBI, DRSP and DDAT each have an ``ia_host_out`` with a 6-bit credit counter,
 a round-robin arbiter over the slices that present a message and a
-registered choice of slice. A slice is chosen only while the counter is
-above zero and the link is up. In the next cycle its message goes to the
-link through the output multiplexer and the slice sees its ready, so the
-message leaves from the slice's own registers and the port keeps no copy.
+registered choice of slice. A slice is chosen while the link is up, whether
+or not the counter is above zero, and stays chosen until its message goes.
+The message goes to the link through the output multiplexer in the first
+cycle after the choice in which the counter is above zero, and the slice
+sees its ready in that cycle, so the message leaves from the slice's
+own registers and the port keeps no copy. A message that waits for a credit
+therefore leaves in the cycle after the credit pulse, as the specification
+allows. Before, the choice waited for the counter, and the message left one
+cycle later. On a link that returns one credit at a time that cycle was a
+sixth of a DDAT credit's round trip in host_victims_tight, where the DDAT
+credit bound the grant rate of the whole block and the agents' requests
+queued at the link until the host request watchdog fired.
 In the cycle of its handshake the slice still shows the message being
 taken, so it is chosen again in that cycle only when it also asserts its
 ``more`` signal, a promise that another message follows at once. The
@@ -994,6 +1002,7 @@ Inbound message to its offer to the slice          1
 HDAT beat to ``sl_hdat_valid_o``                   1
 Take, HDAT arrival or slot free to its credit      2
 Slice choice to the outbound message and ready     1
+Credit pulse to the message that waits for it      1
 Drop to the event on ``err_o``                     1
 =================================================  ======
 
@@ -1033,7 +1042,8 @@ evicts the other line.
 
 - ``host.m`` models the seven host channels as queues with credits, the tag
   entry of the way with its directory, one tracker entry per line, the
-  victim record of a host-held eviction and memory. The agents follow the
+  victim record of a host-held eviction and memory. A host request stays at
+  the head of HREQ with its credit until its GO, as in the host port. The agents follow the
   agent rules of the interface specification, and the block and the link
   leave reset in either order.
 - ``pipe.m`` steps S0, S1 and S2 one clock at a time with the tracker, the
@@ -1052,8 +1062,9 @@ review.
 
 ``make model`` runs both models through ``dv/model/run.sh`` and is not part
 of CI. Measured with that script on a shared eight-core machine with three
-threads, ``host.m`` explores 2,517,115 states without error in about 2
-minutes, and ``pipe.m`` at two agents 4,438,793 states in 2 to 3.5 minutes,
+threads, ``host.m`` explored 2,517,115 states without error in about 2
+minutes before it held host requests at the head of HREQ, and explores
+1,533,921 states in about one minute on one thread since, and ``pipe.m`` at two agents 4,438,793 states in 2 to 3.5 minutes,
 depending on the load. ``pipe.m`` with ``SET_GAP=false`` explores 8,107,859
 states without error in 3.5 minutes.
 

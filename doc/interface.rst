@@ -668,7 +668,13 @@ GO in the cycle of the GO or later, half 0 first.
 While the link grants credits, each outbound channel can carry a message in
 every cycle. A single slice can send back-invalidates, WbCmp messages and
 the two DDAT beats of a GO in consecutive cycles. It sends its next GO only
-after both beats of the previous one.
+after both beats of the previous one. A message that waits only for a credit
+of its channel leaves in the cycle after the credit arrives, the first cycle
+in which the credit can be used, so no cycle of a credit's round trip is
+spent in the block. On a link that returns one credit at a time a channel
+carries one message per round trip, and because every GO takes two DDAT
+beats, the grants of all slices together are bound by the round trip of the
+DDAT credits.
 
 Link-ready levels and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -687,10 +693,15 @@ Once both levels are high, each receiver grants its initial credits by
 pulsing the credit signal of the channel once per credit, in consecutive
 cycles or not. From then on the receiver returns one credit with each pulse
 as it frees the space that a message or beat used. The block returns the
-HDAT credit of a beat once the beat is stored in its slice. The space of a
-DirtyEvict, RspIFwdM or RspSFwdM includes the room for its data, so the
-block returns its HWB or HRSP credit only when the slice has used that data,
-which can be after the message's WbCmp. A credit that arrives in
+HREQ credit of a request when the request's slice grants it, and each slice
+grants its requests one at a time in arrival order. The eight HREQ credits
+are shared by the four slices, so requests that wait in one slice for
+answers to back-invalidates or for a fill can hold all of them, and the link
+then sends no request of any slice until one of them is granted. The block
+returns the HDAT credit of a beat once the beat is stored in its slice. The
+space of a DirtyEvict, RspIFwdM or RspSFwdM includes the room for its data,
+so the block returns its HWB or HRSP credit only when the slice has used
+that data, which can be after the message's WbCmp. A credit that arrives in
 cycle *n* can be used from cycle *n* + 1. A sender does not send on a channel
 for which it holds no credit. The link may grant at most 63 credits per
 outbound channel.

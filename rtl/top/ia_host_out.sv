@@ -29,16 +29,21 @@ module ia_host_out
   logic [  CountBits:0] credits_d;  // one bit wider, to catch a wrap
   logic                 credit_take;
   logic                 send;
+  logic                 choose;
   logic [NumSlices-1:0] grant;
   logic [SliceBits-1:0] grant_idx;
   logic                 any_valid;
   logic [NumSlices-1:0] offer;
-  logic [NumSlices-1:0] taking_q;  // slice whose message is on the link
+  logic [NumSlices-1:0] chosen_q;  // slice whose message goes to the link once a credit is held
+  logic [NumSlices-1:0] taking;    // slice whose message is on the link
 
   // CREDITS
+  // The slice is chosen before the credit is there, so a credit that
+  // arrives in cycle n carries a message in cycle n + 1. On a link that
+  // grants one credit at a time this is one cycle less per message.
   assign credit_take   = credit_i && link_up_i && (credits_q != CountBits'(MaxCredits));
   assign credit_drop_o = credit_i && link_up_i && (credits_q == CountBits'(MaxCredits));
-  assign send          = link_up_i && (credits_q != '0) && any_valid;
+  assign send          = (credits_q != '0) && (chosen_q != '0);
 
   assign credits_d     = {1'b0, credits_q} + (CountBits + 1)'(credit_take) - (CountBits + 1)'(send);
 
@@ -53,10 +58,15 @@ module ia_host_out
   // SLICE CHOICE
   // The choice is registered and the slice keeps its offer until its ready,
   // so the message goes to the link from the slice's own registers through
-  // the output mux and the port holds no copy. A slice whose message is on
-  // the link still shows that message on its valid, so it is chosen again
-  // in that cycle only when it promises the next message behind it.
-  assign offer = src_valid_i & (~taking_q | src_more_i);
+  // the output mux and the port holds no copy. A chosen slice stays chosen
+  // until its message is sent, and a choice lasts only while the link is
+  // up, so a message goes out only in a cycle after one with the link up.
+  // A slice whose message is on the link still shows that message on its
+  // valid, so it is chosen again in that cycle only when it promises the
+  // next message behind it.
+  assign taking = chosen_q & {NumSlices{send}};
+  assign offer  = src_valid_i & (~taking | src_more_i);
+  assign choose = (chosen_q == '0) || send;
 
   ia_rr_arb #(
       .N(NumSlices)
@@ -64,7 +74,7 @@ module ia_host_out
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (offer),
-      .take_i     (send),
+      .take_i     (choose),
       .grant_o    (grant),
       .grant_idx_o(grant_idx),
       .valid_o    (any_valid)
@@ -72,29 +82,34 @@ module ia_host_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taking_q <= '0;
-    end else begin
-      taking_q <= grant & {NumSlices{send}};
+      chosen_q <= '0;
+    end else if (!link_up_i) begin
+      chosen_q <= '0;
+    end else if (choose) begin
+      chosen_q <= grant & {NumSlices{any_valid}};
     end
   end
 
-  assign src_ready_o = taking_q;
-  assign valid_o     = (taking_q != '0);
+  assign src_ready_o = taking;
+  assign valid_o     = send;
 
+  // The output mux follows the choice register alone; valid_o qualifies it.
   always_comb begin
     data_o = '0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      data_o |= {DataBits{taking_q[s]}} & src_data_i[s];
+      data_o |= {DataBits{chosen_q[s]}} & src_data_i[s];
     end
   end
 
   // ASSERTIONS
   `IA_ASSERT(CreditsInRange, credits_d <= (CountBits + 1)'(MaxCredits))
   `IA_ASSERT(SendWithCredit, send |-> credits_q != '0)
-  `IA_ASSERT(SendOnlyWhenUp, send |-> link_up_i)
+  `IA_ASSERT(SendOnlyWhenUp, send |-> $past(link_up_i))
   `IA_ASSERT(ReadyOneHot, $onehot0(src_ready_o))
   `IA_ASSERT(ReadyOnValid, (src_ready_o & ~src_valid_i) == '0)
-  `IA_ASSERT(ChosenNotTaking, (grant & taking_q & ~src_more_i & {NumSlices{send}}) == '0)
+  `IA_ASSERT(ChosenNotTaking, (grant & taking & ~src_more_i & {NumSlices{choose}}) == '0)
+  `IA_ASSERT(ChosenOneHot, $onehot0(chosen_q))
+  `IA_ASSERT(ChosenOffers, (chosen_q & ~src_valid_i) == '0)
   `IA_ASSERT_KNOWN(ValidKnown, valid_o)
   `IA_ASSERT_KNOWN(ReadyKnown, src_ready_o)
   `IA_ASSERT(DataKnown, valid_o |-> !$isunknown(data_o))

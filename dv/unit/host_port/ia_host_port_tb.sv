@@ -170,6 +170,10 @@ module ia_host_port_tb;
   logic grant[NumOut];
   logic grant_beyond[NumOut];  // a pulse past the 63 the block may hold
   logic offered_before[NumOut];  // a slice presented on the channel last cycle
+  // A message waited at the end of last cycle: presented and not taken, or promised behind a take.
+  logic waiting_before[NumOut];
+  logic fresh_credit[NumOut];  // last cycle's pulse gave the block its only credit
+  logic up_before;
 
   // expectations
   rec_t exp_in[3][NumSlices][$];
@@ -255,6 +259,7 @@ module ia_host_port_tb;
     CovAllSevenDrops,
     CovInboundAndCreditDrops,
     CovMoreTaken,
+    CovSentAfterCredit,
     NumCov
   } cov_e;
 
@@ -288,7 +293,8 @@ module ia_host_port_tb;
       "several_drops_logged_in_one_cycle",
       "seven_drops_logged_in_one_cycle",
       "message_and_credit_dropped_in_one_cycle",
-      "slice_taken_with_its_next_promised"
+      "slice_taken_with_its_next_promised",
+      "message_in_the_cycle_after_its_credit"
   };
 
   function automatic void fail(string what);
@@ -454,7 +460,12 @@ module ia_host_port_tb;
       first_credit_seen[c] = 0;
       first_use_done[c] = 0;
     end
-    for (int c = 0; c < NumOut; c++) block_credits[c] = 0;
+    for (int c = 0; c < NumOut; c++) begin
+      block_credits[c] = 0;
+      waiting_before[c] = 0;
+      fresh_credit[c] = 0;
+    end
+    up_before = 0;
     for (int c = 0; c < 3; c++) for (int s = 0; s < NumSlices; s++) exp_in[c][s].delete();
     exp_beats.delete();
     for (int c = 0; c < NumOut; c++) begin
@@ -925,6 +936,13 @@ module ia_host_port_tb;
       rec_t seen;
       int   s;
       out_slice[c] = -1;
+      // A message that waits only for a credit leaves in the cycle after the
+      // credit arrives, and a credit held leaves no message waiting.
+      if (up_before && up && waiting_before[c] && block_credits[c] > 0 && out_valid[c] !== 1'b1) begin
+        fail($sformatf("%s message waits while the block holds %0d credits", OutName[c],
+                       block_credits[c]));
+      end
+      if (out_valid[c] === 1'b1 && fresh_credit[c]) cov[CovSentAfterCredit]++;
       if (out_valid[c] !== 1'b1) begin
         if (out_valid[c] !== 1'b0) fail($sformatf("%s valid unknown", OutName[c]));
         continue;
@@ -997,11 +1015,18 @@ module ia_host_port_tb;
       end
     end
     for (int c = 0; c < NumOut; c++) begin
+      fresh_credit[c] = 0;
       if (grant[c] && up && !grant_beyond[c]) begin
+        fresh_credit[c] = (block_credits[c] == 0);
         block_credits[c]++;
         if (block_credits[c] > 48) cov[CovOutCreditsHigh]++;
       end
+      waiting_before[c] = 0;
+      for (int s = 0; s < NumSlices; s++) begin
+        if (presenting[c][s] || promised[c][s]) waiting_before[c] = 1;
+      end
     end
+    up_before = up;
     offered_before[Dbi]  = sl_dbi_valid != '0;
     offered_before[Drsp] = sl_drsp_valid != '0;
     offered_before[Ddat] = sl_ddat_valid != '0;
