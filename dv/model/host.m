@@ -10,6 +10,7 @@ const
   NIC_OPS: true;       -- NIC reads, writes and stashes
   MAINT_OP: 0;         -- maintenance operation run over both lines: 0 none, 1 CLEAN, 2 INVAL, 3 CLEAN_INV
   AT_MAX: false;       -- the partition of the lines can sit at its maximum
+  PORT_HOLD: true;     -- a host request keeps its HREQ entry and credit until its GO, as the host port does
   CHECK_LIVE: false;   -- also prove that a quiescent state stays reachable
 
 type
@@ -117,7 +118,8 @@ var
   way: Way;
   tr: array [Line] of Trk;
   vic: Vic;
-  hq: array [Agent] of array [Line] of HostPend;   -- host requests in the retry queue
+  hq: array [Agent] of array [Line] of HostPend;   -- host requests in their passes (retry queue)
+  hhead: boolean;                                  -- the request at the head of HREQ is in its passes
   hdv: array [Agent] of array [Line] of boolean;   -- host data received
   hdd: array [Agent] of array [Line] of Val;
   nic: array [Line] of NicOp;
@@ -424,6 +426,7 @@ begin
       undefine hdd[a][l];
     endfor;
   endfor;
+  hhead := false;
   ClearWay();
   ClearVic();
   for l: Line do
@@ -710,9 +713,11 @@ begin
   endif;
 end;
 
--- a request that can start does so in its first pass
+-- A request that can start does so in its first pass. With PORT_HOLD the
+-- request stays at the head of HREQ with its credit until its GO, as in the
+-- host port, so the requests behind it wait for it.
 rule "slice takes HREQ"
-  hreq.n > 0
+  hreq.n > 0 & !hhead
 ==>
 var a: Agent; l: Line;
 begin
@@ -726,8 +731,12 @@ begin
   else
     hq[a][l] := POwn;
   endif;
-  Pop(hreq);
-  hcr[HREQ] := hcr[HREQ] + 1;
+  if PORT_HOLD then
+    hhead := true;
+  else
+    Pop(hreq);
+    hcr[HREQ] := hcr[HREQ] + 1;
+  endif;
   if CanStart(a, l) then
     Start(a, l);
   endif;
@@ -873,6 +882,12 @@ ruleset l: Line do
       bcr[DDAT] := bcr[DDAT] - 1;
       PushData(ddat, a, l, way.v);
       tr[l].grant := true;
+      if PORT_HOLD then
+        assert hhead & hreq.n > 0 & hreq.m[0].ag = a & hreq.m[0].ln = l "GO for a request not at the HREQ head";
+        Pop(hreq);
+        hcr[HREQ] := hcr[HREQ] + 1;
+        hhead := false;
+      endif;
     case TNicRd:
       CheckNoHostOwner(l);
       assert way.v = 0 "NIC read returns stale data";
