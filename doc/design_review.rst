@@ -21,9 +21,10 @@ and ``pipe.m``, see Model checking in the microarchitecture note) then found
 four counterexamples in the plan, F1 to F4. Three of them are second-review
 cases, which the models confirm, and their rows below name the model run.
 F2 is new. Each fix is a switch in its model, on by default. ``make model``
-runs both models with every fix on, and they explore 2.5 million
-(``host.m``) and 4.4 million (``pipe.m`` at two agents) states without
-error. The run named in a row switches its fix off through
+runs both models with every fix on, and they explore 1.5 million
+(``host.m``, which holds a host request at the head of HREQ until its GO as
+the host port does) and 4.4 million (``pipe.m`` at two agents) states
+without error. The run named in a row switches its fix off through
 ``run.sh``, the script behind ``make model``, and stops at the first error.
 The number of states explored until then varies from run to run, because
 the checker explores in several threads, so the table gives the range over
@@ -328,7 +329,7 @@ its row says so.
        and after the block's. Top-level tests ``host_link_order`` and
        ``host_case_link_credits_reset`` (the case file). Model ``host.m``
        passes in ``make model``. ``run.sh host FIX_LINK=false`` deadlocks
-       after 123 to 216 states.
+       after 61 to 75 states.
    * - R2-5
      - medium
      - The oldest retry needs two buffers while entries are freed one at a

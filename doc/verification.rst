@@ -907,6 +907,16 @@ time, and then clears the error-set table and the error log.
        later than a miss below the maximum in a set of the same shape. A
        second request in that set must replace the agent's own line without
        an override
+   * - host_stall_one_credit
+     - 100
+     - One credit per outbound channel, and a link model that delivers each
+       message in the cycle it arrives and returns its credit in the next
+       cycle. In four rounds a client write to a line that eight agents share
+       makes one slice send eight BISnpInv, and each must reach the link two
+       cycles after the one before it. Then 48 RdShared hits over all four
+       slices must be granted within four cycles each (two DDAT beats at two
+       cycles) plus 24. It fails on the design before the change below, with
+       a gap of three cycles
    * - host_poison
      - 63 (reduced), 67 (full)
      - Sixteen lines taken to M by an agent that then poisons one half and
@@ -937,6 +947,40 @@ time, and then clears the error-set table and the error log.
      - Two, five and fifteen entries of one tag row damaged at once. Each
        damaged entry must be disabled, counted as ErrTagUncorr and taken off
        its partition's counter
+
+host_victims_tight with seeds 93 and 101 used to stop on the host request
+watchdog in its first round. The block did not hang. In the first 4,000
+cycles of a round the agents queue about 1,700 requests at the link, 0.4
+a cycle, and the block grants them in the order the link sends them. With
+one DDAT credit every GO waits for two round trips of that credit, and the
+block used a returned credit two cycles after its pulse, a cycle later than
+the specification lets it, so the grants of all slices ran at about one in
+12 cycles. The eight HREQ credits stayed in the block with requests that
+waited for those grants, and the last request that the agents queued
+waited about 20,000 cycles at the link (20,384 with seed 101). Seed 93
+failed only after the change that lets a slice send on DBI and DRSP in
+every cycle, because its margin was as small. The host port now sends a
+message that waits for a credit in the cycle after the pulse, which cuts
+the round trip of one credit from about six cycles to five. Its unit
+testbench checks in every cycle that no message waits while the block holds
+a credit of its channel, and host_stall_one_credit checks it at the pins.
+With the change both seeds pass, and their longest waits at the link are
+18,742 and 19,074 cycles. Over ten seeds the longest waits were 14,894 to
+19,374 cycles, and none of seeds 1 to 60 reached the watchdog. The margin
+stays small, because the agents still queue about five times more requests
+than the link and the block grant (about 0.09 a cycle with one or two credits
+per outbound channel), so this watchdog measures the link's own queue more
+than the block. A hang of the block would still fire it, since a request that
+the link has sent then gets no answer either.
+
+The same sweep found a second weakness of the test. It needs one victim
+held modified, but an agent stores to an E copy only when one of its random
+actions picks that line, so the four runs we counted had only 10 to 23
+answers with dirty data, and over the sweep 0 to 4 of them came from
+victims. Eleven of seeds 1 to 60 (8, 14,
+20, 21, 24, 28, 30, 38, 49, 52 and 60) end with "too few victims of held
+lines (..., 0 modified; need 50, 1 and 1)". The data and memory checks of
+those runs pass.
 
 ``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
 copies of the tree and runs host_rand_mix, host_rand_hot, host_set_all_bi
@@ -1677,6 +1721,15 @@ was used per run on the shared eight-core machine.
      - 18 s
      - No error
 
+Since these runs ``host.m`` keeps a host request at the head of HREQ with
+its credit until its GO, as the host port does (``PORT_HOLD``), so a
+request that waits for snoops or a fill holds back the requests behind it.
+With one thread at a load average of 4 to 9 it finds no error in any run:
+``host`` 1,533,921 states in 61 s, CLEAN 2,260,076 in 99 s, INVAL and
+CLEAN_INV 2,721,974 in 126 s and 115 s, ``AT_MAX=true MAX_OUT=1`` 598,346
+in 26 s, and ``AT_MAX=true`` 3,067,846 in 52 s with three threads. ``host
+FIX_LINK=false`` still deadlocks, after 61 to 75 states.
+
 The first maintenance run found that a host RdOwn ordered after the start of
 a CLEAN can be granted after the walker has passed its line, so the
 requester owns the line when DONE is set, which the specification then
@@ -1977,17 +2030,10 @@ coverage build peaked at 7.4 GB of memory.
 Known failures
 --------------
 
-These tests fail against the merged design and are listed in
-``dv/top/known_issues.list``, so they do not fail the run.
-
-- host_victims_tight with seeds 93 and 101 stops in its first round: a
-  RdShared of agent 0 gets no answer for 20,000 cycles while the block holds
-  all of its HREQ credits, and with seed 101 agent 2 has a back-invalidate
-  open on a line of slice 0 set 100. Seed 101 fails with or without the
-  change that lets a slice send an outbound message in every cycle, and
-  seed 93 passes without it. This host-side stall has not been probed.
-  Seed 102 passes. Seed 93 failed before only because the stall watchdog
-  counted cycles in which no client had anything outstanding.
+Tests that fail against the merged design are listed in
+``dv/top/known_issues.list``, so they do not fail the run. None is listed
+now. host_victims_tight with seeds 93 and 101 was the last, and its cause
+is given under Host coherence tests.
 
 Not yet tested
 --------------

@@ -93,7 +93,9 @@ most tests use.
   credit of a data-carrying message returns once its data is used. A host
   request that must snoop keeps its line locked from the snoop to its grant.
   Each slice can send a message on every outbound channel in every cycle
-  (DBI and DRSP; a GO's two DDAT beats go out back to back).
+  (DBI and DRSP; a GO's two DDAT beats go out back to back), and a message
+  that waits for a link credit goes out in the cycle after the credit
+  arrives.
 - Quotas: the quota unit adds the slice occupancy counters and broadcasts
   at-maximum and protected flags (guard band of 7 lines), victim choice
   follows the quota rules, and a host request that finds no eligible way
@@ -150,7 +152,7 @@ most tests use.
 | Flops of front end, host port and configuration unit, full build | 19,929 (14,525 + 1,446 + 3,958) | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +58.0 ps (APB address into the configuration unit's read data) | 0 or more | `make synth` |
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs; run on a tag array version that was not kept (see Known issues) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
-| Host protocol model, two agents, two lines | no error: 2,517,115 states; with maintenance (one outstanding operation) CLEAN 2,278,996, INVAL 2,743,415, CLEAN_INV 2,743,415; at the partition maximum 5,034,944 (603,248 with one outstanding operation) | | `make model` |
+| Host protocol model, two agents, two lines, a host request held at the head of HREQ until its GO | no error: 1,533,921 states; with maintenance (one outstanding operation) CLEAN 2,260,076, INVAL 2,721,974, CLEAN_INV 2,721,974; at the partition maximum 3,067,846 (598,346 with one outstanding operation) | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 4,438,793 states; at the partition maximum with one outstanding operation 331,702 | | `make model` |
 | Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 99.6% of lines (762 of 765), 99.2% of branches (1,313 of 1,324), after 66 line and 44 branch points excluded by 10 rows; 130 of 130 plan cover points | at least 90% each, every plan cover point | `make coverage` |
 | Formal proofs | 5 of 5 proved, unbounded | all | `make formal` |
@@ -176,17 +178,20 @@ estimate from processor time, not a measurement.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- host_victims_tight fails with seeds 93 and 101, on one host-side stall:
-  in the first round a RdShared of agent 0 gets no answer for 20,000
-  cycles while the block holds all of its HREQ credits (seed 93: 8 of 8,
-  101 requests queued at the link), so the host request watchdog ends the
-  run. Seed 101 fails with or without the change that lets a slice send an
-  outbound message in every cycle; seed 93 passes without that change and
-  fails with it, so the change exposes the stall more often but is not its
-  only cause. The stall has not been probed, and it is a hang, so the block
-  is not releasable until it is found. Seed 102 passes. An earlier failure
-  of seed 93 came from the testbench's stall watchdog, which counted cycles
-  in which no client had anything outstanding, and is fixed.
+- host_victims_tight: the host-side stall of seeds 93 and 101 was no hang.
+  The agents queue about 1,700 requests at the link early in a round. With
+  one DDAT credit the grants of the whole block are bound by that credit's
+  round trip, two per GO, and the block added a cycle to it by using each
+  returned outbound credit two cycles after its pulse, so the grants ran at
+  about one in 12 cycles and the last queued request waited 20,000 cycles
+  at the link. The block now sends a message that waits for a credit in the
+  cycle after the pulse.
+  Both seeds pass, but their longest waits at the link are still 18,742 and
+  19,074 cycles of the 20,000 that the watchdog allows, because the test
+  asks for about five times more grants than such a link carries. Over seeds
+  1 to 60, 11 seeds fail the test's own minimum of one victim held modified,
+  which its agents reach only 0 to 4 times a run (see Host coherence tests
+  in the test plan).
 - A WRAP read whose wrap region spans several lines and starts inside a line
   reads its first line twice, at two times, so its beats can come from two
   different writes (found by reasoning, no test). The counters count that
