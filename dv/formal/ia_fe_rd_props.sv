@@ -200,9 +200,15 @@ module ia_fe_rd_props
                           (r.last == (beat_q == {1'b0, ref_len_q[head]})) &&
                           (r.data[0] == offset[LineOffsetBits-1]));
 
+  // A WRAP burst reads each line once and returns to its first line for its
+  // last beats, so only a WRAP burst may come back to a line it has left.
+  logic       wrap_head;
+
+  assign wrap_head = (ref_burst_q[head] == AxiBurstWrap);
+
   assign line_in_order = !r_fire ||
-                         (((beat_mark & ~own_burst) == '0) && ((beat_mark & left_q) == '0) &&
-                          !(beat_mark[0] && seen_q[1]) && !(beat_mark[1] && !seen_q[0] && chosen_q[0]) &&
+                         (((beat_mark & ~own_burst) == '0) && (wrap_head || ((beat_mark & left_q) == '0)) &&
+                          (wrap_head || !(beat_mark[0] && seen_q[1])) && !(beat_mark[1] && !seen_q[0] && chosen_q[0]) &&
                           (!r.last || ((own_burst & ~(seen_q | beat_mark)) == '0)));
 
   // An R beat that is not taken stays with the same ID, data and LAST.
