@@ -1556,7 +1556,7 @@ and 400 cycles more before the recount.
        per channel, a slow link and memory ready half of the cycles
    * - host_victims_poison
      - 94
-     - host_victims with agents that poison a half of an owned copy in 12%
+     - host_victims with agents that poison a half of an owned copy in 25%
        of their actions, so RspIFwdM, RspSFwdM and DirtyEvict carry poison.
        At least 4 poisoned halves must be found in memory where the golden
        memory expects them
@@ -3158,8 +3158,10 @@ Not yet tested
   test list (see Seed sweep of the random host tests). host_victims and
   host_victims_tight see no victim held modified with 12 of their first 40
   seeds, and host_victims_poison gets fewer than 4 poisoned halves into
-  memory with 8 of its first 20. The seeds of the test list reach both
-  minimums.
+  memory with 8 of its first 20 at a poison rate of 12%. After the host
+  port's credit change seed 94 of the test list fell to 2 poisoned halves,
+  so the rate was raised to 25% of an owner's actions, which keeps the
+  test's checks and its minimum.
 - The quota tests judge bounds, not each victim, because the partition model
   does not keep re-reference values and way numbers. part_counters is exact
   only because no set overflows and no two accesses to a line overlap, so

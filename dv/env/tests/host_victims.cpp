@@ -401,7 +401,7 @@ void test_host_victims(Tb& tb) { run_victims(tb, {"host_victims", 0.0, false, tr
 
 void test_host_victims_tight(Tb& tb) { run_victims(tb, {"host_victims_tight", 0.0, true, true, 2, 200, 0}); }
 
-void test_host_victims_poison(Tb& tb) { run_victims(tb, {"host_victims_poison", 0.12, false, false, 2, 180, 4}); }
+void test_host_victims_poison(Tb& tb) { run_victims(tb, {"host_victims_poison", 0.25, false, false, 2, 180, 4}); }
 
 const TestTable kTests = {
     {"host_victims", test_host_victims},

@@ -49,6 +49,8 @@ make coverage  # line and branch coverage of the reduced-build tests under Veril
 make coverage-full  # the same with the full-build tests added (outside CI)
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch (outside CI)
 make victim-partition  # victim partition target on the full build (outside CI, about an hour)
+make host-seeds     # seed sweep of the random host tests on one reduced build (outside CI)
+make synth-gate-test  # one top-level test on the reduced build's synthesized netlist (outside CI)
 ```
 
 The team's simulator, synthesis and structural-check commands are defined in
@@ -67,7 +69,8 @@ most tests use.
   of the burst is ordered in its slice, SLVERR on beats of poisoned halves.
   Each port serves its reads in AR order, keeps up to 65 read bursts (the
   burst queue sits in a RAM macro) and 16 write bursts awaiting B, and every
-  line a burst writes is written by one line access, WRAP returns included.
+  line a burst reads or writes is read or written by one line access, WRAP
+  returns included.
 - Partition from AxUSER (direct, or through the 256-entry queue table) and
   stash writes on ports 0 and 1 carried to the slices.
 - Four slices with the hashed line mapping, a one-operation-per-cycle request
@@ -102,6 +105,8 @@ most tests use.
   overrides them (counted as QUOTA_OVERRIDE): below its maximum it may take
   a protected way, and at its maximum with none of its lines in the set it
   takes the best way that is not protected, so it never waits for quotas.
+  A host request at its maximum whose only lines in the set are pending or
+  locked claims those ways, so client accesses cannot keep them from it.
 - Stash: the stash engine of each slice allocates without a fill, overwrites
   on a hit and writes through only for the two reasons the specification
   gives, which are counted. A stashed line carries a mark until its first
@@ -115,8 +120,10 @@ most tests use.
   engine, and reports done only after every entry that was busy at the end
   of its walk has drained (DR8). A set that the walker must visit again is
   tracked way by way, so each way is snooped at most once and written back
-  or dropped at most once, and an operation has a stated bound. Done and
-  refused are status bits with interrupt enables.
+  or dropped at most once. A way the walker still has work on is locked
+  against new client accesses and host requests, so client writes or host
+  agents that keep a line busy cannot hold an operation back past its
+  stated bound. Done and refused are status bits with interrupt enables.
 - APB4 configuration: queue-to-partition table, host-agent partition map,
   quota registers, patrol scrub control, maintenance registers,
   per-partition 48-bit counters (hits, misses, stash write-throughs by
@@ -125,44 +132,63 @@ most tests use.
   registers, and error logs for the slices, the host port and the front end
   with exact counts (every dropped host message and credit is an event of
   its own), first-error capture and interrupt enables. Buffer errors (pools, data
-  array write entries, reorder buffers) have kinds of their own.
-- Murphi models of the host protocol (with maintenance operations and the
-  partition maximum) and of the slice pipeline (`make model`), SymbiYosys
-  proofs of the FIFO, the round-robin arbiter, the host credit counters,
-  the maintenance sequencer and the pool allocator (`make formal`), and line
-  and branch coverage in CI (`make coverage`).
+  array write entries, reorder buffers) have kinds of their own. Each error
+  gatherer reports a kind's whole backlog in turn, so a batch names its
+  oldest event, and the front end logs a damaged reorder-buffer beat within
+  six cycles on every port at once.
+- Murphi models of the host protocol (with maintenance operations, the
+  partition maximum and the host port's hold of HREQ) and of the slice
+  pipeline (`make model`), SymbiYosys proofs of the FIFO, the round-robin
+  arbiter, the host credit counters, the maintenance sequencer, the pool
+  allocator, exclusive ownership in the directory engine's decisions and
+  its back-invalidate sender, the retry queue's bound on replaying its
+  oldest ready entry, and the order of a client port's read beats in its
+  reorder buffer and read side (`make formal`), and line and branch
+  coverage in CI (`make coverage`).
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | First read-data beat of a hit, cycles after the AR handshake, no contention | 10 | within 14 | `make test` (hit_latency) |
-| All-hit random reads on all eight ports, lines per cycle | 3.08 sustained, 2.97 over the whole run | at least 3.0 | `make test` (throughput) |
-| Stash lines per cycle on ports 0 and 1, while the cache fills | 0.994 | at least 0.939 | `make test` (stash_rate) |
-| Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.977 | at least 0.939 | `make test` (stash_rate_steady) |
-| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.971; 100.0% of 21,388 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
+| All-hit random reads on all eight ports, lines per cycle | 3.13 sustained over 1,942 cycles, 3.08 over the whole run | at least 3.0 | `make test` (throughput) |
+| All-hit random reads on all eight ports over a steady window of 20,000 cycles (cycles 2,283 to 22,283 of the run), lines per cycle | 3.087 (61,744 lines, 0 misses) | at least 3.0 | `make test` (perf_window) |
+| Stash lines per cycle on ports 0 and 1, while the cache fills | 0.991 | at least 0.939 | `make test` (stash_rate) |
+| Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.968 | at least 0.939 | `make test` (stash_rate_steady) |
+| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.968; 100.0% of 21,313 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
 | Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 515,986 reads under 524,288 aggressor write misses in 473,337 cycles), measured on the design before the host override at the maximum and the other changes of the last merge | at least 98% | `make victim-partition` |
-| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.483 to 0.485 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
-| Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.957 in all (0.227 to 0.265 per port) | 0.5 each; see Known issues for the eight-port floor | `make test` (write_stream) |
+| Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.482 to 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
+| Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.871 in all (0.220 to 0.244 per port), 1,728 cycles against a bound of 1,711 from the busiest slice's 849 writes at 0.5 a cycle (seed 40) | 0.5 each; the busiest slice's bound (see Known issues) | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
-| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 445 to 448 | at most 1,386 (the bound of Maintenance operations with the test's measured host round trip of 12 cycles) | `make test` (maint_rerequest_bound) |
+| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 325 to 328 | at most 1,386 (the bound of Maintenance operations with the test's measured host round trip of 12 cycles) | `make test` (maint_rerequest_bound) |
+| CLEAN_INV of 16 lines while all eight ports write one of them, cycles | 406 to 409 | at most 838 (the bound of Maintenance operations with the measured write spacing of 14 cycles) | `make test` (maint_write_stream_bound) |
+| CLEAN_INV of 8 lines while two agents take one of them from each other with RdOwn, cycles | 340 to 343 | at most 846 (host round trip 12 cycles) | `make test` (maint_agents_bound) |
 | Grant of a host request whose partition is at its maximum, no other traffic, cycles | 74 | no later than a host miss below its maximum in the same kind of set (74) | `make test` (host_at_max_bound) |
+| Grant of a host request at its maximum whose one line in the set eight ports keep writing, cycles | 84 | at most 111 | `make test` (host_at_max_wait_bound) |
+| Occupancy of a partition with a maximum of zero after a host request into every set, two rounds | 1,024 and 1,024 | exactly 4 x SetsPerSlice, at most 1,031 | `make test` (host_at_max_excess) |
+| GO spacing of one slice; of four slices together, cycles | 5.00; 2.00 | 5; 2 (one DDAT beat a cycle) | `make test` (host_go_stream) |
+| Grant spacing with one credit per outbound channel returned the cycle after delivery, cycles | 4.00 | 4 | `make test` (host_stall_one_credit) |
+| Reorder buffer errors of all eight ports in the same cycles, cycles from a damaged beat to its count in ERR_COUNT | at most 4 (336 beats in 6 rounds) | at most 6 | `make test` (fe_err_all_ports) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
-| Flops outside macros per slice, full build | 19,386 | at most 20,000 | `make synth` |
-| Flops of front end, host port and configuration unit, full build | 19,929 (14,525 + 1,446 + 3,958) | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +58.0 ps (APB address into the configuration unit's read data) | 0 or more | `make synth` |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs; run on a tag array version that was not kept (see Known issues) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
+| Flops outside macros per slice, full build | 19,892 to 19,893 | at most 20,000 | `make synth` |
+| Flops of front end, host port and configuration unit, full build | 19,906 | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +84.3 ps (a slice's look stage into its retry queue's ready bits) | 0 or more | `make synth` |
+| Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 863,216 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
+| Equivalence of the trial block's synthesized netlist to its RTL, unit by unit | glue proved in 4 s; front end undecided after 2,507 s (a failure); slice not equivalent at `err_o` and `mem_aw_o` seven cycles after reset | every unit proved | `make pnr` (equivalence step) |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs; run on a tag array version that was not kept and on the port constraints before the last change, not rerun on the RTL in the tree (see Known issues) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
 | Host protocol model, two agents, two lines, a host request held at the head of HREQ until its GO | no error: 1,533,921 states; with maintenance (one outstanding operation) CLEAN 2,260,076, INVAL 2,721,974, CLEAN_INV 2,721,974; at the partition maximum 3,067,846 (598,346 with one outstanding operation) | | `make model` |
-| Slice pipeline model, two agents, two lines | no error, 4,438,793 states; at the partition maximum with one outstanding operation 331,702 | | `make model` |
+| Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
 | Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 99.6% of lines (762 of 765), 99.2% of branches (1,313 of 1,324), after 66 line and 44 branch points excluded by 10 rows; 130 of 130 plan cover points | at least 90% each, every plan cover point | `make coverage` |
-| Formal proofs | 5 of 5 proved, unbounded | all | `make formal` |
-| Mutants: 43 rows (27 in control logic), caught or proved equivalent | 36 killed, 5 proved equivalent (proofs rerun), 2 known survivors (M048, M027), 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
+| Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
+| Mutants: 48 rows (28 in control logic), caught or proved equivalent | 41 killed, 7 proved equivalent, 0 known survivors, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
 `make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage-full`
 and `make victim-partition` run outside CI. `make pnr` places and routes one
 slice at 256 KiB with its macros and the front end
 (`rtl/top/ia_llc_pnr_top.sv`), from the same constraints as synthesis,
-through `tools/pnr.sh`.
+through `tools/pnr.sh`, which also checks the synthesized and routed
+netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
+(`ia_slice`) and the glue of the trial top.
 
 On a clean clone of the merged tree, `bash .ci/run` ran lint, elab,
 formal, mutants and coverage in 29.5 minutes on an eight-core machine, and
@@ -178,126 +204,123 @@ estimate from processor time, not a measurement.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- host_victims_tight: the host-side stall of seeds 93 and 101 was no hang.
-  The agents queue about 1,700 requests at the link early in a round. With
-  one DDAT credit the grants of the whole block are bound by that credit's
-  round trip, two per GO, and the block added a cycle to it by using each
-  returned outbound credit two cycles after its pulse, so the grants ran at
-  about one in 12 cycles and the last queued request waited 20,000 cycles
-  at the link. The block now sends a message that waits for a credit in the
-  cycle after the pulse.
-  Both seeds pass, but their longest waits at the link are still 18,742 and
-  19,074 cycles of the 20,000 that the watchdog allows, because the test
-  asks for about five times more grants than such a link carries. Over seeds
-  1 to 60, 11 seeds fail the test's own minimum of one victim held modified,
-  which its agents reach only 0 to 4 times a run (see Host coherence tests
-  in the test plan).
-- A WRAP read whose wrap region spans several lines and starts inside a line
-  reads its first line twice, at two times, so its beats can come from two
-  different writes (found by reasoning, no test). The counters count that
-  line once.
-- Counters: a host request that allocates twice, because it lost its line
-  before its grant, would count QUOTA_OVERRIDE twice (found by reasoning).
-  The hit and miss split of host requests relies on one host request per
-  slice in flight and on the host port holding it until its grant, which a
-  simulation assertion checks. The front end's mark on a WRAP read's second
-  read of a line is checked only through the counters.
-- Error logging: the bounds that keep the error gatherers and the tag error
-  backlog from overflowing are argued and checked by simulation assertions
-  only. A gatherer backlog that never empties keeps reporting the line of an
-  event already reported, while the specification says a batch names its
-  oldest event (found by reading). The front end's bound of eight cycles
-  from a damaged beat to its log entry holds only while no other port shows
-  a damaged beat.
-- Write rate: each slice takes at most one full-line write every two cycles
-  (the three line slots of its pool output stage bind), so eight ports
-  writing together share 2.0 lines per cycle, not 0.5 each. write_stream
-  judges the eight ports against a floor of 1.8 lines per cycle in all,
-  which was set below the three seeds measured (1.897 to 1.957), not
-  derived from the design.
+- Tracker entries: a walker write-back and the allocation of a host request
+  wait for a free tracker entry, and client misses could keep all 32
+  entries busy without limit (found by reasoning, no test). This is a
+  possible hang, so the block is not releasable until the walker and host
+  requests get an entry that client misses cannot take from them.
+- host_victims_tight stopped on its host request watchdog with seeds 93 and
+  101, and with 8 of its first 20 seeds. This was no hang: the agents queue
+  about 1,700 requests at the link early in a round, and with one DDAT
+  credit the grants of the whole block are bound by that credit's round
+  trip, two per GO. The block used each returned outbound credit two cycles
+  after its pulse and now uses it in the next cycle, which the
+  specification requires (Host coherence port). Both seeds pass, but their
+  longest waits at the link are 18,742 and 19,074 of the 20,000 cycles the
+  watchdog allows, because the test asks for about five times more grants
+  than such a link carries, so the test needs new rates.
+- The victim tests miss their own minimums with many seeds outside the
+  test list: host_victims_tight with 11 of seeds 1 to 60 (no victim held
+  modified, because its agents store to a line only when a random action
+  picks that line) and host_victims with 6 of seeds 1 to 20 (on the design
+  before the host port's credit change, not rerun). Data and memory checks
+  pass in all of them. One seed of each is in the test list as a known
+  issue. host_victims_poison missed its minimum of 4 poisoned halves with 7
+  of seeds 1 to 20, and with seed 94 of the test list after the credit
+  change, so its agents now poison in 25% of their actions instead of 12%,
+  and seeds 1 to 17, 19, 20 and 94 pass. `make host-seeds` has run
+  20 seeds of its 14 tests on the design before the host port's credit
+  change and 60 and 30 seeds of host_victims_tight and host_rand_evict
+  after it, not the 200 seeds each it is made for (about 14 hours on two
+  cores).
+- In 7 of 58 held victims of checks_victim_forward, the block wrote a line
+  to memory about 10 cycles after the back-invalidate reached the agent,
+  with data other than the agent's, and wrote the agent's forwarded data
+  about 40 cycles later. Memory ends right, but the specification says a
+  held victim is written back after its answers, and the first write's data
+  was not checked (not probed).
+- Write rate: each slice takes at most one full-line write every two
+  cycles, and write_stream now judges eight ports writing together against
+  the time the busiest slice needs at that rate, from the test's own
+  addresses and the slice hash. Seed 40 took 1,728 cycles against a bound
+  of 1,711 (1.871 lines per cycle in all, above the 1.8 of the
+  specification). Not probed.
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
-  unread headers and the test no longer runs at the header maximum. The
-  hand-over tests keep one header per set, so the ageing of a full set on a
-  first read is not checked.
-- Layout: the third attempt at the layout target routes but misses timing.
-  The earlier global routing overflow came from the macros, which have all
-  their pins on one edge on M4 and block M1 to M4. With 6 um halos on a
-  760 um die every net routes and detailed routing leaves no DRC violation
-  (`make pnr`). That run skipped the timing repairs after the clock tree and
-  after global routing to reach routing in time, and its slack is setup
-  -166.9 ps at WC on the front-end write allocation path into the data
-  array's enables, hold -104.3 ps at WC and -452.3 ps at BC on outputs. The
-  IO clock latency of the constraints was raised from 610 to 925 ps to
-  follow the larger die's clock tree (785 to 1,064 ps), and it must follow
-  the tree of whichever layout is kept. The run used a tag array that sent
-  every row write through a write buffer; that version took the slice over
-  its flop limit (20,071 in `make synth`) and was not kept, so the layout
-  has not run on the RTL in the tree.
-- Equivalence: no proof of the trial block has passed. Checked against
-  synthesis's word-level reference with every register paired (which
-  passes on a small design with the same reset synchronizer), the
-  synthesized netlist still had 9,929 compare points open after 1,065 s on
-  two threads and the routed one 23,012 after 1,069 s, out of budget. The
-  check against the RTL reference with the control rule off was not run.
-  `make synth-gate-test` has never run, so no top-level test has run on a
-  netlist. The trial block's synthesized and routed netlists, started from
-  X, leave reset with every control output known (`make pnr`, gatesim
-  step).
-- Timing margin: the full build meets 360 MHz by +58.0 ps by the synthesis
-  estimate (`make synth`), and a 65-cell one-cycle path from a front-end
-  write register into a data array macro address is the worst path before
-  buffering (-2,342 ps in the raw netlist). In the layout it is the path
-  that misses setup.
-- Maintenance: the walker's work per set is bounded by a record of the set
-  it revisits (at most one snoop and one write-back or drop per way).
-  maint_rerequest_bound runs CLEAN_INV under an agent that asks for every
-  line again after each BISnpInv and meets its bound, but it also passed on
-  the design before this change, most likely because with the link model's
-  13-cycle round trip the walker drops each line before the agent's request
-  reaches the slice (not probed). No test therefore shows the unbounded
-  case, or runs the record's write-back of a line that a host holds again
-  after the walker's snoop. The walker still waits for a recorded way while
-  a transaction holds it, so a line that client writes or requests of
-  several agents keep held at every walker pass can still delay an
-  operation (found by reasoning, no test). No test streams client writes to
-  one line during an operation. INVAL writes dirty data back, which the
-  specification allows, so the allowance for dropped data has never run
-  against a design that drops it. Two maintenance tests run on the full
-  build, and the idle bound was not measured there.
-- Host side: a host request at its partition's maximum whose set holds none
-  of its lines takes a way, so a partition can exceed its maximum by up to
-  one line per set of the cache beyond the guard band, which no test drives
-  to its limit. A request at its maximum whose only lines in the set are
-  pending or locked waits for them. A slice sends its next GO only after
-  both beats of the previous one, so a stream of GOs from one slice is not
-  one message per cycle. The slices' "more" signals that let an outbound
-  arbiter pick a slice again run combinationally into the host port, and
-  that path has not been timed at the top level. The inclusion check's
-  verdict for a resident line without the agent's sharer bit has never
-  fired, victim data is checked at quiet points and at the final read-back
-  only, and occupancy is compared with a recount of the tags at quiet
-  points only, as the specification allows.
-- The counter accumulators of the configuration unit are 5 bits wide; the
-  margin (a worst case of about 26 events against 31) is argued, the
-  largest seen in the unit testbench is 24, and an assertion checks for
-  wrap.
+  unread headers and the test no longer runs at the header maximum.
+- Layout: the layout has not run on the RTL in the tree or with the current
+  constraints. Its best figures are still those of the earlier third
+  attempt (every net routed, no DRC violation, setup -166.9 ps at WC, hold
+  -104.3 ps at WC and -452.3 ps at BC on outputs, with the timing repairs
+  after the clock tree and global routing skipped). The layout flow now
+  keeps those repairs on, and the port delays count from the clock at the
+  block's reset synchronizer, so they follow the clock tree at each corner;
+  neither has run in a layout. The report script that judges routing, DRC
+  and slack at both corners has not run on a layout either.
+- Equivalence: the trial block's synthesized netlist is proved equal to its
+  RTL for the glue only. The front end's proof was undecided after 2,507 s,
+  and the slice's proof finds a difference at `err_o` and `mem_aw_o` seven
+  cycles after reset, also with unknown and unset registers relaxed, which
+  has not been traced to the RTL or the job set-up (`make pnr`). The
+  routed netlists have not been checked.
+- Timing margin: the full build meets 360 MHz by +84.3 ps by the synthesis
+  estimate (`make synth`, run before the host port's credit change and the
+  new port constraints). Before buffering, the worst path runs from the
+  walker's record in the decision stage through the data array's direct
+  port A issue into a macro address (-2,183 ps in the raw netlist). The
+  trial block synthesized for the layout, with the RTL ports of the front
+  end and slice kept, misses 360 MHz by 126 ps on the slice's path from the
+  look stage's row register to the tag array write data (`make pnr`,
+  synthesis step). A slice synthesized alone (`make synth-unit`) estimates
+  -215.2 ps on the quota flags into the tag path, against -86.0 ps before
+  the walker lock and the host claim. The host port's outbound readies now
+  pass a zero test of the credit count, which has not been timed.
+- Maintenance: the walker lock and the host claim are not in the Murphi
+  models, and no test shows that the claim is needed. If a lower set ever
+  takes over the walker's record, its waiters are woken only by the retry
+  queue's 64-cycle timer (by reasoning, not seen). INVAL writes dirty data
+  back, which the specification allows, so the allowance for dropped data
+  has never run against a design that drops it. Two maintenance tests run
+  on the full build, and the idle bound was not measured there.
+- Host side: a slice sends one GO every five cycles, which the DDAT channel
+  (one GO every two cycles for the block) makes enough. A slice's DBI or
+  DRSP promise of a following message is withheld for one cycle when a hold
+  opens in the same cycle, or when a GO arrives beside a single waiting
+  WbCmp, which can leave one link cycle idle, and no test measures DRSP
+  streaming. The directory engine accepts an answer from an agent whose
+  back-invalidate was decided but not yet sent, which only an agent that
+  breaks the agent rules can send (found by reading the formal harness).
+  Victim data is checked under traffic only where an agent forwards it, and
+  occupancy is compared with a recount under traffic only for partitions
+  without traffic, as the test plan explains.
+- Counters: the hit and miss split of host requests relies on one host
+  request per slice in flight and on the host port holding it until its
+  grant, which a simulation assertion checks. The counter accumulators of
+  the configuration unit are 5 bits wide; the margin (a worst case of about
+  26 events against 31) is argued, the largest seen in the unit testbench
+  is 24, and an assertion checks for wrap.
+- Error logging: the bounds that keep the error gatherers and the tag error
+  backlog from overflowing, and each source's batch limit, are argued and
+  checked by simulation assertions only.
 - Line and branch coverage runs in CI on the reduced build only, over the
-  tests that `dv/coverage_select.py` chose to hit every point the whole list
-  hits (the others are in `dv/coverage_skip.tsv`, chosen on the design
-  before the last merge; the tests added since all run under coverage). The
-  full-build tests have not been run under coverage (`make coverage-full`).
-  The points still missed include reachable host directory corner cases (a
-  line lost to a tag error while snooped, clean orphan and illegal
-  writebacks, a locked line met by a client read or an eviction), a host
-  victim with no host resources free, an HRSP drop at the host port, and
-  SV cover properties of the units (see the test plan).
-- Mutants M048 and M027 survive. M048 makes the maintenance walker visit a
-  set once more after a pass that invalidated ways there, which lengthens an
-  operation without changing its outcome, and no test counts walker passes.
-  M027's equivalence proof, which passed before, no longer finishes within
-  its 35-minute limit since the memory interface gained its error gatherer.
+  tests that `dv/coverage_select.py` chose (the others are in
+  `dv/coverage_skip.tsv`); the tests added since all run under coverage.
+  `make coverage-full` and `make victim-partition` were not rerun on the
+  design in the tree. The six cov_* tests added for the missed host
+  directory, host port and error log points are aimed
+  at them, and whether coverage counts them hit is known only from the CI
+  coverage run. The three early-return branches and ten of the twelve unit SV cover
+  properties have no test aimed at them.
+- Formal: the client read side is proved only to 10 cycles from reset, so
+  the wrap of its 64-slot ring, long bursts and stalls are checked only by
+  the property simulation. Its order property lets a WRAP burst return to
+  its first line, which every WRAP burst that starts inside a line now does.
+  The deliberate test bugs of the proofs (`dv/formal/bugs.sh`) run outside
+  CI; their last run gave 24 as expected, 0 not.
 - Models: the maintenance and partition-maximum runs of the Murphi models
   are cut to one outstanding operation, the pipeline model has no walker
-  passes, and its plain run took 322 s on a loaded machine, over the five
-  minutes allowed (see `dv/model/README.rst`).
+  passes, and its default runs leave out CleanEvict, so a writeback from a
+  shared copy is not checked there. Under a load average of 20 to 27 the
+  host maintenance runs took up to 374 s with two threads, past the five
+  minutes allowed, while idle runs take 61 to 126 s on one thread (see
+  `dv/model/README.rst`).
