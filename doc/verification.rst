@@ -3059,6 +3059,18 @@ time is given here. Nor did we time the side-by-side order of ``make ci``
 as a whole. The figures above were taken at loads of 12 to 45 and are
 likely to be higher than on an idle machine.
 
+On a clean clone of the final tree on an idle eight-core machine, ``bash
+.ci/run`` passed in 19.5 minutes of wall time and 123 processor-minutes
+(user and system time of the whole run), closing with "169 passed, 0
+failed". The coverage build took 387 s and the coverage run 326 s of wall
+time. A clean clone of the tree one commit earlier, pinned to two cores with
+``taskset -c 0,1`` while a second clone ran on the other six, finished lint,
+elab, formal and mutants in 7.7 minutes and the coverage build in 13.5, and
+was stopped at 31.9 minutes and 62 processor-minutes while its coverage
+tests were finishing, because one test of that commit missed its own
+minimum. The two-core run was therefore not timed to its end. From the
+processor time of the eight-core run we expect about an hour on two cores.
+
 Known failures
 --------------
 

@@ -178,7 +178,7 @@ most tests use.
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs; run on a tag array version that was not kept and on the port constraints before the last change, not rerun on the RTL in the tree (see Known issues) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
 | Host protocol model, two agents, two lines, a host request held at the head of HREQ until its GO | no error: 1,533,921 states; with maintenance (one outstanding operation) CLEAN 2,260,076, INVAL 2,721,974, CLEAN_INV 2,721,974; at the partition maximum 3,067,846 (598,346 with one outstanding operation) | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 99.6% of lines (762 of 765), 99.2% of branches (1,313 of 1,324), after 66 line and 44 branch points excluded by 10 rows; 130 of 130 plan cover points | at least 90% each, every plan cover point | `make coverage` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 99.9% of lines (786 of 787), 99.6% of branches (1,360 of 1,366), after 66 line and 44 branch points excluded by 10 rows; 130 of 130 plan cover points; 60 of 70 SV cover properties | at least 90% each, every plan cover point | `make coverage` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
 | Mutants: 48 rows (28 in control logic), caught or proved equivalent | 41 killed, 7 proved equivalent, 0 known survivors, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
@@ -190,14 +190,16 @@ through `tools/pnr.sh`, which also checks the synthesized and routed
 netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
 (`ia_slice`) and the glue of the trial top.
 
-On a clean clone of the merged tree, `bash .ci/run` ran lint, elab,
-formal, mutants and coverage in 29.5 minutes on an eight-core machine, and
-stopped there because host_victims_tight seed 93 failed under coverage
-before it was listed as a known issue. `make test` on the final commit in
-the same clone took 11.7 minutes and closed with "145 passed, 0 failed",
-with the two known issues failing. The two runs used 164 processor-minutes,
-so `make ci` needs at least about 82 minutes on two cores. That is an
-estimate from processor time, not a measurement.
+On a clean clone of the final tree on an eight-core machine, `bash .ci/run`
+passed in 19.5 minutes and closed with "169 passed, 0 failed", with two
+known issues failing. It used 123 processor-minutes (user and system time).
+On two cores (`taskset -c 0,1`) a clean clone of the tree one commit
+earlier finished lint, elab, formal and mutants in 7.7 minutes and the
+coverage build in 13.5, and was stopped at 31.9 minutes, with 62
+processor-minutes used, while its coverage tests were finishing, because a
+test of that commit failed its own minimum. So `make ci` has not been timed
+to its end on two cores. From the processor time of the eight-core run it
+needs about an hour there, which is over the half hour CI aims at.
 
 ## Known issues
 
@@ -222,10 +224,11 @@ as a known issue without failing the run.
 - The victim tests miss their own minimums with many seeds outside the
   test list: host_victims_tight with 11 of seeds 1 to 60 (no victim held
   modified, because its agents store to a line only when a random action
-  picks that line) and host_victims with 6 of seeds 1 to 20 (on the design
-  before the host port's credit change, not rerun). Data and memory checks
-  pass in all of them. One seed of each is in the test list as a known
-  issue. host_victims_poison missed its minimum of 4 poisoned halves with 7
+  picks that line) and host_victims with 6 of seeds 1 to 20 on the design
+  before the host port's credit change (seed 3, kept in the test list,
+  passes since that change; the others were not rerun). Data and memory
+  checks pass in all of them. Seed 8 of host_victims_tight is in the test
+  list as a known issue. host_victims_poison missed its minimum of 4 poisoned halves with 7
   of seeds 1 to 20, and with seed 94 of the test list after the credit
   change, so its agents now poison in 25% of their actions instead of 12%,
   and seeds 1 to 17, 19, 20 and 94 pass. `make host-seeds` has run
@@ -306,11 +309,15 @@ as a known issue without failing the run.
   tests that `dv/coverage_select.py` chose (the others are in
   `dv/coverage_skip.tsv`); the tests added since all run under coverage.
   `make coverage-full` and `make victim-partition` were not rerun on the
-  design in the tree. The six cov_* tests added for the missed host
-  directory, host port and error log points are aimed
-  at them, and whether coverage counts them hit is known only from the CI
-  coverage run. The three early-return branches and ten of the twelve unit SV cover
-  properties have no test aimed at them.
+  design in the tree. With the six cov_* tests added for the missed host
+  directory, host port and error log points, the CI coverage run misses one
+  line and three branches of the directory engine, three early-return
+  branches of the crossbar and the data array, and 10 of the 70 SV cover
+  properties: the counter unit's waiting reads, half-full accumulator and
+  clear during a flush, the maintenance sequencer's done meeting a clear,
+  the read path's parity starvation and queue at its slot limit, the data
+  array's read and write waiting for each other, and the host claim's wait
+  (`make coverage`).
 - Formal: the client read side is proved only to 10 cycles from reset, so
   the wrap of its 64-slot ring, long bursts and stalls are checked only by
   the property simulation. Its order property lets a WRAP burst return to
