@@ -3062,7 +3062,8 @@ likely to be higher than on an idle machine.
 On a clean clone of the final tree on an idle eight-core machine, ``bash
 .ci/run`` passed in 19.5 minutes of wall time and 123 processor-minutes
 (user and system time of the whole run), closing with "169 passed, 0
-failed". The coverage build took 387 s and the coverage run 326 s of wall
+failed" while host_victims seed 3 passed as a listed known issue, which the
+final commit takes off the list. The coverage build took 387 s and the coverage run 326 s of wall
 time. A clean clone of the tree one commit earlier, pinned to two cores with
 ``taskset -c 0,1`` while a second clone ran on the other six, finished lint,
 elab, formal and mutants in 7.7 minutes and the coverage build in 13.5, and

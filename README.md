@@ -192,7 +192,8 @@ netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
 
 On a clean clone of the final tree on an eight-core machine, `bash .ci/run`
 passed in 19.5 minutes and closed with "169 passed, 0 failed", with two
-known issues failing. It used 123 processor-minutes (user and system time).
+known issues failing and host_victims seed 3 passing while still listed as
+one; the final commit only takes that seed off the list and adds text. It used 123 processor-minutes (user and system time).
 On two cores (`taskset -c 0,1`) a clean clone of the tree one commit
 earlier finished lint, elab, formal and mutants in 7.7 minutes and the
 coverage build in 13.5, and was stopped at 31.9 minutes, with 62
