@@ -11,6 +11,10 @@ const
   MAINT_OP: 0;         -- maintenance operation run over both lines: 0 none, 1 CLEAN, 2 INVAL, 3 CLEAN_INV
   AT_MAX: false;       -- the partition of the lines can sit at its maximum
   PORT_HOLD: true;     -- a host request keeps its HREQ entry and credit until its GO, as the host port does
+  WALK_LOCK: true;     -- a way the walker has work left on is locked against new client and host accesses
+  HOST_CLAIM: true;    -- a host miss with no usable way claims the way against client accesses
+  LATE_MAX: 2;         -- transactions started after a wait began that fail the wait checks
+  HIT_WAIT: false;     -- also bound the wait of a host request that hits a line clients keep locked
   CHECK_LIVE: false;   -- also prove that a quiescent state stays reachable
 
 type
@@ -18,6 +22,7 @@ type
   Line: scalarset(2);
   Val: 0..1;           -- writes behind the newest, mod 2
   Cnt: 0..CAP;
+  Late: 0..LATE_MAX;
 
   MType: enum {
     RdShared, RdOwn,                              -- HREQ
@@ -130,6 +135,11 @@ var
   mop: MaintOp;
   mwalk: boolean;                                  -- the walker has still to pass the set
   mdue: array [Line] of boolean;                   -- no write, allocation or RdOwn since the start
+  mrec: boolean;                                   -- a walker pass left work on the way, which is locked
+  mlate: Late;                                     -- transactions started on the way since then
+  claim: boolean;                                  -- the waiting host request claims the way
+  clate: Late;                                     -- client transactions started on the way since then
+  hlate: Late;                                     -- client transactions started on the line of a waiting host hit
 
 -- QUEUES
 
@@ -257,16 +267,60 @@ begin
   return n;
 end;
 
--- the way is eligible as a victim (or empty)
-function WayEligible(): boolean;
+-- the walker has work left on the way of l
+function WalkLocked(l: Line): boolean;
+begin
+  return WALK_LOCK & mrec & way.st != WI & way.tag = l;
+end;
+
+-- the way is claimed by the waiting host request
+function Claimed(): boolean;
+begin
+  return HOST_CLAIM & claim;
+end;
+
+-- the way is usable by a host miss, which takes an invalid way at its
+-- maximum too because the set then holds no line of its partition
+function HostWayOk(): boolean;
 begin
   if way.st = WI then
-    return !at_max;
+    return true;
   endif;
   if way.st = WP then
     return false;
   endif;
   return !Locked(way.tag);
+end;
+
+-- the way is eligible as a victim of a NIC miss (or empty)
+function WayEligible(): boolean;
+begin
+  if Claimed() then
+    return false;
+  endif;
+  if way.st = WI then
+    return !at_max;
+  endif;
+  return HostWayOk();
+end;
+
+-- A transaction takes the way while the walker or a host request waits for
+-- it. Each one can be followed by another, so a count that reaches LATE_MAX
+-- stands for a wait without end.
+procedure LateStart(client: boolean);
+begin
+  if way.st != WI then
+    if mrec & mlate < LATE_MAX then
+      mlate := mlate + 1;
+    endif;
+    if client & claim & clate < LATE_MAX &
+       (exists a: Agent do exists l: Line do hq[a][l] != PNone & !Resident(l) end end) then
+      clate := clate + 1;
+    endif;
+    if client & HIT_WAIT & hlate < LATE_MAX & (exists a: Agent do hq[a][way.tag] != PNone end) then
+      hlate := hlate + 1;
+    endif;
+  endif;
 end;
 
 -- eviction buffers and back-invalidate credits are available
@@ -323,7 +377,9 @@ begin
       vic.valid := true;
       vic.ln := m;
       vic.dirty := (way.st = WD);
-      vic.v := way.v;
+      if vic.dirty then
+        vic.v := way.v;
+      endif;
       for a: Agent do
         vic.sh[a] := way.sh[a];
         if way.sh[a] then
@@ -339,6 +395,19 @@ begin
   way.tag := l;
   way.st := WP;
   mdue[l] := false;
+  -- a way pending for a new line is outside the walker's record, which then holds no work
+  if mrec then
+    mwalk := false;
+    mrec := false;
+    mlate := 0;
+  endif;
+end;
+
+-- memory of a line that is dirty in the way or the victim record is not read
+procedure SetDirty(l: Line);
+begin
+  way.st := WD;
+  undefine mem[l];
 end;
 
 function Targets(a: Agent; excl: boolean): 0..2;
@@ -438,6 +507,11 @@ begin
   at_max := false;
   mop := MNone;
   mwalk := false;
+  mrec := false;
+  mlate := 0;
+  claim := false;
+  clate := 0;
+  hlate := 0;
 end;
 
 -- LINK BRING-UP
@@ -488,9 +562,26 @@ begin
   return hcr[HRSP] > 0 & (ag[a][l].st != CM | hcr[HDAT] > 0);
 end;
 
--- M answers with data, BISnpData leaves S, BISnpInv leaves I
-procedure Answer(a: Agent; l: Line);
+-- An agent drops an S or E copy silently only where the slice can see it:
+-- when it answers a BISnpData or sends a request. Until then an agent that has
+-- dropped acts exactly as one that has not.
+procedure Drop(a: Agent; l: Line);
 begin
+  ag[a][l].st := CI;
+  undefine ag[a][l].v;
+end;
+
+function CanDrop(a: Agent; l: Line): boolean;
+begin
+  return (ag[a][l].st = CS | ag[a][l].st = CE) & ag[a][l].snp = SkData;
+end;
+
+-- M answers with data, BISnpData leaves S, BISnpInv leaves I
+procedure Answer(a: Agent; l: Line; drop: boolean);
+begin
+  if drop then
+    Drop(a, l);
+  endif;
   if ag[a][l].st = CM then
     if ag[a][l].snp = SkInv then
       SendIn(hrsp, HRSP, RspIFwdM, a, l);
@@ -516,17 +607,23 @@ end;
 ruleset a: Agent; l: Line do
 
   rule "agent RdShared"
-    ag[a][l].st = CI & ag[a][l].req = RqNone & !ag[a][l].wb & hcr[HREQ] > 0 & Outstanding() < MAX_OUT
+    ag[a][l].st != CM & ag[a][l].req = RqNone & !ag[a][l].wb & hcr[HREQ] > 0 & Outstanding() < MAX_OUT
   ==>
   begin
+    if ag[a][l].st != CI then
+      Drop(a, l);
+    endif;
     ag[a][l].req := RqShared;
     SendIn(hreq, HREQ, RdShared, a, l);
   end;
 
   rule "agent RdOwn"
-    (ag[a][l].st = CI | ag[a][l].st = CS) & ag[a][l].req = RqNone & !ag[a][l].wb & hcr[HREQ] > 0 & Outstanding() < MAX_OUT
+    ag[a][l].st != CM & ag[a][l].req = RqNone & !ag[a][l].wb & hcr[HREQ] > 0 & Outstanding() < MAX_OUT
   ==>
   begin
+    if ag[a][l].st = CE then
+      Drop(a, l);
+    endif;
     ag[a][l].req := RqOwn;
     SendIn(hreq, HREQ, RdOwn, a, l);
   end;
@@ -549,14 +646,6 @@ ruleset a: Agent; l: Line do
   begin
     ag[a][l].wb := true;
     SendIn(hwb, HWB, CleanEvict, a, l);
-    ag[a][l].st := CI;
-    undefine ag[a][l].v;
-  end;
-
-  rule "agent silent drop"
-    ag[a][l].st = CS | ag[a][l].st = CE
-  ==>
-  begin
     ag[a][l].st := CI;
     undefine ag[a][l].v;
   end;
@@ -588,19 +677,27 @@ ruleset a: Agent; l: Line do
     SendIn(hrsp, HRSP, GOAck, a, l);
   end;
 
+endruleset;
+
+ruleset a: Agent; l: Line; drop: boolean do
+
   -- A held back-invalidate waits for WbCmp, never for the agent's own read.
   rule "agent answers held back-invalidate"
-    ag[a][l].snp != SkNone & !ag[a][l].wb & CanAnswer(a, l)
+    ag[a][l].snp != SkNone & !ag[a][l].wb & CanAnswer(a, l) & (!drop | CanDrop(a, l))
   ==>
   begin
-    Answer(a, l);
+    Answer(a, l, drop);
   end;
 
 endruleset;
 
 -- agents always accept DBI, DRSP and DDAT
+ruleset drop: boolean do
+
 rule "agent takes DBI"
-  dbi.n > 0
+  dbi.n > 0 &
+  (!drop | (dbi.m[0].mt = SnpData & !ag[dbi.m[0].ag][dbi.m[0].ln].wb &
+            (ag[dbi.m[0].ag][dbi.m[0].ln].st = CS | ag[dbi.m[0].ag][dbi.m[0].ln].st = CE) & hcr[HRSP] > 0))
 ==>
 var a: Agent; l: Line;
 begin
@@ -617,9 +714,11 @@ begin
   Pop(dbi);
   bcr[DBI] := bcr[DBI] + 1;
   if !ag[a][l].wb & CanAnswer(a, l) then
-    Answer(a, l);
+    Answer(a, l, drop);
   endif;
 end;
+
+endruleset;
 
 rule "agent takes DRSP"
   drsp.n > 0
@@ -670,12 +769,18 @@ end;
 -- SLICE: NEW REQUESTS
 
 -- A host request retries while its line is locked or the set has no
--- eligible way, because inclusion needs the allocation.
+-- usable way, because inclusion needs the allocation.
 function CanStart(a: Agent; l: Line): boolean;
 begin
   return hq[a][l] != PNone & !Locked(l) &
-         (Resident(l) ? bcr[DBI] >= Targets(a, hq[a][l] = POwn)
-                      : WayEligible() & AllocReady());
+         (Resident(l) ? !WalkLocked(l) & bcr[DBI] >= Targets(a, hq[a][l] = POwn)
+                      : HostWayOk() & AllocReady());
+end;
+
+-- A miss that finds no usable way claims it until the request allocates.
+function ClaimWanted(l: Line): boolean;
+begin
+  return !Resident(l) & !HostWayOk();
 end;
 
 procedure Start(a: Agent; l: Line);
@@ -683,6 +788,9 @@ var excl: boolean;
 begin
   excl := (hq[a][l] = POwn);
   hq[a][l] := PNone;
+  claim := false;
+  clate := 0;
+  hlate := 0;
   -- a line that an agent takes for ownership during an operation may stay owned
   if excl then
     mdue[l] := false;
@@ -693,6 +801,7 @@ begin
   tr[l].excl := excl;
   tr[l].inv := excl;
   if Resident(l) then
+    LateStart(false);
     for b: Agent do
       if b != a & way.sh[b] & (excl | way.own) then
         tr[l].bi[b] := true;
@@ -739,6 +848,8 @@ begin
   endif;
   if CanStart(a, l) then
     Start(a, l);
+  else
+    claim := ClaimWanted(l);
   endif;
 end;
 
@@ -751,15 +862,30 @@ ruleset a: Agent; l: Line do
     Start(a, l);
   end;
 
+  -- A pass that cannot start sets the claim again or drops it. Passes that
+  -- change nothing are left out.
+  rule "slice retries host request"
+    hq[a][l] != PNone & !CanStart(a, l) & claim != ClaimWanted(l)
+  ==>
+  begin
+    claim := ClaimWanted(l);
+    if !claim then
+      clate := 0;
+    endif;
+  end;
+
 endruleset;
 
 ruleset l: Line; op: NicOp do
 
-  -- One NIC request at a time, modelled from the pass that accepts it.
+  -- One NIC request at a time, modelled from the pass that accepts it. A
+  -- write or stash that hits takes a tracker entry, which keeps the way
+  -- until the data is merged.
   rule "NIC request"
     NIC_OPS & blk_up & op != NNone & (forall m: Line do nic[m] = NNone end) & Outstanding() < MAX_OUT &
     tr[l].kind = TNone & !HeldVic(l) &
-    (Resident(l) ? (op = NRd ? (!way.own | bcr[DBI] > 0) : bcr[DBI] >= Sharers())
+    (Resident(l) ? (!WalkLocked(l) & !Claimed() &
+                    (op = NRd ? (!way.own | bcr[DBI] > 0) : bcr[DBI] >= Sharers()))
                  : (!WayEligible() | AllocReady()))
   ==>
   begin
@@ -767,6 +893,7 @@ ruleset l: Line; op: NicOp do
     if Resident(l) then
       if nic[l] = NRd then
         if way.own then
+          LateStart(true);
           ClearTrk(l);
           tr[l].kind := TNicRd;
           tr[l].inv := false;
@@ -781,7 +908,8 @@ ruleset l: Line; op: NicOp do
           assert way.v = 0 "NIC read hit returns stale data";
           nic[l] := NNone;
         endif;
-      elsif Sharers() > 0 then
+      else
+        LateStart(true);
         ClearTrk(l);
         if nic[l] = NWr then
           tr[l].kind := TNicWr;
@@ -795,24 +923,16 @@ ruleset l: Line; op: NicOp do
             SendOut(dbi, DBI, SnpInv, b, l);
           endif;
         endfor;
-      else
-        CheckNoHostCopy(l);
-        if nic[l] = NWr then
-          assert way.v = 0 "NIC write merges into stale data";
-        endif;
-        Write(l);
-        way.v := 0;
-        way.st := WD;
-        nic[l] := NNone;
       endif;
     elsif WayEligible() then
+      LateStart(true);
       Allocate(l);
       if nic[l] = NStash then
         -- full line, no fill
         CheckNoHostCopy(l);
         Write(l);
         way.v := 0;
-        way.st := WD;
+        SetDirty(l);
         nic[l] := NNone;
       else
         ClearTrk(l);
@@ -882,6 +1002,8 @@ ruleset l: Line do
       bcr[DDAT] := bcr[DDAT] - 1;
       PushData(ddat, a, l, way.v);
       tr[l].grant := true;
+      undefine tr[l].excl;
+      undefine tr[l].inv;
       if PORT_HOLD then
         assert hhead & hreq.n > 0 & hreq.m[0].ag = a & hreq.m[0].ln = l "GO for a request not at the HREQ head";
         Pop(hreq);
@@ -898,14 +1020,14 @@ ruleset l: Line do
       assert way.v = 0 "NIC write merges into stale data";
       Write(l);
       way.v := 0;
-      way.st := WD;
+      SetDirty(l);
       ClearTrk(l);
       nic[l] := NNone;
     case TStash:
       CheckNoHostCopy(l);
       Write(l);
       way.v := 0;
-      way.st := WD;
+      SetDirty(l);
       ClearTrk(l);
       nic[l] := NNone;
     case TMaint:
@@ -968,16 +1090,28 @@ begin
 end;
 
 -- Both lines share the one way of the set, so a walker pass handles the way
--- that is resident. It waits while the way is pending or its line has a
--- tracker entry. A held victim has left the set, so the pass does not see it
--- and the drain covers it. Owned or host-held lines are snooped in place and
--- the walker comes back to the set for them.
+-- that is resident. A held victim has left the set, so the pass does not see
+-- it and the drain covers it. Owned or host-held lines are snooped in place
+-- and the walker comes back to the set for them.
+function WalkerCanAct(): boolean;
+begin
+  return way.st = WI | (way.st != WP & tr[way.tag].kind = TNone & bcr[DBI] >= Sharers());
+end;
+
+-- A pass that finds the way pending, held by a transaction or short of
+-- back-invalidate credits leaves work there. From that pass until the walker
+-- has finished with the way, the way is locked (WALK_LOCK).
+rule "walker pass leaves the way busy"
+  mwalk & !mrec & !WalkerCanAct()
+==>
+begin
+  mrec := true;
+end;
+
 ruleset keep: boolean do
 
   rule "walker pass"
-    mwalk &
-    (way.st = WI | (way.st != WP & tr[way.tag].kind = TNone & bcr[DBI] >= Sharers())) &
-    (keep | mop = MInval)
+    mwalk & WalkerCanAct() & (keep | mop = MInval)
   ==>
   var l: Line;
   begin
@@ -995,6 +1129,7 @@ ruleset keep: boolean do
             SendOut(dbi, DBI, SnpData, b, l);
           endif;
         endfor;
+        mrec := true;
       elsif mop != MClean & Sharers() > 0 then
         ClearTrk(l);
         tr[l].kind := TMaint;
@@ -1005,6 +1140,7 @@ ruleset keep: boolean do
             SendOut(dbi, DBI, SnpInv, b, l);
           endif;
         endfor;
+        mrec := true;
       else
         if way.st = WD then
           if keep then
@@ -1020,6 +1156,8 @@ ruleset keep: boolean do
           ClearWay();
         endif;
         mwalk := false;
+        mrec := false;
+        mlate := 0;
       endif;
     endif;
   end;
@@ -1036,7 +1174,7 @@ begin
   for l: Line do
     if mdue[l] then
       if mop != MInval then
-        assert mem[l] = 0 "memory misses a write ordered before the maintenance start";
+        assert !(Resident(l) & way.st = WD) & mem[l] = 0 "memory misses a write ordered before the maintenance start";
       endif;
       for a: Agent do
         if mop = MClean then
@@ -1095,6 +1233,7 @@ begin
     vic.sh[a] := false;
     if t = RspIFwdM then
       vic.dirty := true;
+      undefine mem[l];
       vic.v := hdd[a][l];
       hdv[a][l] := false;
       undefine hdd[a][l];
@@ -1110,7 +1249,7 @@ begin
     endif;
     if t = RspIFwdM | t = RspSFwdM then
       way.v := hdd[a][l];
-      way.st := WD;
+      SetDirty(l);
       hdv[a][l] := false;
       undefine hdd[a][l];
     endif;
@@ -1135,6 +1274,7 @@ begin
     vic.sh[a] := false;
     if dirty then
       vic.dirty := true;
+      undefine mem[l];
       vic.v := hdd[a][l];
     endif;
   elsif Resident(l) & way.st != WP then
@@ -1144,7 +1284,7 @@ begin
     way.sh[a] := false;
     if dirty then
       way.v := hdd[a][l];
-      way.st := WD;
+      SetDirty(l);
     endif;
   else
     error "host writeback of a line neither resident nor held";
@@ -1195,6 +1335,16 @@ invariant "memory holds the last write of an uncached line"
   forall l: Line do
     (!Resident(l) & !HeldVic(l)) -> mem[l] = 0
   end;
+
+-- only the transactions in flight when the wait began hold the way
+invariant "walker waits for a bounded number of transactions"
+  mlate < LATE_MAX;
+
+invariant "host request waits for a bounded number of client transactions"
+  clate < LATE_MAX;
+
+invariant "host request that hits waits for a bounded number of client transactions"
+  hlate < LATE_MAX;
 
 liveness "quiescent state reachable"
   !CHECK_LIVE |

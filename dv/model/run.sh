@@ -3,8 +3,8 @@ set -u
 
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${MODEL_BUILD:-build/model}"
-limit="${MODEL_TIMEOUT:-900}"
-threads="${MODEL_THREADS:-0}"
+limit="${MODEL_TIMEOUT:-300}"
+threads="${MODEL_THREADS:-1}"
 models=()
 consts=()
 
@@ -30,8 +30,17 @@ fi
 mkdir -p "$build" || exit 2
 status=0
 
-# one model with its constant overrides
+# One model with its constant overrides. With -e the run passes only when
+# the checker stops on the named property, which shows that the property
+# can fail. With -k the same stop is a known issue and leaves the status
+# alone.
 check() {
+  local expect="" known=0
+  if [ "$1" = "-e" ] || [ "$1" = "-k" ]; then
+    [ "$1" = "-k" ] && known=1
+    expect=$2
+    shift 2
+  fi
   local m=$1
   shift
   local src="$here/$m.m"
@@ -72,39 +81,56 @@ check() {
     return
   fi
 
-  local start rc secs states what
+  local start rc secs count states rules what
   start=$(date +%s)
   timeout "$limit" "$build/$tag" > "$build/$tag.log" 2>&1
   rc=$?
   secs=$(( $(date +%s) - start ))
 
-  states=$(grep -Eo '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$build/$tag.log" | tail -1 | awk '{print $1}')
+  count=$(grep -Eo '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$build/$tag.log" | tail -1)
+  states=$(echo "$count" | awk '{print $1}')
+  rules=$(echo "$count" | awk '{print $3}')
+  what=$(awk '/error trace for the error|violated:|deadlock/ {f=1; if ($0 ~ /violated|deadlock/) {sub(/^[ \t]+/, ""); print; exit}; next} f && NF {sub(/^[ \t]+/, ""); print; exit}' "$build/$tag.log")
   if [ "$rc" -eq 124 ]; then
     echo "$tag: FAIL (time limit of ${limit} s reached)"
     status=1
   elif [ -z "$states" ]; then
     echo "$tag: FAIL (no state count in $build/$tag.log, exit $rc)"
     status=1
-  elif [ "$rc" -eq 0 ] && grep -q 'No error found' "$build/$tag.log"; then
-    echo "$tag: PASS, $states states in ${secs} s"
+  elif [ -z "$expect" ] && [ "$rc" -eq 0 ] && grep -q 'No error found' "$build/$tag.log"; then
+    echo "$tag: PASS, $states states, $rules rules fired in ${secs} s"
+  elif [ -n "$expect" ] && [ "$rc" -ne 0 ] && echo "$what" | grep -qF "$expect"; then
+    if [ "$known" -eq 1 ]; then
+      echo "$tag: KNOWN ISSUE, $states states, $rules rules fired in ${secs} s: $what"
+    else
+      echo "$tag: PASS, stopped as expected after $states states, $rules rules fired in ${secs} s: $what"
+    fi
+  elif [ -n "$expect" ] && [ "$rc" -eq 0 ]; then
+    echo "$tag: FAIL, $states states, $rules rules fired in ${secs} s: no error, expected $expect"
+    status=1
   else
-    what=$(awk '/error trace for the error|violated:|deadlock/ {f=1; if ($0 ~ /violated|deadlock/) {sub(/^[ \t]+/, ""); print; exit}; next} f && NF {sub(/^[ \t]+/, ""); print; exit}' "$build/$tag.log")
-    echo "$tag: FAIL, $states states in ${secs} s: ${what:-exit $rc} (trace in $build/$tag.log)"
+    echo "$tag: FAIL, $states states, $rules rules fired in ${secs} s: ${what:-exit $rc} (trace in $build/$tag.log)"
     status=1
   fi
 }
 
 if [ ${#models[@]} -eq 0 ]; then
   # DEFAULT RUNS
-  # The maintenance and partition-maximum runs are cut down to stay within
-  # five minutes each (see README.rst).
-  check host "${consts[@]+"${consts[@]}"}"
+  # Each run is cut down to stay within five minutes (see README.rst). The
+  # runs with -e switch a rule off and must find the wait it prevents.
+  c=("${consts[@]+"${consts[@]}"}")
+  check host "${c[@]+"${c[@]}"}"
+  check -e "host request waits" host HOST_CLAIM=false "${c[@]+"${c[@]}"}"
+  check -k "host request that hits waits" host HIT_WAIT=true "${c[@]+"${c[@]}"}"
   for op in 1 2 3; do
-    check host MAINT_OP=$op MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
+    check host MAINT_OP=$op MAX_OUT=1 "${c[@]+"${c[@]}"}"
   done
-  check host AT_MAX=true MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
-  check pipe "${consts[@]+"${consts[@]}"}"
-  check pipe AT_MAX=true MAX_OUT=1 "${consts[@]+"${consts[@]}"}"
+  check -e "walker waits" host MAINT_OP=1 MAX_OUT=1 WALK_LOCK=false "${c[@]+"${c[@]}"}"
+  check host AT_MAX=true "${c[@]+"${c[@]}"}"
+  check pipe "${c[@]+"${c[@]}"}"
+  check pipe AT_MAX=true MAX_OUT=1 "${c[@]+"${c[@]}"}"
+  check trk "${c[@]+"${c[@]}"}"
+  check -e "walker and host passes wait" trk TRK_OWED=false "${c[@]+"${c[@]}"}"
 else
   for m in "${models[@]}"; do
     check "$m" "${consts[@]+"${consts[@]}"}"
