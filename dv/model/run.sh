@@ -131,6 +131,7 @@ if [ ${#models[@]} -eq 0 ]; then
   check pipe AT_MAX=true MAX_OUT=1 "${c[@]+"${c[@]}"}"
   check trk "${c[@]+"${c[@]}"}"
   check -e "walker and host passes wait" trk TRK_OWED=false "${c[@]+"${c[@]}"}"
+  check -e "deadlock" trk OWED_WITHHOLD=true "${c[@]+"${c[@]}"}"
 else
   for m in "${models[@]}"; do
     check "$m" "${consts[@]+"${consts[@]}"}"

@@ -4,6 +4,7 @@ const
   PORTS: 3;             -- client ports, each with one miss at a time
   TRK: 3;               -- tracker entries
   TRK_OWED: true;       -- a walker write-back or host allocation that finds no entry is owed the next one
+  OWED_WITHHOLD: false; -- the client withhold also stops an owed pass
   LATE_MAX: 2;          -- client passes that shut out a waiting pass before the wait check fails
 
 type
@@ -41,7 +42,7 @@ end;
 function SrcOk(s: Src): boolean;
 begin
   if TRK_OWED then
-    return busy < TRK &
+    return busy < TRK & (!OWED_WITHHOLD | !wh) &
            !(exists t: Src do t != s & src[t] = Waiting & src[s] = Waiting & first = t end);
   else
     return busy < TRK & !wh;
