@@ -783,6 +783,11 @@ requester, whatever the directory records for it.
   answers act as usual. The request is granted by its first pass after the
   last answer has been taken, so it waits for its own back-invalidates and
   one replay, however many other requesters want the line.
+- A host request whose line is locked by a client transaction (its fill, a
+  write that merges into it or its back-invalidates) waits and is replayed,
+  and it claims nothing. Client writes that follow one another on the line
+  can therefore hold it back for as long as they go on. Only a request that
+  misses claims ways (see Replacement).
 - A back-invalidate is sent to an agent only when none is outstanding for
   that agent and line, so an agent never holds more than one
   back-invalidate per line.

@@ -2383,83 +2383,230 @@ Protocol models
 ---------------
 
 ``make model`` checks the host protocol and the slice pipeline with two
-Murphi models and rumur, outside CI. The models, their properties, what they
-leave out and every run are described in ``dv/model/README.rst``. Every
-default run must finish within five minutes on a two-core machine. The plain
-``pipe`` run took 322 s, so its agents no longer send CleanEvict in the
-default runs (``CLEAN_EVICT=false``). They still drop S and E lines silently
-and write back a stored line with DirtyEvict. What the cut leaves out is a
-writeback from a shared copy, which removes one sharer of a line that other
-agents keep, and a clean writeback that meets a held victim with other
-sharers. ``host.m`` keeps CleanEvict in every run, and ``pipe
-CLEAN_EVICT=true`` makes the full run by hand.
+Murphi models and rumur, and the sharing of a slice's tracker entries with a
+third, outside CI. The models, their properties, what they leave out and
+every run are described in ``dv/model/README.rst``. Every default run must
+finish within five minutes on a two-core machine. The script therefore runs
+one checker thread and stops a run at 300 s, and each run is kept to well
+under 150 s of one core, so that it stays under five minutes on a loaded
+machine. Translating and compiling a model takes another 25 to 35 s.
 
-We last ran ``make model`` with ``MODEL_THREADS=2``, as on a two-core
-machine, on the shared eight-core machine while other jobs kept its load
-average between 20 and 31, which took 1334 s in all. A second run at a load
-of 15 to 21 took 483 s in all, and none of its runs took more than 98 s
-(``host``). The times vary with the load by a factor of up to five. The cut
-``pipe`` run, for example, took 45 s in the second run and 56 s when
-repeated alone, and its verifier used 56 s of processor time.
+The runs were cut as follows, and the list says what each cut leaves out.
+
+- In ``host.m`` an agent drops an S or E line silently only in a step in
+  which the slice can see it, that is when it answers a BISnpData or sends a
+  request. This leaves nothing out, because an agent that has dropped acts
+  as one that has not until then and every property holds for it at least
+  as easily. Memory of a line that is dirty in the way or the victim record,
+  the data of a clean victim and the request kind of a granted entry are
+  left undefined, which merges states that no later step tells apart.
+- The maintenance runs of ``host.m`` keep one host or NIC operation
+  outstanding besides the walker (``MAX_OUT=1``). An operation therefore
+  never meets two of them at once, and the walker lock and the host claim,
+  which needs a host request and a NIC access outstanding, are never checked
+  together. ``host MAINT_OP=1`` with two outstanding was stopped after 132 s
+  with 2,250,000 states explored and 225,812 queued.
+- The default ``pipe`` runs send no CleanEvict (``CLEAN_EVICT=false``). They
+  still drop S and E lines silently and write back a stored line with
+  DirtyEvict. Left out are a writeback from a shared copy, which removes one
+  sharer of a line that other agents keep, and a clean writeback that meets
+  a held victim with other sharers. ``host.m`` keeps CleanEvict in every run,
+  and ``pipe CLEAN_EVICT=true`` makes the full run by hand (4,438,793 states,
+  218 s to 322 s with one thread under load).
+- ``pipe AT_MAX=true`` keeps one operation outstanding, because with two it
+  was stopped at 480 s without an error.
+
+``host.m`` now has the walker lock and the host claim of the slice
+(Maintenance operations, Replacement), and ``trk.m`` the rule that a walker
+write-back or host allocation that finds no tracker entry is owed the next
+one. Each rule can be switched off with a model constant. The models count
+the transactions that take a way while the walker or a host miss waits for
+it, and the client passes that take the entry or the turn of a waiting
+walker or host pass. Two such transactions fail the run, because each can
+be followed by another in the same way. With each rule off the run stops on
+its wait check within 500 states, and with the rules on no run finds a wait,
+a deadlock or an ownership or data error. The traces with the rules off are
+a stream of client writes to the walker's line, client stashes and reads
+that take the only way ahead of a host miss, and client misses that take
+every freed entry ahead of a host allocation. The owed pass must not be
+stopped by the client withhold: with ``OWED_WITHHOLD=true`` the model
+deadlocks after 158 states, with a client pass that withholds waiting for
+the owed pass and the owed pass waiting for the withholder.
+
+With ``HIT_WAIT=true`` the model counts the same way for a host request that
+hits a line locked by client transactions, which the design does not bound.
+It stops after 359 states with client writes to the line following one
+another, so the run is kept as a known issue, and the specification says
+so (Slice actions). Each trace is kept as a case file
+(``model_walker_lock``, ``model_host_claim``, ``model_host_hit_wait`` and
+``model_tracker_owed``). They need statements that start a maintenance
+operation and stream client accesses and checks on the DONE time and the
+GO time, which the case interpreter does not read yet, so they have no
+top-level test.
+
+We ran every default run separately with ``MODEL_THREADS=1`` under
+``taskset -c 2-7`` and ``/usr/bin/time``, while other jobs kept the load
+average between 17 and 26. The processor time includes the translation and
+compilation. The runs marked "must stop" pass when they stop on the wait
+check, and the known issue is reported as such without failing
+``make model``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 16 12 32
+   :widths: 34 12 12 10 10 22
 
    * - Run
      - States
-     - Time
+     - Rules fired
+     - Search
+     - Processor
      - Verdict
    * - ``host``
-     - 2,517,115
-     - 113 s
+     - 351,717
+     - 1,205,388
+     - 19 s
+     - 42 s
      - No error
+   * - ``host HOST_CLAIM=false``
+     - 389
+     - 963
+     - 0 s
+     - 26 s
+     - Must stop: stopped on the host request wait
+   * - ``host HIT_WAIT=true``
+     - 359
+     - 875
+     - 0 s
+     - 29 s
+     - Known issue: stopped on the wait of a host request that hits
    * - ``host MAINT_OP=1 MAX_OUT=1`` (CLEAN)
-     - 2,278,996
-     - 155 s
+     - 599,332
+     - 1,901,327
+     - 33 s
+     - 58 s
      - No error
    * - ``host MAINT_OP=2 MAX_OUT=1`` (INVAL)
-     - 2,743,415
-     - 189 s
+     - 689,459
+     - 2,293,804
+     - 40 s
+     - 65 s
      - No error
    * - ``host MAINT_OP=3 MAX_OUT=1`` (CLEAN_INV)
-     - 2,743,415
-     - 135 s
+     - 689,459
+     - 2,177,584
+     - 34 s
+     - 55 s
      - No error
-   * - ``host AT_MAX=true MAX_OUT=1``
-     - 603,248
-     - 36 s
+   * - ``host MAINT_OP=1 MAX_OUT=1 WALK_LOCK=false``
+     - 495
+     - 1,330
+     - 0 s
+     - 28 s
+     - Must stop: stopped on the walker wait
+   * - ``host AT_MAX=true``
+     - 703,434
+     - 3,114,210
+     - 35 s
+     - 55 s
      - No error
    * - ``pipe``
      - 1,520,818
-     - 254 s
+     - 3,942,059
+     - 81 s
+     - 106 s
      - No error
    * - ``pipe AT_MAX=true MAX_OUT=1``
      - 130,944
-     - 6 s
+     - 419,894
+     - 9 s
+     - 40 s
      - No error
+   * - ``trk``
+     - 124
+     - 590
+     - 0 s
+     - 2 s
+     - No error
+   * - ``trk TRK_OWED=false``
+     - 82
+     - 243
+     - 1 s
+     - 2 s
+     - Must stop: stopped on the entry wait
+   * - ``trk OWED_WITHHOLD=true``
+     - 158
+     - 656
+     - 0 s
+     - 2 s
+     - Must stop: deadlock
 
-Before the cut, ``pipe`` explored 4,438,793 states in 218 s with one thread
-at a load of about 14, and in 322 s in an earlier run under more load. With
-a fix switched off the cut model still stops at its first error, as the
-full one did.
+The processor time is what a run needs on an idle core, and the largest is
+106 s (``pipe``). The whole ``make model`` took 670 s (485 s of processor
+time) at a load average of 20 to 30, with every run as wanted. ``host AT_MAX=true`` runs with two operations outstanding
+again. With one it explores 102,692 states in 6 s (32 s of processor time).
+The runs before the cut, on the models as they were before the walker lock
+and the host claim were added and with the same thread count and machine
+load, were:
 
-Since these runs ``host.m`` keeps a host request at the head of HREQ with
-its credit until its GO, as the host port does (``PORT_HOLD``), so a
-request that waits for snoops or a fill holds back the requests behind it.
-With one thread at a load average of 4 to 9 it finds no error in any run:
-``host`` 1,533,921 states in 61 s, CLEAN 2,260,076 in 99 s, INVAL and
-CLEAN_INV 2,721,974 in 126 s and 115 s, ``AT_MAX=true MAX_OUT=1`` 598,346
-in 26 s, and ``AT_MAX=true`` 3,067,846 in 52 s with three threads. ``host
-FIX_LINK=false`` still deadlocks, after 61 to 75 states.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 10 10 22
+
+   * - Run
+     - States
+     - Rules fired
+     - Search
+     - Processor
+     - Verdict
+   * - ``host``
+     - 1,533,921
+     - 6,396,971
+     - 76 s
+     - 99 s
+     - No error
+   * - ``host MAINT_OP=1 MAX_OUT=1`` (CLEAN)
+     - 2,260,076
+     - 8,611,141
+     - 126 s
+     - 134 s
+     - No error
+   * - ``host MAINT_OP=2 MAX_OUT=1`` (INVAL)
+     - 2,721,974
+     - 10,663,049
+     - 176 s
+     - 158 s
+     - No error
+   * - ``host MAINT_OP=3 MAX_OUT=1`` (CLEAN_INV)
+     - 2,721,974
+     - 10,417,752
+     - 185 s
+     - 157 s
+     - No error
+   * - ``host AT_MAX=true MAX_OUT=1``
+     - 598,346
+     - 2,768,482
+     - 48 s
+     - 61 s
+     - No error
+   * - ``pipe``
+     - 1,520,818
+     - 3,942,059
+     - 93 s
+     - 103 s
+     - No error
+   * - ``pipe AT_MAX=true MAX_OUT=1``
+     - 130,944
+     - 419,894
+     - 9 s
+     - 42 s
+     - No error
 
 The first maintenance run found that a host RdOwn ordered after the start of
 a CLEAN can be granted after the walker has passed its line, so the
 requester owns the line when DONE is set, which the specification then
 forbade. The specification now allows it (Maintenance operations), and the
-model checks the rule as amended. The top-level test for this case has not
-been written yet, because the case files have no statement that starts a
-maintenance operation.
+model checks the rule as amended. Its case file is ``model_clean_rdown``,
+and its test needs the same new statements.
 
 Mutant proofs
 -------------
