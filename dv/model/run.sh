@@ -125,6 +125,7 @@ if [ ${#models[@]} -eq 0 ]; then
   for op in 1 2 3; do
     check host MAINT_OP=$op MAX_OUT=1 "${c[@]+"${c[@]}"}"
   done
+  check host MAINT_OP=1 NIC_OPS=false "${c[@]+"${c[@]}"}"
   check -e "walker waits" host MAINT_OP=1 MAX_OUT=1 WALK_LOCK=false "${c[@]+"${c[@]}"}"
   check host AT_MAX=true "${c[@]+"${c[@]}"}"
   check pipe "${c[@]+"${c[@]}"}"
