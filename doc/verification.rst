@@ -2403,9 +2403,12 @@ The runs were cut as follows, and the list says what each cut leaves out.
 - The maintenance runs of ``host.m`` keep one host or NIC operation
   outstanding besides the walker (``MAX_OUT=1``). An operation therefore
   never meets two of them at once, and the walker lock and the host claim,
-  which needs a host request and a NIC access outstanding, are never checked
-  together. ``host MAINT_OP=1`` with two outstanding was stopped after 132 s
-  with 2,250,000 states explored and 225,812 queued.
+  which needs a host request and a NIC access outstanding, are not checked
+  together. ``host MAINT_OP=1`` with two outstanding checks them together
+  and found no error in 3,703,616 states, but took 296 s of search, so it
+  is run by hand and only for CLEAN. One more run keeps two
+  host operations outstanding during a CLEAN but no NIC access
+  (``NIC_OPS=false``). INVAL and CLEAN_INV are not run in this way.
 - The default ``pipe`` runs send no CleanEvict (``CLEAN_EVICT=false``). They
   still drop S and E lines silently and write back a stored line with
   DirtyEvict. Left out are a writeback from a shared copy, which removes one
@@ -2497,6 +2500,12 @@ check, and the known issue is reported as such without failing
      - 34 s
      - 55 s
      - No error
+   * - ``host MAINT_OP=1 NIC_OPS=false``
+     - 2,093,256
+     - 8,363,973
+     - 135 s
+     - 115 s
+     - No error
    * - ``host MAINT_OP=1 MAX_OUT=1 WALK_LOCK=false``
      - 495
      - 1,330
@@ -2541,9 +2550,11 @@ check, and the known issue is reported as such without failing
      - Must stop: deadlock
 
 The processor time is what a run needs on an idle core, and the largest is
-106 s (``pipe``). The whole ``make model`` took 670 s (485 s of processor
-time) at a load average of 20 to 30, with every run as wanted. ``host AT_MAX=true`` runs with two operations outstanding
-again. With one it explores 102,692 states in 6 s (32 s of processor time).
+115 s (``host MAINT_OP=1 NIC_OPS=false``). The whole ``make model`` took
+785 s (575 s of processor time) at a load average of 21 to 23, with every
+run as wanted and exit status 0, and none of its searches took longer than
+103 s. ``host AT_MAX=true`` runs with two operations outstanding again.
+With one it explores 102,692 states in 6 s (32 s of processor time).
 The runs before the cut, on the models as they were before the walker lock
 and the host claim were added and with the same thread count and machine
 load, were:
