@@ -24,16 +24,15 @@ declare -A eq_module=(
   [fe_xbar]=ia_fe_xbar
 )
 
-# Wall budget of each job in seconds, so that one netlist takes about a
-# quarter of an hour at most; PNR_EQ_BUDGET overrides them all.
+# Wall budget of each job in seconds; PNR_EQ_BUDGET overrides them all.
 declare -A eq_budget=(
   [glue]=120
-  [fe]=300
+  [fe]=120
   [slice]=900
   [fe_port]=60
   [fe_rd]=120
   [fe_rob]=120
-  [fe_wr]=120
+  [fe_wr]=300
   [fe_xbar]=300
 )
 
@@ -77,7 +76,7 @@ eq_run() {
     echo "verilog_design1_top: '$job_top'"
     echo "verilog_design2_top: '$job_top'"
     eq_liberty_line
-    echo "mode: reset"
+    echo "mode: replace"
     echo "reset: {rst_ni: 0}"
     echo "reset_cycles: 3"
     echo "coarse_cells: true"
