@@ -5,7 +5,10 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-scratch=${1:?scratch folder}
+# The scratch path is made absolute, so that the unchanged build below and the
+# rows' copies sit at the same depth as make test's build and share its
+# compiler cache entries.
+scratch=$(mkdir -p "${1:?scratch folder}" && cd "$1" && pwd)
 shift
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
@@ -15,7 +18,6 @@ suite=$root/dv/suite.txt
 time_limit=${MUTANT_TIME_LIMIT:-600}
 wanted=" $* "
 
-mkdir -p "$scratch"
 jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 
 suite_command() {
@@ -111,26 +113,39 @@ if awk -F'\t' -v wanted="$wanted" 'NR > 1 && $8 ~ /^top\./ && (wanted == "  " ||
   mkdir -p "$unchanged"
   (cd "$root" && tar -cf - rtl dv sw) | tar -C "$unchanged" -xf -
   printf '# build test seed\nreduced smoke 1\n' >"$unchanged/unchanged.list"
+  start=$(date +%s)
   if ! (cd "$unchanged" && BUILD_DIR=$unchanged/build/test/top TESTS=unchanged.list STAGE=build \
         bash dv/top/run.sh) >"$unchanged.log" 2>&1; then
     echo "mutants: the unchanged top level does not build (see $unchanged.log), so no top-level row can be judged"
     exit 1
   fi
+  echo "time: unchanged top level built in $(( $(date +%s) - start )) s wall"
 fi
 
 # ALL ROWS
+# The rows caught by a top-level test take the longest, so they start first,
+# and the verdicts are printed in table order.
 ids=()
-while IFS=$'\t' read -r id unit class file line old new test; do
+rows=()
+top_rows=()
+while IFS= read -r row; do
+  IFS=$'\t' read -r id _ _ _ _ _ _ test <<<"$row"
   [[ $id == id ]] && continue
   [[ $wanted != "  " && $wanted != *" $id "* ]] && continue
   ids+=("$id")
   rm -f "$scratch/$id.verdict" "$scratch/$id.result"
+  if [[ $test == top.* ]]; then top_rows+=("$row"); else rows+=("$row"); fi
+done <"$table"
+start=$(date +%s)
+for row in "${top_rows[@]}" "${rows[@]}"; do
+  IFS=$'\t' read -r id unit class file line old new test <<<"$row"
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n
   done
   run_row "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" &
-done <"$table"
+done
 wait
+echo "time: mutant rows took $(( $(date +%s) - start )) s wall"
 
 killed=0
 survived=0
