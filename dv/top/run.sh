@@ -44,6 +44,7 @@ build() {
   local out=$BUILD_DIR/$name
   local extra=()
   local optimize=-O1
+  local make_flags=()
   if [ "$COVERAGE" = 1 ]; then
     # Inlined, every instance of the SECDED encoder carries its own points, which gave 200 MB of
     # constructor code, so modules stay separate and points are counted per module.
@@ -51,8 +52,17 @@ build() {
     # Verilator joins its 500 output files into one compile unit per job, and the first unit took
     # 35 MB, so the files are compiled one by one instead. The construction code runs once, so it
     # is compiled without optimisation.
-    extra+=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+    extra+=(--output-groups 0)
+    make_flags+=(OPT_FAST=-O1 OPT_SLOW=-O0)
     optimize=
+  fi
+  # Verilator keeps its model in memory while --build compiles (4.8 GB for the coverage build), so it only
+  # writes the C++ and make compiles it once Verilator has exited.
+  local steps=(--build)
+  if [ "$(basename "${SIM_VERILATE%% *}")" = verilator ]; then
+    steps=()
+  elif [ ${#make_flags[@]} -gt 0 ]; then
+    extra+=(-MAKEFLAGS "${make_flags[*]}")
   fi
   local lists=(-f "$RTL_LIST")
   if [ -f "$RTL_ROOT/rtl/macros/macros.f" ]; then
@@ -67,14 +77,15 @@ build() {
     echo "build $name failed, no test files in $env/tests"
     return 1
   fi
-  (cd "$RTL_ROOT" && $SIM_VERILATE --cc --exe --build -j "$JOBS" --Mdir "$out" -o tb_top \
+  (cd "$RTL_ROOT" && $SIM_VERILATE --cc --exe "${steps[@]}" -j "$JOBS" --Mdir "$out" -o tb_top \
     --top-module tb_top -GSetsPerSlice="$sets" -GPaWidth="$pa" \
     --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
     -CFLAGS "$optimize -std=c++17 -DIA_SETS_PER_SLICE=$sets -DIA_PA_WIDTH=$pa -I$ROOT/dv/env -I$ROOT/sw" \
     -Irtl/common "${extra[@]}" "${lists[@]}" "$ROOT/dv/top/tb_top.sv" \
     "$env/ia_main.cpp" "$env/ia_tb.cpp" "$env/ia_golden.cpp" "$env/ia_axi_client.cpp" \
     "$env/ia_mem_model.cpp" "$env/ia_host_model.cpp" "$env/ia_traffic.cpp" "$env/ia_test_util.cpp" "$env/ia_part_model.cpp" \
-    "${tests[@]}") \
+    "${tests[@]}" &&
+    if [ ${#steps[@]} -eq 0 ]; then make -C "$out" -f Vtb_top.mk -j "$JOBS" "${make_flags[@]}"; fi) \
     > "$out/build.log" 2>&1
   local rc=$?
   if [ $rc -ne 0 ]; then
@@ -88,6 +99,7 @@ run_one() {
   local build=$1 test=$2 seed=$3
   local log=$BUILD_DIR/logs/$build.$test.$seed.log
   local bin=$BUILD_DIR/$build/tb_top
+  local start=$SECONDS
   if [ ! -x "$bin" ]; then
     echo "TEST $test seed $seed build $build: FAIL no binary" > "$log"
     return
@@ -102,24 +114,51 @@ run_one() {
   if [ $rc -eq 0 ] && ! grep -q '^TEST .*: PASS' "$log"; then
     echo "TEST $test seed $seed build $build: FAIL no summary line" >> "$log"
   fi
+  echo $((SECONDS - start)) > "$BUILD_DIR/logs/$build.$test.$seed.seconds"
 }
 export -f run_one
 export BUILD_DIR TEST_TIMEOUT ROOT
+
+timed() {
+  local what=$1 start=$SECONDS
+  shift
+  "$@"
+  local rc=$?
+  echo "time: $what took $((SECONDS - start)) s wall"
+  return $rc
+}
 
 status=0
 if [ "$STAGE" = build ] || [ "$STAGE" = all ]; then
   need_full=0
   grep -qE '^full ' "$TESTS" && need_full=1
-  build reduced 256 37 || status=1
+  timed "build reduced" build reduced 256 37 || status=1
   if [ $need_full = 1 ]; then
-    build full 2048 40 || status=1
+    timed "build full" build full 2048 40 || status=1
   fi
 fi
 
+# RUN ORDER
+# The runs start longest first, by the seconds of an earlier run in run_times.tsv, so that the last
+# runs to end are short ones. A row without a time there may be long and starts ahead of them all.
+run_order() {
+  awk -v times="$ROOT/dv/top/run_times.tsv" '
+    BEGIN { while ((getline row < times) > 0) if (row !~ /^#/) { split(row, f, "\t"); seconds[f[1] " " f[2] " " f[3]] = f[4] } }
+    /^[ \t]*(#|$)/ { next }
+    { split($0, f, " "); key = f[1] " " f[2] " " f[3]; print ((key in seconds) ? seconds[key] : 1000000) "\t" NR "\t" key }' "$TESTS" |
+    sort -t$'\t' -k1,1nr -k2,2n | cut -f3
+}
+
 if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   mkdir -p "$BUILD_DIR/logs"
-  rm -f "$BUILD_DIR"/logs/*.log "$BUILD_DIR"/logs/*.dat
-  grep -vE '^\s*(#|$)' "$TESTS" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2"'
+  rm -f "$BUILD_DIR"/logs/*.log "$BUILD_DIR"/logs/*.dat "$BUILD_DIR"/logs/*.seconds
+  run_start=$SECONDS
+  run_order | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2"'
+  echo "time: $(grep -cvE '^\s*(#|$)' "$TESTS") runs took $((SECONDS - run_start)) s wall"
+  # seconds of each run, in the form of run_times.tsv
+  grep -vE '^\s*(#|$)' "$TESTS" | while read -r build test seed; do
+    printf '%s\t%s\t%s\t%s\n' "$build" "$test" "$seed" "$(cat "$BUILD_DIR/logs/$build.$test.$seed.seconds" 2>/dev/null)"
+  done > "$BUILD_DIR/run_times.tsv"
 
   passed=0
   failed=0
