@@ -27,20 +27,31 @@ MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
 all: lint elab formal mutants coverage test
 
-# The checks ahead of the tests run side by side, JOBS targets at a time, so
-# that one target's serial steps (Verilator's own run, a last long test) leave
-# no core idle. Each prints its output when it ends, and the test count closes
-# the run.
-ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab formal mutants coverage
-	@$(MAKE) --no-print-directory test
+# Every check of CI runs in one pool of JOBS make jobs, the coverage run first
+# because its build and its runs form the longest chain, and the rest in the
+# order given. The tests write their output to a file, which is printed when
+# the pool is done, so that the test count closes the run. Each step prints a
+# time line with its start, wall time and processor time.
+CI_TARGETS := coverage lint elab formal test mutants
+
+ci: | $(BUILD)
+	@rm -f $(BUILD)/ci-test.out; status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(CI_TARGETS) \
+	  TEST_OUT=$(abspath $(BUILD))/ci-test.out || status=1; \
+	if [[ ! -s $(BUILD)/ci-test.out ]]; then \
+	  echo "ci: make test left no output"; echo "0 passed, 1 failed"; exit 1; fi; \
+	cat $(BUILD)/ci-test.out; \
+	if [[ $$status -ne 0 ]]; then echo "ci: a check failed, see above"; exit 1; fi
+
+# Time of one step, printed when it ends
+TIMED = start=$$(date +%T); TIMEFORMAT="time: $@ from $$start, %0R s wall, %0U s user, %0S s system"; time
 
 # LINT
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 
 lint-verilator-%: | $(BUILD)
 	@echo "lint (verilator), $* build"
-	@verilator --lint-only -Wall -Wno-fatal --error-limit 200 $(INCDIRS) rtl/lint/waivers.vlt \
+	@$(TIMED) verilator --lint-only -Wall -Wno-fatal --error-limit 200 $(INCDIRS) rtl/lint/waivers.vlt \
 	  -f $(RTL_F) -f $(MACROS_F) --top-module $(TOP) \
 	  $(foreach p,$(PARAMS_$*),-G$(p)) >$(BUILD)/lint-verilator-$*.log 2>&1; \
 	if grep -E '^%(Warning|Error)' $(BUILD)/lint-verilator-$*.log; then \
@@ -48,7 +59,7 @@ lint-verilator-%: | $(BUILD)
 
 lint-slang-%: | $(BUILD)
 	@echo "lint (slang), $* build"
-	@slang --error-limit=200 $(INCDIRS) -f $(RTL_F) -f $(MACROS_F) --top $(TOP) \
+	@$(TIMED) slang --error-limit=200 $(INCDIRS) -f $(RTL_F) -f $(MACROS_F) --top $(TOP) \
 	  $(foreach p,$(PARAMS_$*),-G $(p)) >$(BUILD)/lint-slang-$*.log 2>&1 || \
 	  { cat $(BUILD)/lint-slang-$*.log; exit 1; }
 	@if grep -E ' (warning|error): ' $(BUILD)/lint-slang-$*.log; then \
@@ -64,26 +75,28 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 
 elab-%: | $(BUILD)
 	@echo "elaboration check, $* build"
-	@$(ELAB_CHECK) --top $(TOP) $(INCDIRS) --empty-blackboxes \
+	@$(TIMED) $(ELAB_CHECK) --top $(TOP) $(INCDIRS) --empty-blackboxes \
 	  $(foreach f,$(MACRO_FILES),--ours $(f) --blackbox $(basename $(notdir $(f)))) \
 	  $(foreach p,$(PARAMS_$*),-G $(p)) -f $(RTL_F) >$(BUILD)/elab-$*.log 2>&1 || \
 	  { cat $(BUILD)/elab-$*.log; exit 1; }
 	@printf '  passed with %s warnings (see %s)\n' "$$(grep -c Warning $(BUILD)/elab-$*.log)" "$(BUILD)/elab-$*.log"
 
 # TESTS
+# TEST_OUT, when given, takes the output instead of the console, and the
+# time line goes to the console.
 test: | $(BUILD)
-	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
-	  bash dv/run_tests.sh $(BUILD)/test
+	@$(if $(TEST_OUT),$(TIMED)) SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
+	  bash dv/run_tests.sh $(BUILD)/test $(if $(TEST_OUT),>$(TEST_OUT) 2>&1)
 
 # FORMAL
 # Property proofs of small units; each property also runs as concurrent SVA in the props suite line.
 formal: | $(BUILD)
-	@bash dv/formal/run.sh $(BUILD)/formal
+	@$(TIMED) bash dv/formal/run.sh $(BUILD)/formal
 
 # MUTANTS
 # Each mutant of the table runs against its catching test on a copy of the tree.
 mutants: | $(BUILD)
-	@SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
+	@$(TIMED) SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
 	  bash dv/mutants/run_all.sh $(BUILD)/mutants
 
 # Equivalence proofs of the rows in proved.tsv (outside CI, up to 35 minutes each)
@@ -107,7 +120,7 @@ host-seeds: | $(BUILD)
 # COVERAGE
 # Line and branch coverage of the reduced-build tests, checked against the targets and the test plan's cover points
 coverage: | $(BUILD)
-	@bash dv/coverage.sh $(BUILD)/coverage
+	@$(TIMED) bash dv/coverage.sh $(BUILD)/coverage
 
 # The same with the full-build tests added (outside CI)
 coverage-full: | $(BUILD)

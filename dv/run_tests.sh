@@ -5,8 +5,12 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(mkdir -p "${1:?build folder}" && cd "$1" && pwd)
 mkdir -p "$build"
 
+start=$SECONDS
 bash "$root/dv/run_suite.sh" "$root/dv/suite.txt" "$build/tests" | tee "$build/unit.out"
+unit_seconds=$((SECONDS - start))
+start=$SECONDS
 BUILD_DIR="$build/top" bash "$root/dv/top/run.sh" | tee "$build/top.out"
+echo "time: unit suite took $unit_seconds s wall, top level $((SECONDS - start)) s wall"
 
 read -r unit_known unit_passed unit_failed < <(sed -n \
   's/^unit tests: known failures \([0-9]*\), passed \([0-9]*\), failed \([0-9]*\)$/\1 \2 \3/p' "$build/unit.out")
