@@ -40,6 +40,9 @@ ci: | $(BUILD)
 	  TEST_OUT=$(abspath $(BUILD))/ci-test.out || status=1; \
 	if [[ ! -s $(BUILD)/ci-test.out ]]; then \
 	  echo "ci: make test left no output"; echo "0 passed, 1 failed"; exit 1; fi; \
+	if command -v ccache >/dev/null; then \
+	  ccache --print-stats | awk '$$1 ~ /_cache_hit$$/ { hit += $$2 } $$1 == "cache_miss" { miss = $$2 } \
+	    END { printf "compiler cache: %d hits, %d misses\n", hit, miss }'; fi; \
 	cat $(BUILD)/ci-test.out; \
 	if [[ $$status -ne 0 ]]; then echo "ci: a check failed, see above"; exit 1; fi
 

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
-"""Writes dv/coverage_skip.tsv from a coverage run of every test (COVERAGE_SKIP=none).
+"""Writes dv/coverage_skip.tsv from a coverage run.
 
 Tests are kept greedily by new points per simulated cycle until the kept tests hit every design point and every
-test plan cover point that the whole list hits. The others are written to the skip list.
+test plan cover point that the run hits, and a kept test whose points the other kept tests all hit is then let go,
+longest first. The others are written to the skip list. A run of every test (COVERAGE_SKIP=none) chooses afresh.
+A run of the CI set, given the skip list it ran with, chooses within that set and keeps the list's other rows,
+so the points hit stay those of that run.
 
-    dv/coverage_select.py BUILD_FOLDER/coverage > dv/coverage_skip.tsv
+    dv/coverage_select.py BUILD_FOLDER/coverage [dv/coverage_skip.tsv] > new_skip.tsv
 """
 import os
 import re
@@ -41,13 +44,26 @@ def plan_points_and_cycles(log):
 
 def main():
     out = sys.argv[1]
+    earlier = []
+    if len(sys.argv) > 2:
+        for line in open(sys.argv[2]):
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 4 or not fields[3]:
+                sys.exit(f"coverage_select: {sys.argv[2]}: a row needs build, test, seed and reason: {line.strip()}")
+            earlier.append(fields)
     tests = [line.split()[:3] for line in open(os.path.join(out, "tests.list")) if line.strip()]
     runs = {}
     for build, test, seed in tests:
         stem = os.path.join(out, "top", "logs", f"{build}.{test}.{seed}")
         plan, cycles = plan_points_and_cycles(stem + ".log")
         runs[(build, test, seed)] = (points_of(stem + ".dat") | plan, cycles)
+    for fields in earlier:
+        if tuple(fields[:3]) in runs:
+            sys.exit(f"coverage_select: {' '.join(fields[:3])} is in the skip list and in the run")
 
+    # GREEDY CHOICE
     wanted = set().union(*(points for points, _ in runs.values()))
     kept, covered = [], set()
     while covered != wanted:
@@ -55,13 +71,22 @@ def main():
         kept.append(key)
         covered |= runs[key][0]
 
+    # PRUNING
+    for key in sorted(kept, key=lambda k: -runs[k][1]):
+        others = [k for k in kept if k != key]
+        if set().union(*(runs[k][0] for k in others)) == wanted:
+            kept = others
+
     print("# build\ttest\tseed\treason")
-    print("# Written by dv/coverage_select.py from a coverage run of the whole list")
+    print("# Written by dv/coverage_select.py from coverage runs")
+    for fields in earlier:
+        print("\t".join(fields))
     for key in tests:
         key = tuple(key)
         if key not in kept:
             print(f"{key[0]}\t{key[1]}\t{key[2]}\tHits no design or plan cover point that the kept tests miss "
                   f"({runs[key][1]} cycles)")
+    print(f"coverage_select: {len(kept)} of {len(tests)} tests of the run kept", file=sys.stderr)
 
 
 if __name__ == "__main__":
