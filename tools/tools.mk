@@ -5,6 +5,8 @@ SIM_RUN      ?= poppy sim
 SIM_VERILATE ?= poppy verilate
 # options for a random two-state start of one module: printf format of seed and module
 SIM_RANDOM_START_FMT ?= --two-state=random:%s --two-state-module %s
+# option that ends a simulation at its first error, for the mutant rows, whose verdict needs no more
+SIM_FIRST_ERROR_STOP ?= --stop-after-errors 1
 
 # structural check of the elaborated design
 ELAB_CHECK   ?= gatesyn lint --rules chip --no-latches
