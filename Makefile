@@ -98,8 +98,9 @@ formal: | $(BUILD)
 
 # MUTANTS
 # Each mutant of the table runs against its catching test on a copy of the tree.
+# A unit simulation ends at its first error, since one error kills the mutant.
 mutants: | $(BUILD)
-	@$(TIMED) SIM_RUN="$(SIM_RUN)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
+	@$(TIMED) SIM_RUN="$(SIM_RUN) $(SIM_FIRST_ERROR_STOP)" SIM_VERILATE="$(SIM_VERILATE)" SIM_RANDOM_START_FMT="$(SIM_RANDOM_START_FMT)" \
 	  bash dv/mutants/run_all.sh $(BUILD)/mutants
 
 # Equivalence proofs of the rows in proved.tsv (outside CI, up to 35 minutes each)
