@@ -139,14 +139,14 @@ if [ "$STAGE" = build ] || [ "$STAGE" = all ]; then
 fi
 
 # RUN ORDER
-# The runs start longest first, by the seconds of an earlier run in run_times.tsv, so that the last
-# runs to end are short ones. A row without a time there may be long and starts ahead of them all.
+# The runs start longest first, by the simulated cycles of an earlier run in run_cycles.tsv, so that the last
+# runs to end are short ones. A row without a count there may be long and starts ahead of them all.
 run_order() {
-  awk -v times="$ROOT/dv/top/run_times.tsv" '
-    BEGIN { while ((getline row < times) > 0) if (row !~ /^#/) { split(row, f, "\t"); seconds[f[1] " " f[2] " " f[3]] = f[4] } }
+  awk -v counts="$ROOT/dv/top/run_cycles.tsv" '
+    BEGIN { while ((getline row < counts) > 0) if (row !~ /^#/) { split(row, f, "\t"); cycles[f[1] " " f[2] " " f[3]] = f[4] } }
     /^[ \t]*(#|$)/ { next }
-    { split($0, f, " "); key = f[1] " " f[2] " " f[3]; print ((key in seconds) ? seconds[key] : 1000000) "\t" NR "\t" key }' "$TESTS" |
-    sort -t$'\t' -k1,1nr -k2,2n | cut -f3
+    { split($0, f, " "); key = f[1] " " f[2] " " f[3]; print ((key in cycles) ? cycles[key] : 1e12) "\t" NR "\t" key }' "$TESTS" |
+    sort -t$'\t' -k1,1gr -k2,2n | cut -f3
 }
 
 if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
@@ -155,10 +155,12 @@ if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   run_start=$SECONDS
   run_order | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2"'
   echo "time: $(grep -cvE '^\s*(#|$)' "$TESTS") runs took $((SECONDS - run_start)) s wall"
-  # seconds of each run, in the form of run_times.tsv
+  # cycles and seconds of each run, the first four columns in the form of run_cycles.tsv
   grep -vE '^\s*(#|$)' "$TESTS" | while read -r build test seed; do
-    printf '%s\t%s\t%s\t%s\n' "$build" "$test" "$seed" "$(cat "$BUILD_DIR/logs/$build.$test.$seed.seconds" 2>/dev/null)"
-  done > "$BUILD_DIR/run_times.tsv"
+    cycles=$(sed -n 's/^TEST .* cycles \([0-9]*\).*/\1/p' "$BUILD_DIR/logs/$build.$test.$seed.log" 2>/dev/null | tail -1)
+    seconds=$(cat "$BUILD_DIR/logs/$build.$test.$seed.seconds" 2>/dev/null)
+    printf '%s\t%s\t%s\t%s\t%s\n' "$build" "$test" "$seed" "${cycles:-}" "${seconds:-}"
+  done > "$BUILD_DIR/run_cycles.tsv"
 
   passed=0
   failed=0
