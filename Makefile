@@ -44,7 +44,10 @@ ci: | $(BUILD)
 	  ccache --print-stats | awk '$$1 ~ /_cache_hit$$/ { hit += $$2 } $$1 == "cache_miss" { miss = $$2 } \
 	    END { printf "compiler cache: %d hits, %d misses\n", hit, miss }'; fi; \
 	cat $(BUILD)/ci-test.out; \
-	if [[ $$status -ne 0 ]]; then echo "ci: a check failed, see above"; exit 1; fi
+	if [[ $$status -ne 0 ]]; then \
+	  tail -1 $(BUILD)/ci-test.out | grep -qE '^[0-9]+ passed, [1-9][0-9]* failed$$' || \
+	    echo "ci: a check other than the tests failed, see above"; \
+	  exit 1; fi
 
 # Time of one step, printed when it ends
 TIMED = start=$$(date +%T); TIMEFORMAT="time: $@ from $$start, %0R s wall, %0U s user, %0S s system"; time
