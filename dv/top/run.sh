@@ -54,6 +54,9 @@ build() {
     # is compiled without optimisation.
     extra+=(--output-groups 0)
     make_flags+=(OPT_FAST=-O1 OPT_SLOW=-O0)
+    # The runtime library sets up and writes every point, which at its default of -Os took 13 of the 14 s
+    # of a short test, so it is compiled at -O2, which took the test to 9 s.
+    make_flags+=(OPT_GLOBAL=-O2)
     optimize=
   fi
   # Verilator keeps its model in memory while --build compiles (4.8 GB for the coverage build), so it only
