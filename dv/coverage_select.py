@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Writes dv/coverage_skip.tsv from a coverage run.
 
-Tests are kept greedily by new points per simulated cycle until the kept tests hit every design point and every
-test plan cover point that the run hits, and a kept test whose points the other kept tests all hit is then let go,
-longest first. The others are written to the skip list. A run of every test (COVERAGE_SKIP=none) chooses afresh.
+Tests are kept greedily by new points per second of run time under coverage (per simulated cycle where the run
+was not timed) until the kept tests hit every design point and every test plan cover point that the run hits, and
+a kept test whose points the other kept tests all hit is then let go, longest first. The others are written to the skip list. A run of every test (COVERAGE_SKIP=none) chooses afresh.
 A run of the CI set, given the skip list it ran with, chooses within that set and keeps the list's other rows,
 so the points hit stay those of that run.
 
@@ -54,11 +54,18 @@ def main():
                 sys.exit(f"coverage_select: {sys.argv[2]}: a row needs build, test, seed and reason: {line.strip()}")
             earlier.append(fields)
     tests = [line.split()[:3] for line in open(os.path.join(out, "tests.list")) if line.strip()]
-    runs = {}
+    runs, cycles_of, seconds_of = {}, {}, {}
     for build, test, seed in tests:
         stem = os.path.join(out, "top", "logs", f"{build}.{test}.{seed}")
         plan, cycles = plan_points_and_cycles(stem + ".log")
+        cycles_of[(build, test, seed)] = cycles
+        if os.path.exists(stem + ".seconds"):
+            seconds_of[(build, test, seed)] = max(1, int(open(stem + ".seconds").read().split()[0]))
         runs[(build, test, seed)] = (points_of(stem + ".dat") | plan, cycles)
+    # A test's cost is its run time under coverage where every run was timed, since each run also pays a fixed
+    # time to set up and write its coverage points, and its simulated cycles otherwise.
+    if len(seconds_of) == len(runs):
+        runs = {key: (points, seconds_of[key]) for key, (points, _) in runs.items()}
     for fields in earlier:
         if tuple(fields[:3]) in runs:
             sys.exit(f"coverage_select: {' '.join(fields[:3])} is in the skip list and in the run")
@@ -85,7 +92,7 @@ def main():
         key = tuple(key)
         if key not in kept:
             print(f"{key[0]}\t{key[1]}\t{key[2]}\tHits no design or plan cover point that the kept tests miss "
-                  f"({runs[key][1]} cycles)")
+                  f"({cycles_of[key]} cycles)")
     print(f"coverage_select: {len(kept)} of {len(tests)} tests of the run kept", file=sys.stderr)
 
 
