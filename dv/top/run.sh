@@ -12,7 +12,9 @@ COVERAGE=${COVERAGE:-0}
 TESTS=${TESTS:-$ROOT/dv/top/tests.list}
 KNOWN=$ROOT/dv/top/known_issues.list
 STAGE=${STAGE:-all}
-TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+# Wall-clock guard against a hung run. make ci shares the cores between targets, so a run can take twice its
+# time alone, and the longest run (host_at_max_excess, 132,712 cycles) passed 900 s in a two-core run.
+TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 
 # The compiler cache, where installed, serves the C++ compiles of the generated makefiles. It hashes
 # the flags and the full text of every source and header, so an entry of older sources is never used.
