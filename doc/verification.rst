@@ -2850,227 +2850,186 @@ was not measured. No test was written for the three early-return branches
 or for the ten SV cover properties outside the error log, so they remain
 gaps. None of the points is known to be unreachable.
 
-Time in CI
-~~~~~~~~~~
+CI time
+-------
 
-We count the time of ``make ci`` in processor time. The machine we measured
-on was shared, with a load average of 9 to 49 on its eight cores, so a wall
-time says more about the load than about the flow. Each target ran on a
-clean clone, pinned to two or three cores with ``taskset`` and
-with ``JOBS`` at the same number, under ``perf stat -e task-clock``. Every
-build, test run, mutant row and proof was timed on its own by
-``/usr/bin/time`` in a copy of the scripts. Processor time grows with the
-load as well, though less: the same unit testbenches took 91 s at a load
-of about 15 and 202 s at about 28, so figures taken at different times
-compare only roughly.
+``bash .ci/run`` must finish within 60 minutes on a machine with two cores,
+and we aim at half an hour on eight. It installs its packages and runs
+``make ci``. Every step of ``make ci`` prints a ``time:`` line with its
+start, wall time and processor time, and the scripts print the wall time of
+each build and of each set of runs. We measure a clean clone with an empty
+``HOME`` under ``/usr/bin/time -v``, pinned to two cores with ``taskset -c
+0,1`` so that ``JOBS`` is 2. The other six cores of the machine were busy
+with other work and its memory was nearly full, so the figures include some
+contention.
 
-Before the changes below, the processor time went as follows. The figures
-of the coverage run and of the top-level runs of ``make test`` are those of
-the earlier run on an eight-core machine, because those runs are not
-changed and we did not time them again on the old tree.
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The figures below come from a two-core run of ``bash .ci/run`` on a clean
+clone of this tree. We stopped it at 37 minutes, when it had used 64
+processor-minutes, because it would not have ended in the time we had. The
+mutant target ran in a second clean clone on the same two cores at the
+same time, so both ran slower than alone. Processor time is user and system
+time. The targets run side by side, so their wall times overlap.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 50 18 18
+   :widths: 12 52 18 18
 
    * - Target
      - Step
      - Processor time
      - Wall time
    * - lint
-     - Verilator and slang on both builds, one after another
-     - 3.4 min
-     - 3.5 min (3 cores)
+     - Verilator, full and reduced build
+     - 128 s and 125 s
+     - 131 s and 152 s
+   * -
+     - slang, both builds
+     - 34 s
+     - 52 s
    * - elab
      - Both builds
-     - 8 s
-     - 9 s
+     - 19 s
+     - 33 s
    * - formal
-     - Five proofs, one after another
-     - 7 s
-     - 9 s
+     - Ten proofs, two at a time
+     - 167 s
+     - 179 s
    * - mutants
-     - 41 rows caught by a unit testbench, 0.4 s to 24 s each
-     - 6.1 min
-     -
-   * -
-     - M031 and M052, each rebuilding the reduced top in the simulator's
-       C++ flow (75 s and 70 s) and running its test (34 s and 2.5 s)
-     - 3.0 min
-     -
-   * -
-     - The whole target
-     - 9.3 min
-     - 8.2 min (3 cores)
+     - Unchanged top from an empty cache (212 s), 47 unit rows and M031
+       (231 s), in the second clone, with 41 killed and 7 proved equivalent
+       as before
+     - 7.8 min
+     - 9.8 min
    * - coverage
-     - Verilator build of the reduced top with coverage (27 min and
-       15.5 min on eight cores in the earlier run)
-     - 15.6 min
-     - 14.8 min (2 cores, load about 20)
+     - Verilator alone on one core, then the C++ compile of the model
+     - not printed
+     - 240 s, then 1,356 s
    * -
-     - 58 tests under coverage
-     - 30 min
-     - 4.6 min (8 cores)
+     - 3 of the 53 runs had ended when we stopped
+     -
+     -
    * - test
-     - 31 unit testbenches, one after another (timed only after the
-       change, as below)
-     - 1.5 to 3.4 min
+     - 33 unit testbenches
      -
+     - 171 s
    * -
-     - Reduced and full top in the simulator's C++ flow, each about 74 s,
-       of which the design took about 7 s and the C++ harness the rest
-     - 2.5 min
+     - Reduced top, harness from an empty cache; full top, harness from the
+       cache but for its main file
      -
+     - 146 s and 27 s
    * -
-     - 116 top-level runs (the earlier run's 80 minutes of ``make test``
-       less its builds and unit testbenches)
-     - about 75 min
+     - 9 of the 138 top-level runs had ended when we stopped (the six
+       full-build rows and the longest reduced rows, started first), one of
+       them, host_at_max_excess, at the 15-minute guard of that tree
+     -
      -
 
-Three steps ran on one core only: the lint runs, the unit testbenches and
-the formal proofs. The coverage build was the worst, because it took about
-15 minutes on two cores and on eight alike. Verilator joins its generated
-files into one compile unit per build job, and for the reduced top with
-coverage it wrote 131 MB of C++, so at three jobs the units took 35, 26 and
-24 MB. The largest unit set the build time and its memory (7.4 GB).
+The top-level runs of ``make test`` outweigh the rest. Run one at a time on
+a core of the loaded machine, 15 of them took 2.35 ms a simulated cycle on
+average, and the 132 reduced-build rows of ``dv/top/run_cycles.tsv``
+simulate 2.24 million cycles, which puts them near 90 processor-minutes. The
+52 runs of the coverage set that ended in the run that chose it took 35
+minutes. At those rates ``make ci`` needs well over 60 minutes on two cores,
+whatever the order of its jobs. The earlier eight-core run took 123
+processor-minutes in all. Less the cuts below (about 19 processor-minutes
+of coverage runs left out, about 4 from the coverage runtime and a few from
+the mutant rows and the cache) that would be about 50 minutes on two idle
+cores, but we could not measure that here.
 
-We changed the following:
+The coverage run is the longest chain, because Verilator spends about four
+minutes on one core before its C++ can be compiled. Under coverage, a short
+test spends most of its time in the coverage runtime, which registers every
+point when the model is built and writes them all at the end (13 of the 14 s
+of apb at the runtime's default of ``-Os``, measured with ``perf``). The
+simulator's builds cost little once the compiler cache holds the harness
+objects.
 
-- The coverage build compiles the generated files one by one
-  (``--output-groups 0``), so its 650 files spread over every core. The
-  construction code, which runs once, is compiled without optimisation and
-  the rest at ``-O1`` as before. The build then peaked at 4.8 GB, in
-  Verilator itself. Its processor time fell only from 15.6 to 13.9
-  minutes. The gain is that no unit holds the build up, which the loaded
-  machine could not show in wall time.
-- The C++ compiles of every top-level build go through ccache, which
-  ``.ci/run`` installs, with the cache in ``build/ccache``. A clean clone
-  starts with an empty cache. ccache hashes the compiler, its flags and the
-  text of every source and header (or the preprocessed text), so a changed
-  source never meets an old object. The full build finds most of the
-  harness objects of the reduced build, whose preprocessed text is the
-  same.
-- The mutant target builds the unchanged top once, and the rows caught by
-  a top-level test build in the same layout as ``make test``, so their
-  rebuilds and the reduced build of ``make test`` find the harness objects
-  in the cache and only the design is compiled again.
-- The unit testbenches and the formal proofs run ``JOBS`` at a time, with
-  their lines printed in list order. ``JOBS`` follows ``nproc`` and is
-  passed to every script, the mutant rows included.
-- ``make ci`` runs lint, elab, formal, mutants and coverage side by side,
-  ``JOBS`` targets at a time, so that a target's serial steps (Verilator's
-  own run of about 3.5 minutes, a last long test) leave no core idle. Each
-  target prints its output when it ends, and ``make test`` runs last.
+How make ci runs
+~~~~~~~~~~~~~~~~
 
-No test was moved from the full build to the reduced one. With the cache
-the full build costs 11 to 13 s, the two maintenance tests on it took
-about 14 s each in the last run, and each full-build test checks what
-depends on the size (the set index and the 40-bit address in full_smoke,
-rand_mix, host_rand_full and host_poison, the walker's range in
-maint_clean_inv_range and maint_drain_multi), so none has the same outcome
-on the reduced build.
+- All targets run in one make pool of ``JOBS`` jobs, the coverage run first
+  and then lint, elab, formal, test and mutants. Each target starts ``JOBS``
+  processes of its own, so up to twice ``JOBS`` processes share the cores and
+  no core waits for Verilator's serial step or for the last long test of
+  another target. ``make test`` writes its output to a file, which is printed
+  after the pool ends, so that its count stays the closing line. When
+  another target failed, a line saying so follows the count and the run
+  fails.
+- The top-level runs start longest first, by the simulated cycles of an
+  earlier run in ``dv/top/run_cycles.tsv``. A row that is not there starts
+  ahead of them. Each run writes its cycles and seconds to
+  ``run_cycles.tsv`` in its build folder, from which the table can be taken
+  again. Because the targets share the cores, a run can take twice its time
+  alone, so the wall-clock guard of a run is 30 minutes. At 15 minutes the
+  longest run, host_at_max_excess (132,712 cycles), was ended by it in the
+  two-core run, with the mutant clone beside it.
+- Verilator writes the coverage model's C++ and exits before make compiles
+  it, so its 4.8 GB are free during the compile. With ``--build`` it stayed
+  in memory to the end, and in one two-core run on the shared machine it was
+  killed for lack of memory.
+- The runtime library of the coverage build is compiled at ``-O2``, which
+  took apb from 14 to 9 s. The coverage data it writes are the same.
+- The mutant scratch folder is an absolute path, so the unchanged top and
+  the copy of M031 build at the same depth as ``make test`` and find its
+  harness objects in the compiler cache. Before, the unchanged top built
+  under a folder twice as deep, and the mutant target compiled all 70 of its
+  harness files afresh. In the second clone, M031 found all 35 in the cache. ``make ci`` prints the cache's hits and misses.
+- The rows caught by a top-level test start first in the mutant target, and
+  the simulator ends each unit simulation of a mutant row at its first error,
+  because one error kills the mutant. A killed row of the slice testbench
+  had run to its end before, and one of the front end wrote 18 million error
+  lines. The verdicts are unchanged.
+- The coverage test set was chosen again within the CI set, from the runs
+  of the 80 tests that it held. ``dv/coverage_select.py`` now weighs each
+  test by its run time under coverage, since every run pays the fixed setup
+  and write time, lets go of kept tests that add nothing once the others
+  are chosen, and keeps the skip list's earlier rows. It kept 53 of the 80,
+  and the 53 hit every one of the 2,371 design and plan cover points that
+  the 80 hit. The 27 tests it left out took 1,162 of the 3,249 s of those runs.
+  Every test still runs in ``make test``.
 
-After the changes we measured the following, each target alone.
+What we left as it was
+~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 50 18 18
+- No row was moved from the full build to the reduced one. The six rows are
+  the only runs of the full configuration (2,048 sets a slice and 40-bit
+  addresses) in ``make ci``, and four of their tests also run on the reduced
+  build with seeds of their own, so what a full row adds is its check of
+  that configuration. A move would save only the difference between the two
+  builds' run times, because the full build stays while any row uses it.
+- The mutant rows caught by a unit test already build only that unit's
+  testbench. M031 is the only row that rebuilds the top, because its
+  catching test is a top-level test.
+- The coverage build cannot reuse a test build, because the tests run in
+  the simulator of record and coverage is measured in Verilator.
+- The coverage run and the test run could share work if the tests run
+  under coverage were not run again in the simulator and counted from the
+  coverage run. That would save the simulator's runs of the 53 tests, about
+  762,000 cycles or 30 processor-minutes at the rate above, but their
+  verdicts would then come from Verilator, which stands in for the
+  simulator only for coverage, so we did not do it.
+- We did not try other optimization levels for the harness or for the
+  generated code of the coverage model, nor fewer and larger compile units
+  for the coverage build (each of its 500 files loads a precompiled header
+  of 110 MB), for want of free cores to measure them on.
 
-   * - Target
-     - Step
-     - Processor time
-     - Wall time
-   * - lint
-     - Verilator and slang on both builds
-     - 3.3 min
-     - 3.4 min, one after another (2 cores)
-   * - elab
-     - Both builds
-     - 8 s
-     - 8 s
-   * - formal
-     - Five proofs, two at a time
-     - 9 s
-     - 8 s (2 cores)
-   * - mutants
-     - Unchanged top with an empty cache
-     - 68 s
-     -
-   * -
-     - 41 rows caught by a unit testbench (the same rows as before, so
-       the difference is the load)
-     - 4.9 min
-     -
-   * -
-     - M031 and M052, each rebuilding the top from the cache (7 s and 8 s)
-       and running its test (22 s and 3.5 s)
-     - 41 s
-     -
-   * -
-     - The whole target
-     - 7.6 min
-     - 10.6 min (2 cores, load 45 falling to 15)
-   * - coverage
-     - Verilator build of the reduced top with coverage, with an empty
-       cache
-     - 13.9 min
-     - 13.1 min (3 cores, load 15 to 24)
-   * -
-     - 58 tests under coverage, 6 s to 90 s each, about twice the
-       processor time of the same tests in the simulator
-     - 26.4 min
-     - 21.1 min (3 cores)
-   * -
-     - The whole target, with the same result as before (99.6% of lines,
-       99.2% of branches, 130 of 130 plan cover points)
-     - 40.1 min
-     - 34 min (3 cores)
-   * - test
-     - 31 unit testbenches, two at a time
-     - 1.5 min
-     -
-   * -
-     - Reduced and full top, from the cache that the mutant target filled
-     - 7 s and 13 s
-     -
-   * -
-     - 116 top-level runs, 1 s to 117 s each (stash_rate_steady the
-       longest), of which the six full-build runs took 2.4 min. These are
-       the runs of the earlier 75 minutes, unchanged, so the difference is
-       the machine and its load
-     - 45.4 min
-     -
-   * -
-     - The whole target, closing with "145 passed, 0 failed" and the two
-       known issues failing
-     - 47.3 min
-     - 37.6 min (2 cores, load 12 to 25)
+Before the changes
+~~~~~~~~~~~~~~~~~~
 
-In the timing of the whole mutant target, M031 was ended by a signal from
-outside the run, so its figures above come from a second run of that row
-alone, and the 7.6 minutes leave it out.
-
-The targets after the changes add up to about 99 minutes of processor
-time, of which about 72 are top-level runs (45 in ``make test`` and 26
-under coverage) that the changes do not touch. Spread perfectly over two
-cores that would be about 50 minutes, but we did not measure ``make ci`` on
-two cores, because the machine was never quiet enough, so no two-core wall
-time is given here. Nor did we time the side-by-side order of ``make ci``
-as a whole. The figures above were taken at loads of 12 to 45 and are
-likely to be higher than on an idle machine.
-
-On a clean clone of the final tree on an idle eight-core machine, ``bash
-.ci/run`` passed in 19.5 minutes of wall time and 123 processor-minutes
-(user and system time of the whole run), closing with "169 passed, 0
-failed" while host_victims seed 3 passed as a listed known issue, which the
-final commit takes off the list. The coverage build took 387 s and the coverage run 326 s of wall
-time. A clean clone of the tree one commit earlier, pinned to two cores with
-``taskset -c 0,1`` while a second clone ran on the other six, finished lint,
-elab, formal and mutants in 7.7 minutes and the coverage build in 13.5, and
-was stopped at 31.9 minutes and 62 processor-minutes while its coverage
-tests were finishing, because one test of that commit missed its own
-minimum. The two-core run was therefore not timed to its end. From the
-processor time of the eight-core run we expect about an hour on two cores.
+We did not get a complete two-core time of the tree before these changes.
+A clean clone of it on two cores finished lint, elab, formal and mutants in
+13.5 minutes. The mutant target took 10.5 minutes of it and compiled all 70
+harness files of its two top-level builds without a cache hit. make started
+the coverage build only after the lint runs, at minute 6, and at minute 20
+Verilator, which with ``--build`` kept its 4.8 GB during the compile, was
+killed for lack of memory on the shared machine, so the run failed. In a
+second clone we timed the coverage target alone: Verilator took 224 s on one
+core and its C++ compile 14 minutes of wall time with other work beside it,
+and a run of apb (365 cycles) took 13.7 s under coverage. An earlier
+eight-core run took 19.5 minutes and 123 processor-minutes.
 
 Known failures
 --------------
