@@ -2955,9 +2955,9 @@ How make ci runs
   processes of its own, so up to twice ``JOBS`` processes share the cores and
   no core waits for Verilator's serial step or for the last long test of
   another target. ``make test`` writes its output to a file, which is printed
-  after the pool ends, so that its count stays the closing line. When
-  another target failed, a line saying so follows the count and the run
-  fails.
+  after the pool ends, so that its count stays the closing line. When only
+  another target failed, a line saying so follows the count, and the run
+  fails either way.
 - The top-level runs start longest first, by the simulated cycles of an
   earlier run in ``dv/top/run_cycles.tsv``. A row that is not there starts
   ahead of them. Each run writes its cycles and seconds to
@@ -2976,7 +2976,8 @@ How make ci runs
   the copy of M031 build at the same depth as ``make test`` and find its
   harness objects in the compiler cache. Before, the unchanged top built
   under a folder twice as deep, and the mutant target compiled all 70 of its
-  harness files afresh. In the second clone, M031 found all 35 in the cache. ``make ci`` prints the cache's hits and misses.
+  harness files afresh. In the second clone, M031 found all 35 in the
+  cache. ``make ci`` prints the cache's hits and misses.
 - The rows caught by a top-level test start first in the mutant target, and
   the simulator ends each unit simulation of a mutant row at its first error,
   because one error kills the mutant. A killed row of the slice testbench
@@ -2987,9 +2988,10 @@ How make ci runs
   test by its run time under coverage, since every run pays the fixed setup
   and write time, lets go of kept tests that add nothing once the others
   are chosen, and keeps the skip list's earlier rows. It kept 53 of the 80,
-  and the 53 hit every one of the 2,371 design and plan cover points that
-  the 80 hit. The 27 tests it left out took 1,162 of the 3,249 s of those runs.
-  Every test still runs in ``make test``.
+  among them host_victims_tight with seed 8, a known issue whose run it
+  could not use, and the 53 hit every one of the 2,371 design and plan
+  cover points that the other 79 hit. The 27 tests it left out took 1,162
+  of the 3,249 s of those 79 runs. Every test still runs in ``make test``.
 
 What we left as it was
 ~~~~~~~~~~~~~~~~~~~~~~
