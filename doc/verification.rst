@@ -1087,14 +1087,25 @@ are host_rand_mix, host_rand_bp, host_rand_hot and host_rand_evict with
 their four counter variants, host_reset_mid, host_part_map, host_victims,
 host_victims_tight, host_victims_poison and maint_host. The script
 ``dv/top/host_seeds.sh`` runs them seed by seed across the tests, JOBS at a
-time, so a sweep that is cut short has covered every test alike. It prints
-for each test the failing seeds with their first failing line and the mean
-time of a run, then the failures grouped by signature (the first failing
-line with every number replaced), and closes with ``N passed, N failed``.
-SEEDS and FIRST_SEED change the range, PREBUILT names a finished reduced
-build, and STAGE=report reports the logs of an earlier sweep again. A seed
+time (by default as many as the cores the script may use), so a sweep that
+is cut short has covered every test alike. It prints for each test the
+failing seeds with their first failing line, the seeds that did not run,
+and the mean and longest time of a run, then the failures grouped by
+signature (the first failing line with every number replaced), and closes
+with ``N passed, N failed``. SEEDS and FIRST_SEED change the range,
+PREBUILT names a finished reduced build, DEADLINE a time after which no run
+starts, and STAGE=report reports the logs of an earlier sweep again. A seed
 listed in ``dv/top/known_issues.list`` is marked, and still counted as a
-failure.
+failure, and a sweep with seeds that did not run fails too.
+
+A build of the reduced design took 26 minutes on the loaded machine, most
+of it compiling the translated design, and a second build in which only a
+test file had changed took 21 minutes, because the design was translated
+and compiled again. The script therefore keeps its binary while no design
+or testbench file is newer, and when only harness files changed it
+compiles those again with the generated makefile and links the binary,
+which took seconds. Each run stays in the process group of the sweep, so
+stopping the sweep stops its runs.
 
 The first sweep ran on the merged design at a reduced scale, 20 seeds of
 each test with two jobs, on a machine loaded by other work (a load of 15
