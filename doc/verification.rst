@@ -996,38 +996,82 @@ time, and then clears the error-set table and the error log.
        its partition's counter
 
 host_victims_tight with seeds 93 and 101 used to stop on the host request
-watchdog in its first round. The block did not hang. In the first 4,000
-cycles of a round the agents queue about 1,700 requests at the link, 0.4
-a cycle, and the block grants them in the order the link sends them. With
-one DDAT credit every GO waits for two round trips of that credit, and the
-block used a returned credit two cycles after its pulse, a cycle later than
-the specification lets it, so the grants of all slices ran at about one in
-12 cycles. The eight HREQ credits stayed in the block with requests that
-waited for those grants, and the last request that the agents queued
-waited about 20,000 cycles at the link (20,384 with seed 101). Seed 93
-failed only after the change that lets a slice send on DBI and DRSP in
-every cycle, because its margin was as small. The host port now sends a
-message that waits for a credit in the cycle after the pulse, which cuts
-the round trip of one credit from about six cycles to five. Its unit
-testbench checks in every cycle that no message waits while the block holds
-a credit of its channel, and host_stall_one_credit checks it at the pins.
-With the change both seeds pass, and their longest waits at the link are
-18,742 and 19,074 cycles. Over ten seeds the longest waits were 14,894 to
-19,374 cycles, and none of seeds 1 to 60 reached the watchdog. The margin
-stays small, because the agents still queue about five times more requests
-than the link and the block grant (about 0.09 a cycle with one or two credits
-per outbound channel), so this watchdog measures the link's own queue more
-than the block. A hang of the block would still fire it, since a request that
-the link has sent then gets no answer either.
+watchdog in its first round. The block did not hang. The agents queued
+requests far faster than the link and the block could grant them, and with
+one DDAT credit every GO waits for two round trips of that credit. The
+block also used a returned credit two cycles after its pulse, a cycle later
+than the specification lets it. The host port now sends a message that
+waits for a credit in the cycle after the pulse, which cuts the round trip
+of one credit from about six cycles to five. Its unit testbench checks in
+every cycle that no message waits while the block holds a credit of its
+channel, and host_stall_one_credit checks it at the pins. With that change
+the longest waits of the two seeds were still 18,742 and 19,074 cycles,
+because the watchdog measured the link's own queue more than the block.
 
-The same sweep found a second weakness of the test. It needs one victim
-held modified, but an agent stores to an E copy only when one of its random
-actions picks that line, so the four runs we counted had only 10 to 23
-answers with dirty data, and over the sweep 0 to 4 of them came from
-victims. Eleven of seeds 1 to 60 (8, 14,
-20, 21, 24, 28, 30, 38, 49, 52 and 60) end with "too few victims of held
-lines (..., 0 modified; need 50, 1 and 1)". The data and memory checks of
-those runs pass.
+We now set the agents' rate from the grant rate. Each of the eight agents
+acts in 8% of the cycles, and nearly every action picks a line the agent
+does not hold, so the agents queue about 0.6 requests a cycle (0.50 with
+seed 93 at the old settings, 1,857 requests in 3,699 cycles). With one DDAT
+credit the block granted 0.092 a cycle over the old six crowded sets per
+slice (1,857 grants in 20,108 cycles), and about 0.05 a cycle over the one
+crowded set per slice that the test now uses, where most requests snoop.
+The agents of host_victims_tight therefore act only in the first 150 cycles
+of every 3,000 of a round:
+
+- A window queues 8 x 0.08 x 150 = 96 requests. Half of the GO_S grants,
+  which answer about 60% of the requests, are followed by a RdShared of the
+  same line from an agent drawn at random (see below), which adds 30%, so
+  Q = 125.
+- At mu = 0.05 grants a cycle the last of them is granted about
+  Q / mu = 2,500 cycles later.
+- The queue is empty before the next window opens, because Q / mu is less
+  than the 2,850 quiet cycles, so the waits of two windows do not add up.
+  The mean rate, 125 / 3,000 = 0.042 a cycle, is below mu.
+- While a window's requests queue at the link, all eight HREQ credits are
+  at the block. The test fails unless the block held at least seven at
+  once.
+
+The longest wait is then about an eighth of the watchdog's 20,000 cycles.
+With the rate cut to a tenth, six crowded sets per slice no longer filled
+with held lines, and the replacement takes a way that no host holds ahead of
+a held one, so two runs with windows over those sets saw 0 and 1 victims.
+The test therefore crowds one set per slice with 32 host lines and runs four
+rounds of 200 bursts per port. In that set few lines stayed shared until
+they were evicted (1 to 19 victims held by several agents with seeds 1, 2,
+8, 93 and 101, where the test needs one), so in this test an agent that gets
+GO_S is joined by a second reader of the line in half of the grants. The
+grant of a second reader brings no third. With a second reader in 30% of
+the grants, seeds 1 to 20, 93 and 101 still had 1 to 23 such victims, so
+the share was raised.
+
+With these settings seeds 1 to 20, 93 and 101 passed. Their longest waits
+were 1,594 to 2,366 cycles, the block held all eight HREQ credits in every
+run and seven or more in 11,600 to 14,562 cycles of it, and the runs saw 80
+to 133 victims, 4 to 30 of them held by several agents and 7 to 26 held
+modified. A run takes about 21,000 cycles, half of the old 43,000.
+
+The victim tests also needed a victim held modified, but an agent stored to
+an E copy only when one of its random actions picked that line again. Over
+the sweep 0 to 4 answers with dirty data came from victims, and eleven of
+seeds 1 to 60 of host_victims_tight and seven of seeds 1 to 20 of
+host_victims on an older design ended with "too few victims of held lines
+(..., 0 modified; need 50, 1 and 1)". In every victim test an agent that
+gets a line in E now writes it once its GOAck has gone, in half of the
+grants. It writes the whole line in 30% of those stores and one to eight
+bytes otherwise, and in host_victims_poison it poisons one half instead in
+25% of them. The stores are counted in the test's summary line.
+
+host_victims and host_victims_poison keep their rates and crowded sets.
+With the stores after a grant, the runs made for this change (seeds 1 to 5
+and 92 of host_victims, 1, 2, 4, 5 and 94 of host_victims_poison) passed
+with 113 to 144 and 187 to 209 victims held modified, and host_victims_poison
+found 106 to 114 poisoned halves in memory, where it needs 4. Their agents
+still queue requests faster than the block grants them, about 1,600 in the
+3,200 cycles of client traffic of a round, so their longest waits were
+12,641 to 13,393 cycles in host_victims and 14,508 to 16,304 in
+host_victims_poison (seed 2, with two DDAT credits). The watchdog did not
+fire, but its margin in these two tests is small as well, and they would
+need the same windows and fewer crowded sets to widen it.
 
 ``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
 copies of the tree and runs host_rand_mix, host_rand_hot, host_set_all_bi
@@ -1501,11 +1545,13 @@ each step they read the tag entry of the line by backdoor (partition, spare
 bit, re-reference value), every OCC register against the model, and the
 recount of the tag arrays against OCC.
 
-The victim tests crowd six sets of every slice with 22 host lines each, so
-host requests and client accesses keep evicting lines that agents hold.
-Agents read shared and owned, store, give up lines and, in the poison test,
-corrupt one half of an owned copy before it leaves. At the quiet point
-after each round every line not in the tag arrays is held by no agent, so
+The victim tests crowd six sets of every slice with 22 host lines each
+(host_victims_tight one set with 32), so host requests and client accesses
+keep evicting lines that agents hold. Agents read shared and owned, store,
+give up lines and, in the poison test, corrupt one half of an owned copy
+before it leaves. An agent that gets a line in E writes it in half of the
+grants, once its GOAck has gone. At the quiet point after each round every
+line not in the tag arrays is held by no agent, so
 memory must hold its newest data. Each byte of such a line must equal the
 last write of the golden memory, and each half must carry poison exactly
 when the golden memory knows it poisoned. Halves whose poison is uncertain
@@ -1514,7 +1560,9 @@ reading every host line back through the client ports, which back-invalidates
 owners and scores data and SLVERR. A victim is recorded when a
 back-invalidate reaches an agent for a line that is no longer in the tag
 arrays, and the tests fail below 50 victims, or without a victim held by
-two agents or more, or without one held modified.
+two agents or more, or without one held modified. Each test prints the
+longest wait of a host request from its queueing at the link (sampled every
+64 cycles) and the most HREQ credits the block held at once.
 
 Because the golden memory poisons a half when the agent's write closes, a
 client read of that half already on its way could rightly return the older
@@ -1562,9 +1610,12 @@ and 400 cycles more before the recount.
      - Two rounds of 180 bursts per port with the clients on the host
        lines 60% of the time, link and memory at normal rates
    * - host_victims_tight
-     - 93
-     - Two rounds of 200 bursts per port with one to three outbound credits
-       per channel, a slow link and memory ready half of the cycles
+     - 93, 101
+     - Four rounds of 200 bursts per port over one crowded set per slice
+       with one to three outbound credits per channel, a slow link and
+       memory ready half of the cycles. The agents act in the first 150
+       cycles of every 3,000, a GO_S brings a second reader in half of the
+       grants, and the block must hold at least seven HREQ credits at once
    * - host_victims_poison
      - 94
      - host_victims with agents that poison a half of an owned copy in 25%

@@ -137,6 +137,8 @@ class HostModel {
   const std::set<std::pair<int, uint64_t>>& open_back_invalidates() const { return bi_open_; }
   // DBI credits that the block holds and has not used
   int dbi_credits_at_block() const { return given_[0]; }
+  // HREQ credits that the block holds, once the link is up
+  int hreq_credits_at_block() const { return kHreqCredits - credits_[0]; }
   uint64_t last_activity() const { return last_activity_; }
   uint64_t oldest_pending(uint64_t now) const;
   void check_single_writer() const;

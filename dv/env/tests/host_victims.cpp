@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <map>
@@ -14,24 +15,32 @@ namespace {
 
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
-// Sets that the agents crowd, each with more host lines than ways, so that host requests and client accesses evict
-// lines that agents hold.
-constexpr int kSetsPerSlice = 6;
-constexpr int kLinesPerSet = 22;
+// The crowded sets start here. Each holds more host lines than ways, so that host requests and client accesses
+// evict lines that agents hold.
 constexpr uint64_t kFirstSet = 100;
+constexpr double kActionChance = 0.08;  // per agent and cycle while agents act
 
 struct VictimCfg {
-  const char* name;
-  double p_poison;  // chance that an action of an E or M holder first corrupts one half of its copy
-  bool tight;       // few outbound credits and a slow link
+  const char* name = "";
+  double p_poison = 0.0;  // chance that an action of an E or M holder first corrupts one half of its copy
+  bool tight = false;     // few outbound credits and a slow link
   // Clients access the host lines themselves, or only other lines of the same sets. The golden model poisons a
   // half when the agent's write closes, so a client read of that half already on its way could rightly return the
   // older data with OKAY and would be flagged. Runs with poison keep the clients off the host lines until the
   // read-back.
-  bool clients_on_host_lines;
-  int rounds;
-  int bursts;
-  int min_poisoned_halves;
+  bool clients_on_host_lines = true;
+  int rounds = 2;
+  int bursts = 180;
+  int sets_per_slice = 6;  // crowded sets, each with more host lines than ways
+  int lines_per_set = 22;
+  // Agents act only in the first active_cycles of every period_cycles of a round, or in every cycle with a period
+  // of 0.
+  int active_cycles = 0;
+  int period_cycles = 0;
+  double p_store_exclusive = 0.5;  // chance that an agent writes a line as soon as it holds it in E
+  double p_join_shared = 0.0;      // chance that a GO_S is followed by a RdShared of the line from another agent
+  int min_poisoned_halves = 0;
+  int min_hreq_in_use = 0;  // HREQ credits that the block must hold at once at some point
 };
 
 struct VictimStats {
@@ -41,6 +50,12 @@ struct VictimStats {
   uint64_t poison_actions = 0;
   uint64_t lines_compared = 0;
   uint64_t poisoned_halves = 0;   // halves found poisoned in memory as the golden model expects
+  uint64_t requests_queued = 0;
+  uint64_t stores_on_grant = 0;
+  uint64_t shared_joins = 0;
+  int hreq_in_use_peak = 0;
+  uint64_t cycles_hreq_full = 0;  // cycles with 7 or 8 HREQ credits at the block
+  uint64_t longest_wait = 0;      // a host request from its queueing at the link, sampled every 64 cycles
 };
 
 // LINK
@@ -70,20 +85,26 @@ bool host_drain(Tb& tb, const char* name) {
 }
 
 // AGENT ACTIONS
+void agent_store(Tb& tb, int agent, uint64_t line) {
+  if (tb.rng.chance(0.3)) {
+    tb.host.store_line(agent, line);
+    return;
+  }
+  for (int k = tb.rng.range(1, 8); k > 0; k--) {
+    tb.host.store(agent, (line << 6) + tb.rng.below(64), static_cast<uint8_t>(tb.rng.next()));
+  }
+}
+
 void agent_action(Tb& tb, int agent, uint64_t line, double p_poison, VictimStats& stats) {
   HostModel& host = tb.host;
   Rng& rng = tb.rng;
   switch (host.state(agent, line)) {
     case HostState::kI:
-      if (rng.chance(0.6)) {
-        host.read_shared(agent, line);
-      } else {
-        host.read_own(agent, line);
-      }
+      if (rng.chance(0.6) ? host.read_shared(agent, line) : host.read_own(agent, line)) stats.requests_queued++;
       break;
     case HostState::kS:
       if (rng.chance(0.3)) {
-        host.read_own(agent, line);
+        if (host.read_own(agent, line)) stats.requests_queued++;
       } else if (rng.chance(0.3)) {
         host.evict(agent, line, rng.chance(0.4));
       }
@@ -93,17 +114,80 @@ void agent_action(Tb& tb, int agent, uint64_t line, double p_poison, VictimStats
       if (rng.chance(p_poison) && host.poison_half(agent, line, static_cast<int>(rng.below(2)))) {
         stats.poison_actions++;
       } else if (rng.chance(0.5)) {
-        if (rng.chance(0.3)) {
-          host.store_line(agent, line);
-        } else {
-          for (int k = rng.range(1, 8); k > 0; k--) {
-            host.store(agent, (line << 6) + rng.below(64), static_cast<uint8_t>(rng.next()));
-          }
-        }
+        agent_store(tb, agent, line);
       } else if (rng.chance(0.3)) {
         host.evict(agent, line, rng.chance(0.2));
       }
       break;
+  }
+}
+
+// ACTIONS AFTER A GRANT
+// An agent that gets a line in E writes it once its GOAck has gone. Left to random actions alone, a line is
+// written only when an action picks it again, and a run can then end without a single victim held modified. A GO_S
+// can also bring a second reader of the line, so that some victims are held by several agents.
+class GrantActions {
+ public:
+  GrantActions(Tb& tb, const VictimCfg& v) : tb_(tb), v_(v) {
+    tb.host.on_grant = [this](int agent, uint64_t line) {
+      HostState state = tb_.host.state(agent, line);
+      if (state == HostState::kE && tb_.rng.chance(v_.p_store_exclusive)) granted_.push_back({agent, line});
+      // a second reader's own grant brings no third
+      if (state == HostState::kS && v_.p_join_shared > 0.0 && joiners_.erase({agent, line}) == 0 &&
+          tb_.rng.chance(v_.p_join_shared)) {
+        joined_.push_back(line);
+      }
+    };
+  }
+  ~GrantActions() { tb_.host.on_grant = nullptr; }
+
+  void on_cycle(VictimStats& stats) {
+    for (auto it = granted_.begin(); it != granted_.end();) {
+      int agent = it->first;
+      uint64_t line = it->second;
+      bool exclusive = tb_.host.state(agent, line) == HostState::kE;
+      if (exclusive && tb_.host.busy(agent, line)) {
+        ++it;
+        continue;
+      }
+      if (exclusive) {
+        if (tb_.rng.chance(v_.p_poison) && tb_.host.poison_half(agent, line, static_cast<int>(tb_.rng.below(2)))) {
+          stats.poison_actions++;
+        } else {
+          agent_store(tb_, agent, line);
+        }
+        stats.stores_on_grant++;
+      }
+      it = granted_.erase(it);
+    }
+
+    // a second reader, when the agent drawn holds nothing of the line
+    for (uint64_t line : joined_) {
+      int agent = static_cast<int>(tb_.rng.below(kNumAgents));
+      if (tb_.host.read_shared(agent, line)) {
+        joiners_.insert({agent, line});
+        stats.requests_queued++;
+        stats.shared_joins++;
+      }
+    }
+    joined_.clear();
+  }
+
+ private:
+  Tb& tb_;
+  const VictimCfg& v_;
+  std::vector<std::pair<int, uint64_t>> granted_;
+  std::vector<uint64_t> joined_;
+  std::set<std::pair<int, uint64_t>> joiners_;
+};
+
+// HREQ credits at the block and the longest wait of a host request, counted from its queueing at the link
+void watch_link(Tb& tb, VictimStats& stats) {
+  int in_use = tb.host.hreq_credits_at_block();
+  stats.hreq_in_use_peak = std::max(stats.hreq_in_use_peak, in_use);
+  if (in_use >= kHreqCredits - 1) stats.cycles_hreq_full++;
+  if ((tb.cycle & 63) == 0) {
+    stats.longest_wait = std::max(stats.longest_wait, tb.cycle - tb.host.oldest_pending(tb.cycle));
   }
 }
 
@@ -276,8 +360,8 @@ void run_victims(Tb& tb, const VictimCfg& v) {
 
   std::vector<uint64_t> host_lines;
   for (int slice = 0; slice < kNumSlices; slice++) {
-    for (int n = 0; n < kSetsPerSlice; n++) {
-      auto some = set_lines(tb, slice, kFirstSet + static_cast<uint64_t>(n), kLinesPerSet, 0x100);
+    for (int n = 0; n < v.sets_per_slice; n++) {
+      auto some = set_lines(tb, slice, kFirstSet + static_cast<uint64_t>(n), v.lines_per_set, 0x100);
       host_lines.insert(host_lines.end(), some.begin(), some.end());
     }
   }
@@ -289,7 +373,7 @@ void run_victims(Tb& tb, const VictimCfg& v) {
   cfg.p_stash = 0.05;
   std::vector<uint64_t> neighbours;
   for (int slice = 0; slice < kNumSlices; slice++) {
-    for (int n = 0; n < kSetsPerSlice; n++) {
+    for (int n = 0; n < v.sets_per_slice; n++) {
       auto some = set_lines(tb, slice, kFirstSet + static_cast<uint64_t>(n), 8, 0x200);
       neighbours.insert(neighbours.end(), some.begin(), some.end());
     }
@@ -302,11 +386,13 @@ void run_victims(Tb& tb, const VictimCfg& v) {
 
   VictimStats stats;
   VictimWatch watch(tb);
+  GrantActions after_grant(tb, v);
   Flight flight(tb);
-  std::vector<int> busy(kNumAgents, 0);
   for (int round = 0; round < v.rounds && !tb.stop; round++) {
     std::array<int, kNumPorts> issued{};
     uint64_t start = tb.cycle;
+    uint64_t queued_before = stats.requests_queued;
+    uint64_t done_before = tb.host.requests_done;
     while (!tb.stop) {
       bool more = false;
       for (int p = 0; p < kNumPorts; p++) {
@@ -318,14 +404,18 @@ void run_victims(Tb& tb, const VictimCfg& v) {
         }
       }
       if (!more) break;
-      for (int a = 0; a < kNumAgents; a++) {
-        if (!tb.rng.chance(0.08)) continue;
+      bool active = v.period_cycles == 0 || (tb.cycle - start) % static_cast<uint64_t>(v.period_cycles) <
+                                                 static_cast<uint64_t>(v.active_cycles);
+      for (int a = 0; a < kNumAgents && active; a++) {
+        if (!tb.rng.chance(kActionChance)) continue;
         uint64_t line = host_lines[tb.rng.below(host_lines.size())];
         if (tb.host.busy(a, line)) continue;
         agent_action(tb, a, line, v.p_poison, stats);
       }
       tb.step();
       watch.on_cycle(stats);
+      after_grant.on_cycle(stats);
+      watch_link(tb, stats);
       flight.retire();
       if ((tb.cycle & 63) == 0) tb.host.check_single_writer();
       if (tb.cycle - start > 400000) {
@@ -333,15 +423,21 @@ void run_victims(Tb& tb, const VictimCfg& v) {
         tb.stop = true;
       }
     }
+    uint64_t traffic_end = tb.cycle;
     while (!tb.stop && !(tb.idle() && tb.host.idle())) {
       tb.step();
       watch.on_cycle(stats);
+      after_grant.on_cycle(stats);
+      watch_link(tb, stats);
       if (tb.cycle - start > 460000) {
         tb.host.describe(stdout);
         Log::get().error("%s: round %d did not drain", v.name, round);
         tb.stop = true;
       }
     }
+    std::printf("%s: round %d, %llu cycles of traffic and %llu to drain, %llu host requests queued, %llu granted\n",
+                v.name, round, ull(traffic_end - start), ull(tb.cycle - traffic_end),
+                ull(stats.requests_queued - queued_before), ull(tb.host.requests_done - done_before));
     host_drain(tb, v.name);
     tb.host.check_single_writer();
     tb.host.check_copies(tb.cycle);
@@ -382,6 +478,11 @@ void run_victims(Tb& tb, const VictimCfg& v) {
               "%llu line comparisons with memory, %llu poisoned halves found in memory\n",
               v.name, ull(stats.victims), ull(stats.victims_shared), ull(stats.victims_modified),
               ull(stats.poison_actions), ull(stats.lines_compared), ull(stats.poisoned_halves));
+  std::printf("%s: outbound credits %d %d %d, %llu stores at a grant in E, %llu second readers, at most %d HREQ "
+              "credits at the block (7 or more in %llu cycles), longest wait of a host request %llu cycles\n",
+              v.name, tb.host.cfg.outbound_credits[0], tb.host.cfg.outbound_credits[1], tb.host.cfg.outbound_credits[2],
+              ull(stats.stores_on_grant), ull(stats.shared_joins), stats.hreq_in_use_peak, ull(stats.cycles_hreq_full),
+              ull(stats.longest_wait));
 
   // traffic minimums, so that a run that forced no victims cannot pass
   if (stats.victims < 50 || stats.victims_shared == 0 || stats.victims_modified == 0) {
@@ -392,16 +493,46 @@ void run_victims(Tb& tb, const VictimCfg& v) {
     Log::get().error("%s: %llu poisoned halves reached memory, the test needs %d", v.name, ull(stats.poisoned_halves),
                      v.min_poisoned_halves);
   }
+  if (stats.hreq_in_use_peak < v.min_hreq_in_use) {
+    Log::get().error("%s: at most %d HREQ credits were at the block at once, the test needs %d", v.name,
+                     stats.hreq_in_use_peak, v.min_hreq_in_use);
+  }
   if (stats.victims_shared > 0) tb.cover.hit("host.victim_shared");
   if (stats.victims_modified > 0) tb.cover.hit("host.victim_modified");
   if (stats.poisoned_halves > 0) tb.cover.hit("host.poison_to_memory");
 }
 
-void test_host_victims(Tb& tb) { run_victims(tb, {"host_victims", 0.0, false, true, 2, 180, 0}); }
+void test_host_victims(Tb& tb) {
+  VictimCfg v;
+  v.name = "host_victims";
+  run_victims(tb, v);
+}
 
-void test_host_victims_tight(Tb& tb) { run_victims(tb, {"host_victims_tight", 0.0, true, true, 2, 200, 0}); }
+// The agents act in short windows, so that the requests of a window are granted before the next one opens even at
+// the grant rate of one DDAT credit. One crowded set per slice still fills with held lines at that rate.
+void test_host_victims_tight(Tb& tb) {
+  VictimCfg v;
+  v.name = "host_victims_tight";
+  v.tight = true;
+  v.rounds = 4;
+  v.bursts = 200;
+  v.sets_per_slice = 1;
+  v.lines_per_set = 32;
+  v.active_cycles = 150;
+  v.period_cycles = 3000;
+  v.p_join_shared = 0.5;
+  v.min_hreq_in_use = kHreqCredits - 1;
+  run_victims(tb, v);
+}
 
-void test_host_victims_poison(Tb& tb) { run_victims(tb, {"host_victims_poison", 0.25, false, false, 2, 180, 4}); }
+void test_host_victims_poison(Tb& tb) {
+  VictimCfg v;
+  v.name = "host_victims_poison";
+  v.p_poison = 0.25;
+  v.clients_on_host_lines = false;
+  v.min_poisoned_halves = 4;
+  run_victims(tb, v);
+}
 
 const TestTable kTests = {
     {"host_victims", test_host_victims},
