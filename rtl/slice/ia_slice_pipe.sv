@@ -240,6 +240,8 @@ module ia_slice_pipe
   tag_entry_t              host_entry;
   logic                    host_lock;
   logic                    host_can_alloc;
+  logic                    host_res_ok;
+  logic                    host_short;
   logic                    host_data_trk_ok;
   logic                    host_nap;
   logic                    host_wake;
@@ -430,6 +432,7 @@ module ia_slice_pipe
     .rq_wake_slot_o      (rq_wake_slot),
     .rq_wake_behind_o    (rq_wake_behind),
     .maint_op_i          (maint_op),
+    .maint_active_i      (maint_active),
     .maint_result_valid_o(maint_result_valid),
     .maint_result_again_o(maint_result_again),
     .maint_alloc_o       (maint_alloc),
@@ -444,6 +447,7 @@ module ia_slice_pipe
     .host_entry_o        (host_entry),
     .host_lock_o         (host_lock),
     .host_can_alloc_o    (host_can_alloc),
+    .host_res_ok_o       (host_res_ok),
     .host_data_trk_ok_o  (host_data_trk_ok),
     .host_nap_o          (host_nap),
     .evict_valid_o       (evict_valid),
@@ -451,6 +455,7 @@ module ia_slice_pipe
     .host_free_i         (host_free),
     .host_done_i         (host_done),
     .host_alloc_i        (host_alloc),
+    .host_short_i        (host_short),
     .host_data_alloc_i   (host_data_alloc),
     .host_data_line_i    (host_data_line),
     .host_data_entry_i   (host_data_entry),
@@ -648,12 +653,14 @@ module ia_slice_pipe
     .entry_i      (host_entry),
     .client_lock_i(host_lock),
     .can_alloc_i  (host_can_alloc),
+    .alloc_res_ok_i(host_res_ok),
     .go_res_ok_i  (dat_a_ready_i && credit_ok),
     .data_trk_ok_i(host_data_trk_ok),
     .held_o       (host_held),
     .free_ok_o    (host_free),
     .done_o       (host_done),
     .alloc_o      (host_alloc),
+    .alloc_short_o(host_short),
     .dir_write_o  (host_dir_write),
     .sharers_o    (host_sharers),
     .owner_o      (host_owner),
@@ -735,6 +742,6 @@ module ia_slice_pipe
   // Fields carried for other units or kept for debug only.
   wire unused_ok;
 
-  assign unused_ok = ^{rq_count, go_head_tag, maint_active};
+  assign unused_ok = ^{rq_count, go_head_tag};
 
 endmodule

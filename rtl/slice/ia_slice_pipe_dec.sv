@@ -60,6 +60,7 @@ module ia_slice_pipe_dec
 
   // walker
   input  maint_op_e                             maint_op_i,
+  input  logic                                  maint_active_i,
   output logic                                  maint_result_valid_o,
   output logic                                  maint_result_again_o,
   output logic                                  maint_alloc_o,
@@ -75,7 +76,8 @@ module ia_slice_pipe_dec
   output way_t                                  host_way_o,
   output tag_entry_t                            host_entry_o,
   output logic                                  host_lock_o,
-  output logic                                  host_can_alloc_o,
+  output logic                                  host_can_alloc_o,    // a usable way for a miss
+  output logic                                  host_res_ok_o,       // an entry and buffers for it
   output logic                                  host_data_trk_ok_o,
   output logic                                  host_nap_o,
   output logic                                  evict_valid_o,
@@ -83,6 +85,7 @@ module ia_slice_pipe_dec
   input  logic                                  host_free_i,
   input  logic                                  host_done_i,
   input  logic                                  host_alloc_i,
+  input  logic                                  host_short_i,        // miss found no entry or buffer
   input  logic                                  host_data_alloc_i,
   input  logic                                  host_data_line_i,
   input  pool_idx_t                             host_data_entry_i,
@@ -144,6 +147,20 @@ module ia_slice_pipe_dec
   logic             is_withholder;
   logic             trk_ok;
   logic             pool_ok;
+  logic             trk_any;
+
+  // walker write-back and host request owed the next free entry and buffers
+  logic             walk_wait_q;
+  logic [SetBits-1:0] walk_wait_set_q;
+  logic             host_wait_q;
+  logic             host_first_q;     // the host request began to wait before the walker
+  logic             walk_waiting;
+  logic             owed;
+  logic             walk_res_ok;
+  logic             host_res_ok;
+  logic             walk_short;
+  logic             walk_to_record;
+  logic             host_common_ok;
   logic             p2_hreq;
   logic             p2_host;
   logic             victim_shared;
@@ -213,10 +230,12 @@ module ia_slice_pipe_dec
   assign victim_shared = (victim_entry.state inside {StC, StD}) && (victim_entry.sharers != '0);
   assign victim_line  = la_of(victim_entry.tag, p2_set_i, slice_t'(SliceId), SetBits);
 
-  // resources, with the withhold rule for the oldest waiting pass
-  assign is_withholder = (wh_trk_q || wh_pool_q) && (p2_slot_i == wh_slot_q);
-  assign trk_ok        = (trk_free_i != '0) && (!wh_trk_q || is_withholder);
-  assign pool_ok       = !wh_pool_q || is_withholder;
+  // resources of client passes, with the withhold rule for the oldest waiting
+  // pass and nothing while a walker write-back or the host request is owed
+  assign trk_any       = (trk_free_i != '0);
+  assign is_withholder = p2_client && (wh_trk_q || wh_pool_q) && (p2_slot_i == wh_slot_q);
+  assign trk_ok        = trk_any && (!wh_trk_q || is_withholder) && !owed;
+  assign pool_ok       = (!wh_pool_q || is_withholder) && !owed;
 
   // decision
   logic          success;
@@ -479,7 +498,7 @@ module ia_slice_pipe_dec
     end else if (host_alloc_i || host_data_alloc_i) begin
       do_alloc = 1'b1;
     end else if (maint_wb) begin
-      do_alloc = trk_ok && pool_have && pool_ok;
+      do_alloc = walk_res_ok;
     end
   end
 
@@ -494,10 +513,10 @@ module ia_slice_pipe_dec
                               && !host_held_i && !walk_locked && !claimed && p2_hit_i;
   assign client_dir_ok      = host_done_i;
   assign host_valid_o       = (p2_host && !p2_err_i) || client_dir_pass || maint_snoop;
-  assign host_can_alloc_o   = victim_valid && trk_ok && pool_have && pool_ok
-                              && (!victim_shared || host_free_i);
+  assign host_can_alloc_o   = victim_valid && (!victim_shared || host_free_i);
+  assign host_res_ok_o      = host_res_ok;
   assign evict_valid_o      = do_alloc && miss_alloc && victim_shared;
-  assign host_data_trk_ok_o = ((trk_free_i != '0) && !wh_trk_q) || trk_host_free_i;
+  assign host_data_trk_ok_o = host_common_ok || trk_host_free_i;
   assign host_nap_o         = p2_host && !host_done_i;
 
   always_comb begin
@@ -593,6 +612,49 @@ module ia_slice_pipe_dec
     end
   end
 
+  // ===========================================================================
+  // ENTRIES OWED TO THE WALKER AND THE HOST REQUEST
+  // ===========================================================================
+  // A walker write-back of the set the walker is working on, or the slice's
+  // host request, that finds no tracker entry or buffer is owed the next
+  // ones that free. Until it has allocated, client passes take neither and
+  // host data takes only its reserved entry, and of the two the one that
+  // began to wait first goes first. Misses that keep every entry busy can
+  // otherwise take each freed entry ahead of them for as long as they go on.
+  assign walk_waiting   = walk_wait_q && maint_lock_valid
+                          && (maint_lock_set == walk_wait_set_q);
+  assign owed           = walk_waiting || host_wait_q;
+  assign walk_res_ok    = trk_any && pool_have && !(host_wait_q && host_first_q);
+  assign host_res_ok    = trk_any && pool_have && !(walk_waiting && !host_first_q);
+  assign host_common_ok = trk_any && !wh_trk_q && !owed;
+
+  // Only a write-back that the walker will come back for is owed, which
+  // leaves out passes of higher sets already in flight.
+  assign walk_short     = p2_maint && maint_wb && !walk_res_ok;
+  assign walk_to_record = !maint_lock_valid || (p2_set_i[SetBits-1:0] <= maint_lock_set);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q     <= 1'b0;
+      walk_wait_set_q <= '0;
+      host_wait_q     <= 1'b0;
+      host_first_q    <= 1'b0;
+    end else begin
+      if (walk_short && walk_to_record) begin
+        walk_wait_q     <= 1'b1;
+        walk_wait_set_q <= p2_set_i[SetBits-1:0];
+        if (!walk_waiting) host_first_q <= host_wait_q;
+      end else if (maint_alloc_o || !walk_waiting || !maint_active_i) begin
+        walk_wait_q <= 1'b0;
+      end
+
+      if (p2_hreq && !p2_err_i) begin
+        host_wait_q <= host_short_i;
+        if (host_short_i && !host_wait_q) host_first_q <= !walk_waiting;
+      end
+    end
+  end
+
   assign do_read_hit_o    = do_read_hit;
   assign do_alloc_o       = do_alloc;
   assign miss_alloc_o     = miss_alloc;
@@ -618,6 +680,9 @@ module ia_slice_pipe_dec
   `IA_ASSERT(WalkerNoHostData, p2_maint |-> !host_alloc_i && !host_data_alloc_i)
   `IA_ASSERT(WalkerClearsWhatItChose, (maint_clear_o & maint_clean_o) == '0)
   `IA_ASSERT(NoStartOnLockedWay, p2_client && (walk_locked || claimed) |-> !do_alloc && !do_read_hit)
+  `IA_ASSERT(NoClientWhileOwed, alloc_valid_o && p2_client |-> !owed)
+  `IA_ASSERT(OwedInTurn, alloc_valid_o && (p2_maint || p2_hreq) && walk_waiting && host_wait_q |->
+             (p2_hreq == host_first_q))
   `IA_ASSERT(NoVictimClaimed, alloc_valid_o && miss_alloc && claim_here |-> !claim_ways_q[victim_way])
   `IA_ASSERT_KNOWN(AllocKnown, alloc_valid_o)
   `IA_ASSERT(AllocPayloadKnown, alloc_valid_o |-> !$isunknown(alloc_o))
@@ -630,5 +695,8 @@ module ia_slice_pipe_dec
   `IA_COVER(CoverWalkerLockWait, p2_client && walk_locked)
   `IA_COVER(CoverHostLockWait, p2_hreq && walk_locked && !host_held_i)
   `IA_COVER(CoverClaimWait, p2_client && claimed)
+  `IA_COVER(CoverWalkerOwed, walk_waiting && trk_any)
+  `IA_COVER(CoverHostOwed, host_wait_q && trk_any)
+  `IA_COVER(CoverBothOwed, walk_waiting && host_wait_q)
 
 endmodule

@@ -30,13 +30,15 @@ module ia_slice_pipe_host
   input  way_t                          way_i,
   input  tag_entry_t                    entry_i,
   input  logic                          client_lock_i,
-  input  logic                          can_alloc_i,
+  input  logic                          can_alloc_i,    // a usable way for a miss
+  input  logic                          alloc_res_ok_i, // a tracker entry and buffers for it
   input  logic                          go_res_ok_i,    // data array read and response credit
   input  logic                          data_trk_ok_i,  // a tracker entry for host data
   output logic                          held_o,         // line under a host hold
   output logic                          free_ok_o,      // a hold entry is free
   output logic                          done_o,
   output logic                          alloc_o,
+  output logic                          alloc_short_o,  // a miss that found no entry or buffer
   output logic                          dir_write_o,
   output logic          [NumAgents-1:0] sharers_o,
   output logic                          owner_o,
@@ -260,7 +262,8 @@ module ia_slice_pipe_host
                       && (!main_new || free_ok_o)
                       && (!main_out.go_valid || go_res_ok_i)
                       && (!main_out.wbcmp || wb_ok)
-                      && (!data_moves || data_trk_ok_i);
+                      && (!data_moves || data_trk_ok_i)
+                      && (!main_out.alloc || alloc_res_ok_i);
 
   assign data_claim   = commit && data_moves;
   assign data_drop    = commit && (main_out.data == DataDrop);
@@ -269,7 +272,8 @@ module ia_slice_pipe_host
   assign data_entry_o = data_entry;
 
   assign done_o      = commit && main_out.done;
-  assign alloc_o     = commit && main_out.alloc;
+  assign alloc_o       = commit && main_out.alloc;
+  assign alloc_short_o = pass_valid_i && main_out.alloc && !alloc_res_ok_i;
   assign dir_write_o = commit && main_out.dir_write;
   assign sharers_o   = main_out.sharers;
   assign owner_o     = main_out.owner;

@@ -202,6 +202,8 @@ module ia_tracker #(
   logic       alloc_found;
   logic       alloc_fire;
 
+  // Host data takes its reserved entry first, so that it never takes a
+  // common entry that the decision stage holds back for another pass.
   always_comb begin
     free_vec    = ~valid_q;
     free_vec[HostEntry] = !valid_q[HostEntry] && alloc_host_i;
@@ -213,6 +215,7 @@ module ia_tracker #(
         alloc_found = 1'b1;
       end
     end
+    if (free_vec[HostEntry]) alloc_idx_o = trk_idx_t'(HostEntry);
   end
 
   assign alloc_fire  = alloc_valid_i && alloc_found;
