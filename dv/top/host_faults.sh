@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# Deliberate test bugs in copies of the tree, to show that the host checks fail. Each fault is applied to a copy
-# of the tracked tree under BUILD_DIR and run against four host tests, all of which must fail. The bugs live only in
-# these copies and never in the product. Outside CI.
+# Deliberate test bugs in copies of the tree, to show that the host checks and bounds fail. Each fault is applied
+# to a copy of the tracked tree under BUILD_DIR and run against the tests that fault_tests gives it, all of which
+# must fail. The bugs live only in these copies and never in the product. Outside CI.
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
@@ -47,6 +47,11 @@ edits = {
     'lost_sharer': ('rtl/slice/ia_dir_engine.sv',
                     "  assign rsp_keeps   = (hrsp_op_e'(in_i.op) inside {HrspRspS, HrspRspSFwdM});\n",
                     "  assign rsp_keeps   = (hrsp_op_e'(in_i.op) inside {HrspRspSFwdM});\n"),
+    # a design fault: a host request that finds no usable way claims none, so client passes keep starting on the
+    # ways it waits for
+    'no_claim': ('rtl/slice/ia_slice_pipe_dec.sv',
+                 '      claim_q      <= !p2_hit_i && !p2_pend_i && !victim_valid;\n',
+                 "      claim_q      <= 1'b0;\n"),
 }
 path, old, new = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -57,10 +62,11 @@ PY
 }
 
 # Tests of each fault. host_set_all_bi sends no BISnpData, so lost_sharer is not reached there and the test of its
-# own takes its place.
+# own takes its place. no_claim only shows in the wait of a host request at its maximum.
 fault_tests() {
   case $1 in
     lost_sharer) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_victims 92\nchecks_sharer_kept 12\n' ;;
+    no_claim) printf 'host_at_max_wait_bound 203\n' ;;
     *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
@@ -69,10 +75,11 @@ fault_tests() {
 first_check() {
   case $1 in
     lost_sharer) echo "checks_sharer_kept|host checks: .* is resident without the agent's sharer bit" ;;
+    no_claim) echo "host_at_max_wait_bound|host_at_max_wait_bound: the request at its maximum (took|was not granted)" ;;
   esac
 }
 
-FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer}
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim}
 status=0
 for fault in $FAULTS; do
   list=$BUILD_DIR/$fault.list
