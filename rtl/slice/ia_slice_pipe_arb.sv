@@ -78,6 +78,7 @@ module ia_slice_pipe_arb
   localparam int unsigned ScrubWaitMax  = 63;
   localparam int unsigned ClientWaitMax = 3;
   localparam int unsigned MaintWaitMax  = 60;
+  localparam int unsigned HreqWaitMax   = 12;
   localparam int unsigned HostNapCycles = 15;
 
   logic                p1_valid_q;
@@ -93,6 +94,7 @@ module ia_slice_pipe_arb
   logic [5:0] scrub_wait_q;
   logic [5:0] maint_wait_q;
   logic [1:0] client_wait_q;
+  logic [3:0] hreq_wait_q;
 
   set_t       req_set;
   set_t       head_set;
@@ -133,6 +135,9 @@ module ia_slice_pipe_arb
   logic       maint_boost;
   logic       maint_first;
   logic       boost_first;
+  logic       hreq_ready;
+  logic       hreq_boost;
+  logic       hreq_first;
   logic       sel_maint;
   logic       s0_any;
 
@@ -165,8 +170,8 @@ module ia_slice_pipe_arb
   assign want_retry   = rq_head_valid_i && s0_ok && !(p1_valid_q && (p1_set_q == head_set));
   assign want_scrub   = scrub_due_i && s0_ok && !(p1_valid_q && (p1_set_q == scrub_set_i));
   assign want_maint   = maint_want_i && s0_ok && !(p1_valid_q && (p1_set_q == maint_set_i));
-  assign want_hreq    = hreq_valid_i && s0_ok && !hreq_flight && (hreq_nap_q == '0)
-                        && !(p1_valid_q && (p1_set_q == hreq_set));
+  assign hreq_ready   = hreq_valid_i && s0_ok && !hreq_flight && (hreq_nap_q == '0);
+  assign want_hreq    = hreq_ready && !(p1_valid_q && (p1_set_q == hreq_set));
   assign want_hwb     = hwb_valid_i && s0_ok && !hwb_flight && (hwb_nap_q == '0)
                         && !(p1_valid_q && (p1_set_q == hwb_set));
   assign want_hrsp    = hrsp_valid_i && s0_ok && !hrsp_flight && (hrsp_nap_q == '0)
@@ -175,6 +180,7 @@ module ia_slice_pipe_arb
   assign scrub_boost  = (scrub_wait_q == 6'(ScrubWaitMax));
   assign client_boost = (client_wait_q == 2'(ClientWaitMax));
   assign maint_boost  = (maint_wait_q == 6'(MaintWaitMax));
+  assign hreq_boost   = (hreq_wait_q == 4'(HreqWaitMax));
 
   // The walker's share triggers four cycles early. A scrubber share due in
   // the same cycle and the set gate can each cost it a cycle, and it still
@@ -182,18 +188,24 @@ module ia_slice_pipe_arb
   assign scrub_first  = scrub_boost && want_scrub;
   assign maint_first  = maint_boost && want_maint && !scrub_first;
   assign boost_first  = scrub_first || maint_first;
-  assign client_first = client_boost && can_client && req_valid_i && !boost_first;
+  // Woken replays can take every slot for as long as releases keep coming,
+  // so a host request that has waited 12 cycles goes ahead of them. The
+  // set gate and the two shares above can each cost it a cycle more.
+  assign hreq_first   = hreq_boost && want_hreq && !boost_first;
+  assign client_first = client_boost && can_client && req_valid_i && !boost_first && !hreq_first;
   // host responses, host writebacks, installs, retries, host requests,
   // client requests, walker, scrub
   assign sel_client   = client_first
                         || (!boost_first && !want_higher && can_client && req_valid_i);
-  assign sel_hrsp     = !boost_first && !client_first && want_hrsp;
-  assign sel_hwb      = !boost_first && !client_first && !want_hrsp && want_hwb;
-  assign sel_inst     = !boost_first && !client_first && !want_hrsp && !want_hwb && want_inst;
-  assign sel_retry    = !boost_first && !client_first && !want_hrsp && !want_hwb && !want_inst
-                        && want_retry;
-  assign sel_hreq     = !boost_first && !client_first && !want_hrsp && !want_hwb && !want_inst
-                        && !want_retry && want_hreq;
+  assign sel_hrsp     = !boost_first && !hreq_first && !client_first && want_hrsp;
+  assign sel_hwb      = !boost_first && !hreq_first && !client_first && !want_hrsp && want_hwb;
+  assign sel_inst     = !boost_first && !hreq_first && !client_first && !want_hrsp && !want_hwb
+                        && want_inst;
+  assign sel_retry    = !boost_first && !hreq_first && !client_first && !want_hrsp && !want_hwb
+                        && !want_inst && want_retry;
+  assign sel_hreq     = hreq_first
+                        || (!boost_first && !client_first && !want_hrsp && !want_hwb && !want_inst
+                            && !want_retry && want_hreq);
   assign sel_host     = sel_hreq || sel_hwb || sel_hrsp;
   assign sel_maint    = maint_first
                         || (!scrub_first && !client_first && !want_higher
@@ -203,9 +215,10 @@ module ia_slice_pipe_arb
                             && !(can_client && req_valid_i) && !want_maint && want_scrub);
   assign s0_any       = sel_client || sel_retry || sel_inst || sel_scrub || sel_host || sel_maint;
 
-  assign req_ready_o  = can_client && !boost_first && (client_boost || !want_higher);
+  assign req_ready_o  = can_client && !boost_first && !hreq_first && (client_boost || !want_higher);
   assign inst_ready_o = s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set)) && !boost_first
-                        && !(client_boost && can_client && req_valid_i) && !want_hrsp && !want_hwb;
+                        && !hreq_first && !(client_boost && can_client && req_valid_i)
+                        && !want_hrsp && !want_hwb;
 
   assign rq_alloc_o     = sel_client;
   assign rq_head_take_o = sel_retry;
@@ -278,6 +291,7 @@ module ia_slice_pipe_arb
       client_wait_q <= '0;
       scrub_wait_q  <= '0;
       maint_wait_q  <= '0;
+      hreq_wait_q   <= '0;
     end else begin
       if (sel_client) begin
         client_wait_q <= '0;
@@ -293,6 +307,11 @@ module ia_slice_pipe_arb
         maint_wait_q <= '0;
       end else if (maint_want_i && !maint_boost) begin
         maint_wait_q <= maint_wait_q + 1'b1;
+      end
+      if (sel_hreq || !hreq_ready) begin
+        hreq_wait_q <= '0;
+      end else if (!hreq_boost) begin
+        hreq_wait_q <= hreq_wait_q + 1'b1;
       end
     end
   end
@@ -392,6 +411,20 @@ module ia_slice_pipe_arb
   end
 
   `IA_ASSERT(MaintSlotWithin64, maint_waited < 64)
+
+  int unsigned hreq_waited;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hreq_waited <= 0;
+    end else if (!hreq_ready || sel_hreq) begin
+      hreq_waited <= 0;
+    end else begin
+      hreq_waited <= hreq_waited + 1;
+    end
+  end
+
+  `IA_ASSERT(HostRequestSlotWithin16, hreq_waited < 16)
 `endif
   `IA_ASSERT(MaintTakenWhenBoosted, maint_boost && want_maint && !scrub_first |-> sel_maint)
   `IA_ASSERT(NoReadBeforeInit, tag_rd_valid_o |-> tag_init_done_i && !tag_rd_stall_i)
