@@ -12,15 +12,14 @@ namespace {
 
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
-// Tracker entries and retry-queue slots of a slice
+// Tracker entries of a slice
 constexpr uint64_t kTrackerEntries = 32;
-constexpr uint64_t kRetrySlots = 16;
 // Slot wait and pipeline trip of one walker revisit under a saturating load
 constexpr uint64_t kRevisit = 72;
-// Slot wait of one walker pass under a saturating load
-constexpr uint64_t kWalkerSlot = 64;
-// Cycles a host request naps after a pass that had to wait, and the trip of its next pass
+// Cycles a host request naps after a pass that had to wait, waits for its slot at most, and takes through the
+// pipeline
 constexpr uint64_t kHostNap = 15;
+constexpr uint64_t kHostSlot = 16;
 constexpr uint64_t kPipeTrip = 8;
 // Memory of the loaded slice: slow reads keep every tracker entry busy, writes stay quick
 constexpr int kSlowRead = 600;
@@ -114,8 +113,8 @@ Done wait_done(Tb& tb, uint64_t limit, const std::function<void()>& each_cycle, 
 //
 // The longest transaction in flight is taken as a quiet read miss of the slice plus three cycles per tracker entry:
 // under load a fill can wait for the AR of every other entry, and its two R beats for those of every other fill.
-// The walk itself takes at most 66 cycles a set under a saturating load (one slot every 64 cycles), and DONE waits
-// for the drain of the entries busy when the walk ends.
+// The operation's bound is the specification's: the walk of 2 x SetsPerSlice + 64 cycles, the wait of each write-back,
+// and the drain of the entries busy when the walk ends.
 void test_progress_full_tracker(Tb& tb) {
   const char* name = "progress_full_tracker";
   if (!bring_up(tb) || !link_up(tb)) return;
@@ -208,9 +207,11 @@ void test_progress_full_tracker(Tb& tb) {
   if (stalls < window) Log::get().error("%s: invalid load, the ports were not held back", name);
 
   const uint64_t longest = quiet_miss + 3 * kTrackerEntries;
-  const uint64_t walk = (kWalkerSlot + 2) * sets + 64;
-  const uint64_t op_bound = walk + kDirty * (longest + kRevisit) + longest;
-  const uint64_t grant_bound = quiet_grant + 3 * kTrackerEntries + longest + kHostNap + kRetrySlots + kPipeTrip;
+  // a write-back or the host request waits at most for the longest transaction, one revisit of the walker and
+  // the nap, slot and trip of a host pass
+  const uint64_t owed_wait = longest + kRevisit + kHostNap + kHostSlot + kPipeTrip;
+  const uint64_t op_bound = 2 * sets + 64 + kDirty * owed_wait + longest;
+  const uint64_t grant_bound = quiet_grant + 3 * kTrackerEntries + owed_wait;
 
   std::vector<uint64_t> writes_before;
   for (uint64_t line : dirty) writes_before.push_back(tb.store.line(line << 6).writes);
