@@ -529,8 +529,10 @@ void test_checks_occupancy_frozen(Tb& tb) {
 // FORWARDED DATA OF HELD VICTIMS
 // When an agent answers a back-invalidate of a line that is no longer in the tag arrays with its modified data, the
 // block holds that victim and writes the data to memory. Until memory holds that data, a read of the line from
-// memory would return stale data, so no memory read of the line may come first. Any write of the line that lands
-// before it must be an older write-back, and the expected data must land before the next quiet point.
+// memory would return stale data, so no memory read of the line may come first. The block writes its own dirty copy
+// of the victim without waiting for the answer, so one write of the line may land before the agent's data, and no
+// more, because the line's address stays locked from the eviction on. The expected data must land before the next
+// quiet point.
 class ForwardWatch {
  public:
   ForwardWatch(Tb& tb, const char* name) : tb_(tb), name_(name) {
@@ -545,8 +547,15 @@ class ForwardWatch {
   void on_cycle() {
     for (auto it = open_.begin(); it != open_.end();) {
       const Golden::BaseLine& stored = tb_.store.line(it->first);
-      other_writes += stored.writes - it->second.writes;
+      uint32_t added = stored.writes - it->second.writes;
+      other_writes += added;
       it->second.writes = stored.writes;
+      it->second.early += added;
+      if (added > 0 && it->second.early > 1) {
+        Log::get().error("%s: %u writes of line %09llx landed before the modified data that agent %d gave up for its "
+                         "held victim at cycle %llu, only the block's own write-back of the victim may",
+                         name_, it->second.early, ull(it->first >> 6), it->second.agent, ull(it->second.since));
+      }
       if (stored.reads == it->second.reads) {
         ++it;
         continue;
@@ -569,6 +578,7 @@ class ForwardWatch {
   }
 
   uint64_t landed = 0;
+  uint64_t early_writes = 0;  // victims whose own write-back landed first
   uint64_t other_writes = 0;
   uint64_t max_wait = 0;
 
@@ -578,6 +588,7 @@ class ForwardWatch {
     uint64_t since;
     uint32_t reads;
     uint32_t writes;
+    uint32_t early;  // writes of the line that landed before the expected data
     std::array<uint8_t, kLineBytes> data;
   };
 
@@ -586,7 +597,7 @@ class ForwardWatch {
     if (!dirty || tb_.find_way(line) >= 0) return;
     uint64_t addr = line_addr(tb_, line);
     if (open_.count(addr)) return;
-    Expect e{agent, tb_.cycle, 0, 0, {}};
+    Expect e{agent, tb_.cycle, 0, 0, 0, {}};
     if (!tb_.host.copy_of(agent, line, &e.data)) return;
     e.reads = tb_.store.line(addr).reads;
     e.writes = tb_.store.line(addr).writes;
@@ -598,6 +609,7 @@ class ForwardWatch {
     auto it = open_.find(addr);
     if (it == open_.end() || stored.data != it->second.data) return;
     landed++;
+    if (it->second.early > 0) early_writes++;
     max_wait = std::max(max_wait, tb_.cycle - it->second.since);
     open_.erase(it);
   }
@@ -724,8 +736,9 @@ void test_checks_victim_forward(Tb& tb) {
   }
   expect_no_host_errors(tb, name);
   std::printf("%s: %llu held victims whose forwarded data reached memory (at most %llu cycles after the answer), "
-              "%llu other writes of such lines landed first\n",
-              name, ull(watch.landed), ull(watch.max_wait), ull(watch.other_writes));
+              "%llu of them after the block's own write-back of the victim, %llu other writes of such lines landed "
+              "first\n",
+              name, ull(watch.landed), ull(watch.max_wait), ull(watch.early_writes), ull(watch.other_writes));
   if (watch.landed < 20) {
     Log::get().error("%s: only %llu held victims with forwarded data, the test needs 20", name, ull(watch.landed));
   }
