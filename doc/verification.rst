@@ -1061,17 +1061,17 @@ grants. It writes the whole line in 30% of those stores and one to eight
 bytes otherwise, and in host_victims_poison it poisons one half instead in
 25% of them. The stores are counted in the test's summary line.
 
-host_victims and host_victims_poison keep their rates and crowded sets.
-With the stores after a grant, the runs made for this change (seeds 1 to 5
-and 92 of host_victims, 1, 2, 4, 5 and 94 of host_victims_poison) passed
-with 113 to 144 and 187 to 209 victims held modified, and host_victims_poison
-found 106 to 114 poisoned halves in memory, where it needs 4. Their agents
-still queue requests faster than the block grants them, about 1,600 in the
-3,200 cycles of client traffic of a round, so their longest waits were
-12,641 to 13,393 cycles in host_victims and 14,508 to 16,304 in
-host_victims_poison (seed 2, with two DDAT credits). The watchdog did not
-fire, but its margin in these two tests is small as well, and they would
-need the same windows and fewer crowded sets to widen it.
+host_victims and host_victims_poison keep their rates and crowded sets. With
+the stores after a grant, seeds 1 to 20 and 92 of host_victims and seeds 1
+to 20 and 94 of host_victims_poison passed with 99 to 155 and 178 to 211
+victims held modified, and host_victims_poison found 81 to 114 poisoned
+halves in memory, where it needs 4. Their agents still queue requests faster
+than the block grants them, about 1,600 in the 3,200 cycles of client
+traffic of a round, so their longest waits were 12,265 to 13,984 cycles in
+host_victims and 13,319 to 16,304 in host_victims_poison (seed 2, with two
+DDAT credits). The watchdog did not fire, but its margin in these two tests
+is small as well, and they would need the same windows and fewer crowded
+sets to widen it.
 
 ``dv/top/host_faults.sh`` applies deliberate test bugs, one at a time, to
 copies of the tree and runs host_rand_mix, host_rand_hot, host_set_all_bi
@@ -1182,6 +1182,41 @@ The last two are traffic minimums of the tests, which these seeds do not
 reach. A victim held modified is rare in the victim tests, because a miss
 takes a line that no host holds first. The other ten tests passed with all
 20 seeds.
+
+A second sweep ran with three jobs or fewer on a machine with a load of 23
+to 41 on eight cores. Before the change of the victim tests, the eleven
+other tests ran on the design before the merge of the tracker changes with
+seeds 1 to 7 (maint_host 1 to 6), 76 runs that all passed. The victim tests
+with their new settings ran seeds 1 to 20 of host_victims_tight with 93 and
+101, seeds 1 to 20 and 92 of host_victims and seeds 1 to 20 and 94 of
+host_victims_poison on the same design, and every run passed. The tracker
+changes were merged afterwards. A build of them started early was three
+commits behind the branch by then, and the build of the merged design did
+not finish in the time there was, so no seed ran on it.
+
+.. list-table:: Mean wall time of a run in the second sweep
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Test
+     - Seconds
+   * - host_reset_mid
+     - 18
+   * - host_part_map, host_rand_mix, host_rand_bp
+     - 40
+   * - host_rand_hot, host_rand_mix_counters, host_rand_bp_counters
+     - 44 to 48
+   * - host_rand_evict, host_rand_hot_counters, host_rand_evict_counters
+     - 52 to 55
+   * - host_victims_tight
+     - 50
+   * - maint_host
+     - 65
+   * - host_victims, host_victims_poison
+     - 50 to 95
+
+One seed of all fourteen tests takes about 700 s of run time, so 200 seeds
+need about 39 hours, 13 hours with three jobs and six and a half with six.
 
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
