@@ -8,6 +8,7 @@ module ia_data_array
   input  logic         clk_i,
   input  logic         rst_ni,
   input  logic         a_valid_i,
+  input  logic         a_hint_i,  // a read of a_req_i's line may come this cycle
   output logic         a_ready_o,
   input  dat_rd_req_t  a_req_i,
   output logic         a_rsp_valid_o,
@@ -203,6 +204,10 @@ module ia_data_array
   // BANK ARBITRATION
   // Order: an expired write, an expired port B read, port A (queue head or
   // the new request), port B, then a write that fits in what is left.
+  // A new request reads its bank on the hint, which comes from registers,
+  // and the late valid only decides whether lane A keeps the line. The bank
+  // choice and the macro pins therefore never wait for the pipeline's
+  // decision. A read without the hint waits in the queue.
   logic        exp_write_any;
   write_idx_t  exp_write_idx;
   logic        exp_write_merge;
@@ -259,7 +264,7 @@ module ia_data_array
       a_cand_key = a_head_key;
       a_cand_tag = a_tag_q[a_head];
     end else begin
-      a_cand     = a_accept && (a_new_wait == '0);
+      a_cand     = a_hint_i && a_ready_q && (a_new_wait == '0);
       a_cand_key = a_new_key;
       a_cand_tag = a_req_i.tag;
     end
@@ -294,10 +299,12 @@ module ia_data_array
   b_mask_t     b_pop_mask;
   logic        a_pop;
   logic        a_push;
+  logic        a_read;
   logic        b_pop;
 
   assign a_pop  = a_go && a_head_valid;
   assign a_push = a_accept && !a_fast;
+  assign a_read = a_pop || (a_fast && a_valid_i);
   assign b_pop  = b_go;
 
   always_comb begin
@@ -572,7 +579,7 @@ module ia_data_array
       la1_merge_q <= 1'b0;
       la2_merge_q <= 1'b0;
     end else begin
-      la1_valid_q <= lane_a_issue;
+      la1_valid_q <= a_read || merge_read;
       la1_merge_q <= merge_read;
       la2_valid_q <= la1_valid_q;
       la2_merge_q <= la1_merge_q;
@@ -720,7 +727,9 @@ module ia_data_array
   `IA_ASSERT(OneWritePerCycle, !(full_write && merge_write))
   `IA_ASSERT(MergeEntryBusy, merge_write |-> w_valid_q[la2_widx_q] && w_busy_q[la2_widx_q])
   `IA_ASSERT(AResponseKnown, a_rsp_valid_o |-> !$isunknown(a_rsp_o.tag))
-  `IA_COVER(FastPathRead, a_fast)
+  `IA_COVER(FastPathRead, a_fast && a_valid_i)
+  `IA_COVER(HintWithoutRead, a_fast && !a_valid_i)
+  `IA_COVER(ReadWithoutHint, a_accept && !a_hint_i)
   `IA_COVER(ExpiredWrite, exp_write_any)
   `IA_COVER(ExpiredBRead, b_go_expired)
   `IA_COVER(MergeWrite, merge_write)

@@ -123,6 +123,7 @@ module ia_slice
 
   // DATA ARRAY
   logic         dat_a_valid;
+  logic         dat_a_hint;
   logic         dat_a_ready;
   dat_rd_req_t  dat_a_req;
   logic         dat_a_rsp_valid;
@@ -145,6 +146,7 @@ module ia_slice
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .a_valid_i    (dat_a_valid),
+    .a_hint_i     (dat_a_hint),
     .a_ready_o    (dat_a_ready),
     .a_req_i      (dat_a_req),
     .a_rsp_valid_o(dat_a_rsp_valid),
@@ -340,6 +342,7 @@ module ia_slice
     .tag_wr_set_o     (tag_wr_set),
     .tag_wr_row_o     (tag_wr_row),
     .dat_a_valid_o    (dat_a_valid),
+    .dat_a_hint_o     (dat_a_hint),
     .dat_a_ready_i    (dat_a_ready),
     .dat_a_req_o      (dat_a_req),
     .dat_a_rsp_valid_i(dat_a_rsp_valid),

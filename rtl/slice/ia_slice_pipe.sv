@@ -71,6 +71,7 @@ module ia_slice_pipe
 
   // data array port A
   output logic                                  dat_a_valid_o,
+  output logic                                  dat_a_hint_o,
   input  logic                                  dat_a_ready_i,
   output dat_rd_req_t                           dat_a_req_o,
   input  logic                                  dat_a_rsp_valid_i,
@@ -517,6 +518,7 @@ module ia_slice_pipe
     .tag_wr_set_o    (tag_wr_set_o),
     .tag_wr_row_o    (tag_wr_row_o),
     .dat_a_valid_o   (dat_a_valid_o),
+    .dat_a_hint_o    (dat_a_hint_o),
     .dat_a_ready_i   (dat_a_ready_i),
     .dat_a_req_o     (dat_a_req_o),
     .inst_done_o     (inst_done_o),

@@ -47,6 +47,7 @@ module ia_slice_pipe_row
 
   // data array port A
   output logic                                  dat_a_valid_o,
+  output logic                                  dat_a_hint_o,
   input  logic                                  dat_a_ready_i,
   output dat_rd_req_t                           dat_a_req_o,
 
@@ -178,9 +179,12 @@ module ia_slice_pipe_row
   // data array read of a hit
   // The read is offered only while the registered a_ready_o is high, so it is
   // always taken in the cycle it is decided; otherwise the pass retries.
+  // The hint comes from the S2 registers alone and lets the array read the
+  // bank before the decision is known.
   // A GO's read carries the top tag bit and its hold entry.
   assign host_tag         = dat_tag_t'(host_go_idx_i) | (dat_tag_t'(1) << (DatTagBits - 1));
   assign dat_a_valid_o    = do_read_hit_i || host_go_i;
+  assign dat_a_hint_o     = p2_valid_i && p2_hit_i && (p2_hreq || (p2_client && p2_read));
   assign dat_a_req_o.set  = p2_set_i;
   assign dat_a_req_o.way  = p2_hit_way_i;
   assign dat_a_req_o.tag  = host_go_i ? host_tag : dat_tag_t'({p2_req_i.port, p2_req_i.tid});
@@ -255,6 +259,7 @@ module ia_slice_pipe_row
   // ASSERTIONS
   // ===========================================================================
   `IA_ASSERT(HitReadOnlyWhenReady, dat_a_valid_o |-> dat_a_ready_i)
+  `IA_ASSERT(HitReadHinted, dat_a_valid_o |-> dat_a_hint_o)
   `IA_ASSERT(AckNeverDropped, ack_push |-> ack_ok_o)
   `IA_ASSERT(InstallOfPendingWay,
              p2_valid_i && (p2_src_i == SrcInst) && !p2_err_i && !p2_row_i[p2_inst_i.way].disabled

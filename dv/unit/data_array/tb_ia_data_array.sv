@@ -15,6 +15,7 @@ module tb_ia_data_array;
   logic         clk;
   logic         rst_n;
   logic         a_valid;
+  logic         a_hint;
   logic         a_ready;
   dat_rd_req_t  a_req;
   logic         a_rsp_valid;
@@ -38,6 +39,7 @@ module tb_ia_data_array;
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .a_valid_i    (a_valid),
+    .a_hint_i     (a_hint),
     .a_ready_o    (a_ready),
     .a_req_i      (a_req),
     .a_rsp_valid_o(a_rsp_valid),
@@ -174,6 +176,8 @@ module tb_ia_data_array;
   logic        b_fire;
   logic        w_fire;
   int unsigned b_ready_percent;
+  int unsigned hint_drop_percent;  // port A requests offered without the hint
+  int unsigned hint_spur_percent;  // idle cycles with the hint alone
 
   // One call per falling edge: check the outputs of the last rising edge,
   // present inputs for the next one, and account the transfers it will take.
@@ -222,6 +226,11 @@ module tb_ia_data_array;
     if (!(a_valid && !a_fire)) begin
       a_valid = (a_todo.size() != 0);
       if (a_valid) a_req = a_todo.pop_front();
+    end
+    if (a_valid) begin
+      a_hint = (next_random() % 100) >= hint_drop_percent;
+    end else begin
+      a_hint = (next_random() % 100) < hint_spur_percent;
     end
     if (!(b_valid && !b_fire)) begin
       b_valid = (b_todo.size() != 0);
@@ -380,6 +389,7 @@ module tb_ia_data_array;
   // TESTS
   task automatic reset_dut();
     a_valid     = 1'b0;
+    a_hint      = 1'b0;
     b_valid     = 1'b0;
     w_valid     = 1'b0;
     a_req       = '0;
@@ -534,9 +544,13 @@ module tb_ia_data_array;
   endtask
 
   task automatic test_random(int unsigned ticks, int unsigned pool);
-    b_ready_percent = 70;
+    b_ready_percent   = 70;
+    hint_drop_percent = 10;
+    hint_spur_percent = 20;
     random_traffic(ticks, pool);
-    b_ready_percent = 100;
+    b_ready_percent   = 100;
+    hint_drop_percent = 0;
+    hint_spur_percent = 0;
     drain();
     if (errors_seen.size() != 0) fail("error event without an error");
   endtask
@@ -556,6 +570,7 @@ module tb_ia_data_array;
       rst_n = 1'b0;
       @(negedge clk);
       a_valid = 1'b0;
+      a_hint  = 1'b0;
       b_valid = 1'b0;
       w_valid = 1'b0;
       a_fire  = 1'b0;
@@ -769,13 +784,15 @@ module tb_ia_data_array;
   // MAIN
   initial begin
     int unsigned seed;
-    errors          = 0;
-    a_checked       = 0;
-    b_checked       = 0;
-    writes_done     = 0;
-    tick_count      = 0;
-    next_tag        = 0;
-    b_ready_percent = 100;
+    errors            = 0;
+    a_checked         = 0;
+    b_checked         = 0;
+    writes_done       = 0;
+    tick_count        = 0;
+    next_tag          = 0;
+    b_ready_percent   = 100;
+    hint_drop_percent = 0;
+    hint_spur_percent = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = (seed == 0) ? 32'h1234_5678 : seed;
     for (int unsigned line = 0; line < NumLines; line++) begin
