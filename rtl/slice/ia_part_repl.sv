@@ -82,76 +82,67 @@ module ia_part_repl
   assign override   = host_req_i && (eligible == '0) && (base_ok != '0)
                       && (below_max || (own_line == '0));
 
-  // NARROWING
-  // Each step keeps the preferred subset when it is not empty, so the
-  // chain is a few levels of 16-bit reductions and no search loop.
-  logic [NumWays-1:0] rrpv_is[RrpvMax+1];
+  // RANKING
+  // A way ranks by its class (invalid, then over its partition's maximum,
+  // then the rest), then by having no holder, then by RRPV, and the lower
+  // way wins a tie. Every pair of ways is ranked at once and a way wins when
+  // it outranks every other candidate, so the quota flags pass through one
+  // pair term and one AND across the ways instead of a chain of narrowing
+  // steps.
+  typedef logic [RrpvBits:0] rank_t;
+
+  rank_t [NumWays-1:0]               rank;
+  logic  [NumWays-1:0][NumWays-1:0] rank_above;  // [a][b]: a before b without the classes
+  logic  [NumWays-1:0][NumWays-1:0] above;       // [a][b]: a before b
 
   always_comb begin
-    for (int unsigned r = 0; r <= RrpvMax; r++) begin
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        rrpv_is[r][w] = (row_i[w].rrpv == RrpvBits'(r));
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      rank[w] = {not_held[w], row_i[w].rrpv};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumWays; a++) begin
+      for (int unsigned b = 0; b < NumWays; b++) begin
+        rank_above[a][b] = (rank[a] > rank[b]) || ((rank[a] == rank[b]) && (a < b));
+        above[a][b]      = (invalid[a] && !invalid[b])
+                           || ((invalid[a] == invalid[b])
+                               && ((!invalid[a] && over_max[a] && !over_max[b])
+                                   || ((invalid[a] || (over_max[a] == over_max[b]))
+                                       && rank_above[a][b])));
       end
     end
   end
 
-  function automatic logic [NumWays-1:0] narrow(input logic [NumWays-1:0] cand,
-                                                input logic [NumWays-1:0] invalid_ways,
-                                                input logic [NumWays-1:0] over_ways,
-                                                input logic [NumWays-1:0] free_ways,
-                                                input logic [NumWays-1:0] rrpv_3_ways,
-                                                input logic [NumWays-1:0] rrpv_2_ways,
-                                                input logic [NumWays-1:0] rrpv_1_ways);
-    logic [NumWays-1:0] class_inv;
-    logic [NumWays-1:0] class_over;
-    logic [NumWays-1:0] by_class;
-    logic [NumWays-1:0] by_holder;
-    logic [NumWays-1:0] by_rrpv;
-
-    class_inv  = cand & invalid_ways;
-    class_over = cand & ~invalid_ways & over_ways;
-    if (class_inv != '0) begin
-      by_class = class_inv;
-    end else if (class_over != '0) begin
-      by_class = class_over;
-    end else begin
-      by_class = cand;
+  function automatic logic [NumWays-1:0] best(input logic [NumWays-1:0]              cand,
+                                              input logic [NumWays-1:0][NumWays-1:0] order);
+    logic [NumWays-1:0] wins;
+    for (int unsigned a = 0; a < NumWays; a++) begin
+      wins[a] = cand[a];
+      for (int unsigned b = 0; b < NumWays; b++) begin
+        if (a != b) wins[a] = wins[a] && (!cand[b] || order[a][b]);
+      end
     end
-
-    by_holder = ((by_class & free_ways) != '0) ? (by_class & free_ways) : by_class;
-
-    if ((by_holder & rrpv_3_ways) != '0) begin
-      by_rrpv = by_holder & rrpv_3_ways;
-    end else if ((by_holder & rrpv_2_ways) != '0) begin
-      by_rrpv = by_holder & rrpv_2_ways;
-    end else if ((by_holder & rrpv_1_ways) != '0) begin
-      by_rrpv = by_holder & rrpv_1_ways;
-    end else begin
-      by_rrpv = by_holder;
-    end
-
-    // lowest way wins a tie
-    return by_rrpv & ~(by_rrpv - 1'b1);
+    return wins;
   endfunction
 
-  // The override choice is narrowed beside the quota choice and selected
-  // last, so the override decision is not in series with the narrowing.
+  // The override choice is ranked beside the quota choice and selected
+  // last, so the override decision is not in series with the ranking.
   logic [NumWays-1:0] override_candidate;
   logic [NumWays-1:0] pick_quota;
   logic [NumWays-1:0] pick_override;
   logic [NumWays-1:0] pick;
 
   assign override_candidate = (unshielded != '0) ? unshielded : base_ok;
-  assign pick_quota         = narrow(eligible, invalid, over_max, not_held, rrpv_is[3], rrpv_is[2], rrpv_is[1]);
-  assign pick_override      = narrow(override_candidate, invalid, over_max, not_held, rrpv_is[3], rrpv_is[2],
-                                     rrpv_is[1]);
+  assign pick_quota         = best(eligible, above);
+  assign pick_override      = best(override_candidate, above);
   assign candidate          = override ? override_candidate : eligible;
   assign pick               = override ? pick_override : pick_quota;
 
   always_comb begin
     victim_way_o = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
-      if (pick[w]) victim_way_o = way_t'(w);
+      if (pick[w]) victim_way_o |= way_t'(w);
     end
   end
 
@@ -167,8 +158,16 @@ module ia_part_repl
   logic [RrpvBits-1:0] victim_rrpv;
   logic                victim_invalid;
 
-  assign victim_rrpv    = row_i[victim_way_o].rrpv;
-  assign victim_invalid = row_i[victim_way_o].state == StI;
+  always_comb begin
+    victim_rrpv    = '0;
+    victim_invalid = 1'b0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      if (pick[w]) begin
+        victim_rrpv    |= row_i[w].rrpv;
+        victim_invalid |= invalid[w];
+      end
+    end
+  end
   assign age_amount_o   = (victim_valid_o && !victim_invalid) ? RrpvTop - victim_rrpv : '0;
   assign age_mask_o     = candidate & ~invalid & ~pick;
 
