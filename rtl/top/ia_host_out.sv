@@ -27,6 +27,7 @@ module ia_host_out
 
   logic [CountBits-1:0] credits_q;
   logic [  CountBits:0] credits_d;  // one bit wider, to catch a wrap
+  logic                 have_credit_q;  // credits_q is not zero
   logic                 credit_take;
   logic                 send;
   logic                 choose;
@@ -41,17 +42,21 @@ module ia_host_out
   // The slice is chosen before the credit is there, so a credit that
   // arrives in cycle n carries a message in cycle n + 1. On a link that
   // grants one credit at a time this is one cycle less per message.
+  // Whether a credit is held is registered beside the count, so the slice
+  // readies come from the choice and that flag, not from a zero test.
   assign credit_take   = credit_i && link_up_i && (credits_q != CountBits'(MaxCredits));
   assign credit_drop_o = credit_i && link_up_i && (credits_q == CountBits'(MaxCredits));
-  assign send          = (credits_q != '0) && (chosen_q != '0);
+  assign send          = have_credit_q && (chosen_q != '0);
 
   assign credits_d     = {1'b0, credits_q} + (CountBits + 1)'(credit_take) - (CountBits + 1)'(send);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_q <= '0;
+      credits_q     <= '0;
+      have_credit_q <= 1'b0;
     end else begin
-      credits_q <= CountBits'(credits_d);
+      credits_q     <= CountBits'(credits_d);
+      have_credit_q <= (credits_d != '0);
     end
   end
 
@@ -104,6 +109,7 @@ module ia_host_out
   // ASSERTIONS
   `IA_ASSERT(CreditsInRange, credits_d <= (CountBits + 1)'(MaxCredits))
   `IA_ASSERT(SendWithCredit, send |-> credits_q != '0)
+  `IA_ASSERT(CreditFlagMatches, have_credit_q == (credits_q != '0))
   `IA_ASSERT(SendOnlyWhenUp, send |-> $past(link_up_i))
   `IA_ASSERT(ReadyOneHot, $onehot0(src_ready_o))
   `IA_ASSERT(ReadyOnValid, (src_ready_o & ~src_valid_i) == '0)
