@@ -188,21 +188,36 @@ module ia_part_repl
     end
   end
 
+  // The four possible counts are formed ahead of the choice, so the late
+  // allocation decision and victim partition only select among them.
+  occ_count_t [NumParts-1:0] occ_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      occ_count_t kept;
+      occ_count_t plus;
+      occ_count_t minus;
+      occ_count_t swap;
+      logic       inc_here;
+      logic       dec_here;
+      kept     = occ_q[p] - occ_count_t'(drop_count[p]);
+      plus     = kept + 1'b1;
+      minus    = kept - occ_count_t'(dec_count_i);
+      swap     = plus - occ_count_t'(dec_count_i);
+      inc_here = inc_valid_i && (inc_part_i == part_t'(p));
+      dec_here = dec_valid_i && (dec_part_i == part_t'(p));
+      occ_d[p] = ({$bits(occ_count_t){inc_here && !dec_here}} & plus)
+               | ({$bits(occ_count_t){dec_here && !inc_here}} & minus)
+               | ({$bits(occ_count_t){inc_here && dec_here}} & swap)
+               | ({$bits(occ_count_t){!inc_here && !dec_here}} & kept);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occ_q <= '0;
     end else begin
-      for (int unsigned p = 0; p < NumParts; p++) begin
-        if (inc_valid_i && (inc_part_i == part_t'(p)) && !(dec_valid_i && (dec_part_i == part_t'(p)))) begin
-          occ_q[p] <= occ_q[p] + 1'b1 - occ_count_t'(drop_count[p]);
-        end else if (dec_valid_i && (dec_part_i == part_t'(p)) && !(inc_valid_i && (inc_part_i == part_t'(p)))) begin
-          occ_q[p] <= occ_q[p] - occ_count_t'(dec_count_i) - occ_count_t'(drop_count[p]);
-        end else if (dec_valid_i && (dec_part_i == part_t'(p))) begin
-          occ_q[p] <= occ_q[p] + 1'b1 - occ_count_t'(dec_count_i) - occ_count_t'(drop_count[p]);
-        end else begin
-          occ_q[p] <= occ_q[p] - occ_count_t'(drop_count[p]);
-        end
-      end
+      occ_q <= occ_d;
     end
   end
 
