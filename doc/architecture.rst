@@ -263,17 +263,20 @@ table is built. When no way is left, a client read is served without
 allocation and a client write or stash is written through.
 
 The quota flags enter victim choice in S2 straight from the quota unit's
-output registers. Eligibility and the three classes are masks over the 16
-ways, and each narrowing step keeps the preferred subset when it is not
-empty, so the choice is a few levels of 16-bit reductions. A host request
+output registers. Eligibility and the classes are masks over the 16 ways. A
+way ranks by its class (invalid, then over its partition's maximum, then the
+rest), then by having no holder, then by RRPV, and the lower way wins a tie.
+Every pair of ways is ranked at once, and the way that outranks every other
+candidate is the victim, so the flags pass through one pair term and one AND
+across the ways rather than a chain of narrowing steps. A host request
 pass (``host_req_i``) that finds no eligible way while some way is usable
 raises ``override_o`` and takes new candidates, except when its partition is
 at its maximum and the set holds a line of that partition, which it then
 waits to replace. The candidates are the usable ways that are not
 protected, or every usable way when all of them are protected. The same
-narrowing runs on these candidates beside the narrowing of the eligible
+ranking picks among these candidates beside the pick among the eligible
 ways, and ``override_o`` selects between the two picks last, so the
-override decision is not in series with the narrowing. Below the maximum the first mask is
+override decision is not in series with the ranking. Below the maximum the first mask is
 always empty, because such ways would have been eligible. The pipeline
 counts an override only when the pass allocates, through the same
 QUOTA_OVERRIDE event in both cases.
@@ -587,6 +590,13 @@ requests of the cycle. If the chosen entry's bank is taken, no write goes in
 that cycle. A port A read that meets an empty queue issues in its own cycle,
 because the pipeline's hit response credits cover a fixed round trip, and a
 cycle more held a slice to 0.80 hit reads a cycle in the slice unit test.
+The bank is not chosen from the pipeline's late read decision. The row stage
+also sends a hint (``a_hint_i``), made from the S2 registers alone, that a
+hit read of the request's line may come. On the hint, and with the queue
+empty, the array reads that bank, and the read valid only decides whether
+lane A keeps the line. A hinted read that does not come costs the bank for
+that cycle. A read without the hint waits in the queue, so the hint changes
+timing and bank use but never a result.
 
 The tag array registers every row write in a stage register, so the
 check-bit encoder and the macro write data sit behind a register rather than
@@ -646,49 +656,74 @@ Host data input, beat pairing, pool       none: the handshake is worked out from
 bank, data array port B handshake         the pool writers' registers
 Pipeline row decision, tag check-bit      tag stage register (``ia_tag_array``)
 encoder, tag macro write data
+Pipeline read decision, data array        none: the bank is read on a hint from
+port A issue, data macro enables and      the S2 registers, and the decision only
+addresses                                 steers lane A (``ia_data_array``)
+Outbound host credit count, slice         ``have_credit_q`` (``ia_host_out``)
+readies
 ========================================  ========================================
 
-``make synth`` of the full build with these registers gives the following.
-Flops are storage cells outside macros.
+Two paths inside a unit were shortened without a register. The victim
+choice ranks every pair of ways at once (see Victim choice), and the
+occupancy counters form their four possible counts before the allocation
+decision selects one. The reorder buffer of each client port keeps its
+read bank one-hot, so the R data mux has no decode in front of it.
+
+``make synth`` of the full build gives the following. Flops are storage
+cells outside macros. The run was made before the occupancy counter and
+reorder buffer changes above, and with them the trial block (``make pnr
+PNR_STEPS=synth``) moved as given in the second table.
 
 =========================================  ===============================
 Figure                                     Result
 =========================================  ===============================
-Flops per slice                            19,851 to 19,852
-Flops of front end, host port and          19,929 (14,525 + 1,446 + 3,958)
+Flops per slice                            19,892 to 19,893
+Flops of front end, host port and          19,909 (14,483 + 1,449 + 3,977)
 configuration unit
-Worst setup slack, estimate of the layout  +44.0 ps
-Worst path of the netlist before repair    -2,138.7 ps
-Run time                                   984 s on three threads
+Worst setup slack, estimate of the layout  +7.6 ps
+Worst path of the netlist before repair    -2,093.9 ps
+Run time                                   1,344 s on three threads
 =========================================  ===============================
 
-The slice grew by 466 flops over the design before these changes (19,386).
-In ``make synth-unit UNIT=ia_slice`` at the reduced size, with the submodules
-kept, the two lane registers take 607 flops, and the data array holds 128
-fewer, because its write strobes moved into the write entries' RAM rows. The
-worst paths of the estimate are the following, as the synthesis report lists
-them.
+The estimate's worst paths are the following, as the synthesis report
+lists them. Before these changes the worst was +44.7 ps, on the quota flags
+into the retry queue of slice 3, and the reorder buffer paths below kept
++89.4 ps with the same RTL, so that part of the change is the synthesis
+run's own spread.
 
 =====  ==========  ============================================================
 Rank   Slack (ps)  Path
 =====  ==========  ============================================================
-1      +44.0       quota flags into the retry queue's ready bits (slice 3)
-2      +49.9       the same, another ready bit
-3      +64.4       the same, another ready bit
-4      +65.3       the same, another ready bit
-5      +82.1       reorder buffer bank register to client R data (port 0)
-6      +98.2       the same on port 1
-7      +110.2      the same on port 7
-8      +112.5      the same on port 5
-9      +143.7      APB address into the configuration unit's read data
-10     +154.4      the same, another read data bit
+1      +7.6        reorder buffer bank register to client R data (port 0)
+2      +11.7       the same on port 2
+3      +14.6       the same on port 3
+4      +22.0       the same on port 6
+5      +41.1       S1 set register into the tracker's CAM response (slice 0)
+6      +42.1       S2 set register into the retry queue's ready bits (slice 2)
+7      +52.3       the same in slice 1
+8      +52.5       the same, another ready bit
+9      +103.7      APB address into the configuration unit's counter read
+10     +114.9      APB address into the configuration unit's read data
 =====  ==========  ============================================================
 
-Before repair, the longest paths run from the pipeline's decision registers
-through the data array's direct port A issue into the bank enables and
-addresses. Sending every port A read through the queue first would cut them,
-but the cycle it adds held a slice to 0.80 hit reads a cycle, so the direct
-issue stays.
+=================================================  ==========  ==========
+Trial block, ``make pnr PNR_STEPS=synth``          Before      After
+=================================================  ==========  ==========
+Worst setup slack, estimate of the layout          -15.9 ps    -12.7 ps
+Row register into the occupancy counters           +5.8 ps     not among
+                                                               the worst
+Worst path of the netlist before repair            -578.3 ps   -783.9 ps
+=================================================  ==========  ==========
+
+The trial block's worst estimate is the quota flags' way from its own
+register to the slice port. Before repair its worst path went from the S2
+row register into the occupancy counters, and it now runs from a data array
+write entry's key through the bank choice into the bank enables, which
+drive all 64 macros of a bank. In the full build the netlist's worst path
+before repair is of the same kind (write entry key to a data macro address),
+in place of the path from the walker's record through the pipeline's read
+decision. These paths are left to buffering in the estimate, where none of
+them is among the worst.
 
 Directory engine
 ----------------
