@@ -48,7 +48,7 @@ module ia_fe_rob
   logic        [        RobBanks-1:0]                    bank_ce;
   logic        [        RobBanks-1:0]                    bank_we;
   logic        [        RobBanks-1:0][ BankAddrBits-1:0] bank_addr;
-  logic        [        RobBanks-1:0]                    rd_sel_q;  // bank read last, one-hot
+  logic        [$clog2(RobBanks)-1:0]                    rd_bank_q;
   logic        [    WordsPerBeat-1:0]                    word_double;
   logic        [    WordsPerBeat-1:0]                    word_single;
   logic        [    WordsPerBeat-1:0][     WordBits-1:0] word_data;
@@ -154,22 +154,15 @@ module ia_fe_rob
     `IA_ASSERT(OneAccessPerBank, $onehot0({hold_here, write_here, read_here}))
   end
 
-  // The read bank is kept one-hot, so the wide output mux needs no decode
-  // of the bank number on the path to R.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_sel_q <= RobBanks'(1);
+      rd_bank_q <= '0;
     end else if (rd_valid_i) begin
-      rd_sel_q <= RobBanks'(1) << {rd_half_i, rd_slot_i[0]};
+      rd_bank_q <= {rd_half_i, rd_slot_i[0]};
     end
   end
 
-  always_comb begin
-    rd_coded = '0;
-    for (int unsigned bank = 0; bank < RobBanks; bank++) begin
-      rd_coded |= {$bits(coded_beat_t){rd_sel_q[bank]}} & bank_rdata[bank];
-    end
-  end
+  assign rd_coded = bank_rdata[rd_bank_q];
 
   // DECODE
   ia_secded_dec #(
@@ -209,6 +202,5 @@ module ia_fe_rob
       rd_valid_i && hold_valid_q |-> {rd_half_i, rd_slot_i[0]} != {hold_half_q, hold_slot_q[0]})
   `IA_ASSERT_KNOWN(WriteKnown, wr_valid_i)
   `IA_ASSERT_KNOWN(ReadKnown, rd_valid_i)
-  `IA_ASSERT(ReadBankOneHot, $onehot(rd_sel_q))
 
 endmodule
