@@ -1622,6 +1622,13 @@ module ia_cfg_tb
                      cov_finishes_spread));
     end
 
+    // The adversary must fill an accumulator to half its range, a case the
+    // top-level traffic does not reach.
+    checks++;
+    if (largest_accumulator < 16) begin
+      fail($sformatf("largest accumulator %0d, below half of its range", largest_accumulator));
+    end
+
     $display("ia_cfg: %0d cycles, %0d checks, %0d errors, largest accumulator %0d", cycle_count,
              checks, errors, largest_accumulator);
     $display("ia_cfg: maintenance refusals %p, %0d starts (%0d with fields), %0d ends", cov_refusals,
