@@ -485,8 +485,22 @@ module tb_ia_data_array;
     end
   endtask
 
+  // A read queued behind a write of its line, and a write queued behind reads of its line.
+  int unsigned read_waits_seen;
+  int unsigned write_waits_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.a_push && dut.a_new_wait != '0) read_waits_seen++;
+    if (rst_n && dut.w_accept && (dut.w_new_wait_a != '0 || dut.w_new_wait_b != '0)) write_waits_seen++;
+  end
+
   task automatic test_order();
     int unsigned line;
+    int unsigned read_waits_start;
+    int unsigned write_waits_start;
+
+    read_waits_start  = read_waits_seen;
+    write_waits_start = write_waits_seen;
 
     for (int unsigned trial = 0; trial < 50; trial++) begin
       line = next_random() % NumLines;
@@ -509,6 +523,12 @@ module tb_ia_data_array;
       drain();
     end
     if (errors_seen.size() != 0) fail("error event without an error");
+    if (read_waits_seen == read_waits_start || write_waits_seen == write_waits_start) begin
+      fail($sformatf("order test queued %0d reads behind a write and %0d writes behind reads of their line",
+                     read_waits_seen - read_waits_start, write_waits_seen - write_waits_start));
+    end
+    $display("order: %0d reads queued behind a write, %0d writes behind reads of their line",
+             read_waits_seen - read_waits_start, write_waits_seen - write_waits_start);
   endtask
 
   task automatic random_traffic(int unsigned ticks, int unsigned pool);
