@@ -2633,12 +2633,13 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage_exclusions.tsv`` names source lines whose points cannot be hit
-by design, each with its reason. A row gives the file, the lines (a number, a
-range, a regular expression, or a block from one expression to the next) and
-the reason, and every point on those lines leaves the figures. The script
-prints the number of excluded points, and a row that names no point fails
-the run, so that a stale row is noticed when the RTL moves. The ten rows
-remove 66 line and 44 branch points:
+by design or cannot be counted by the tool, and cover properties that only a
+unit testbench reaches, each with its reason. A row gives the file, the lines
+(a number, a range, a regular expression, or a block from one expression to
+the next) and the reason, and every point on those lines leaves the figures.
+The script prints the number of excluded points, and a row that names no
+point fails the run, so that a stale row is noticed when the RTL moves. The
+rows cover:
 
 - Functions that run at elaboration only: the macro tiling functions of the
   RAM wrapper, the SECDED check matrix, and the width function of the error
@@ -2652,6 +2653,30 @@ remove 66 line and 44 branch points:
   synchronizer's scan test mode.
 - Default arms of three case statements whose listed arms already cover
   every value their selector can take.
+- The taken arms of three early returns in module functions of the crossbar
+  (``rr_pick``, ``rr_next_mask``) and the data array (``pick_second``).
+  Verilator does not count such an arm. In a trial of ``rr_pick`` alone,
+  built with the options of the coverage run, the arm read zero while the
+  function returned from it in 175 of 257 calls, and the arm after it was
+  counted.
+- The parity starvation cover of the client read side, which cannot be hit.
+  A line response is refused only while a half held from the cycle before
+  takes its parity, and a half is held only by a line taken in that cycle.
+  A refused line is not taken, so a parity is never refused in two cycles in
+  a row, and ``starve_q`` stays zero. The starvation logic is therefore
+  dead, which we report to the designers rather than change here.
+- Cover properties that only a unit testbench reaches, where that
+  testbench now fails without them: a half-full counter accumulator
+  (``ia_cfg_tb``, whose largest-first flush adversary fills one to 24 and
+  fails below 16) and a read and a write of one data array line queued
+  behind each other (``tb_ia_data_array``, whose order test queues 150 of
+  each and checks their data). At the top level the slices spread at most
+  four events a cycle over the partitions, and ``cov_counter_busy`` saw at
+  most 6 in one accumulator. A tracker keeps its line locked in the
+  pipeline until the data array reports its write done, and writes a way
+  only after its own victim read, so a read and a write of one set and way
+  do not meet at the data array. That is an argument from the tracker and
+  the pipeline, not a proof.
 
 Figures
 ~~~~~~~
@@ -2749,9 +2774,8 @@ listed as test gaps:
 - A miss whose victim is held by host agents while no host resources are
   free (slice decision stage), and an HRSP message dropped by the host port.
 - Three branches of early returns in functions of the crossbar and the data
-  array. An earlier note attributes these to Verilator, which did not count
-  the taken branch of such a return in a small trial. That was not checked
-  again here.
+  array. A trial later confirmed that Verilator does not count the taken arm
+  of such a return, and they are now excluded (see Exclusions).
 - Twelve SV cover properties: counter reads that wait, a counter read beside
   a write, a half-full accumulator and a clear during a flush (counter
   unit), a status or capture clear that meets an event (error log), done
@@ -2846,9 +2870,65 @@ about two minutes of wall time together with two jobs, and cov_errlog_clears
 took 11 seconds. No test was written for the eviction of a line with no
 sharers as a separate case. cov_clean_wb_evicted may reach it when the
 CleanEvict clears the only sharer before the eviction is set up, but that
-was not measured. No test was written for the three early-return branches
-or for the ten SV cover properties outside the error log, so they remain
-gaps. None of the points is known to be unreachable.
+was not measured.
+
+Three more tests, in ``dv/env/tests/cov_props.cpp``, reach five of the ten
+SV cover properties outside the error log. Each was checked to reach its
+points in a traced run of the simulator, from the signals of the cover
+property, before the coverage run. Two of them also require a harness cover
+point of the plan, so the coverage run fails when they stop reaching their
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Points aimed at, and what is checked
+   * - cov_counter_busy
+     - 112
+     - A counter read that waits two cycles (``CounterReadWaits`` of the
+       register block, ``ReadWaits`` of the counter unit) and a clear during
+       a flush (``ClearDuringFlush``). Every port reads resident lines of
+       one partition, so the partition's row is written back every other
+       cycle. 150 reads of CNT_LO[HIT] under that load must each take one
+       or two wait states (57 took two, plan point
+       ``counter.read_two_waits``) and return a count between the reads that
+       had their data before the setup phase and the reads whose AR came
+       before the last two cycles of the access phase. CNT_HI must read
+       zero. Then CNT_CLEAR is written 24 times under the same load. After
+       the last clear, HIT must lie between the reads whose AR came after it
+       and the reads that had no data before it, and MISS must read zero.
+       Both bounds take a slice to count a line access after its AR and
+       before its data
+   * - cov_maint_done_clear
+     - 113
+     - Completion of a maintenance operation in the cycle of a clear of
+       MAINT_STATUS.DONE (``DoneAndClearMeet``). Eight CLEAN operations on
+       an idle block, with DONE cleared back to back from the start and the
+       DONE interrupt enabled, every other one with the clears one cycle
+       later. ``irq_o`` must rise in every operation, stay high through the
+       first clear whose access phase ends after DONE is set and fall after
+       it, and a clear that ends as the operation completes must leave DONE
+       set. MAINT_STATUS must then read BUSY and DONE clear. Two of the
+       eight operations met a clear (plan point ``maint.done_meets_clear``)
+   * - cov_read_queue_full
+     - 114
+     - The read burst queue of a port at its slot limit
+       (``QueueAtSlotLimit``). Port 0 holds RREADY low and issues 80
+       two-beat reads of one line each. The port takes 65 of them before AR
+       stops, and no R beat may be taken while RREADY is low. With RREADY
+       high again all 80 must complete with the data of the golden model, and
+       the response checker holds the reads of each ID to their order
+
+The remaining cover property, ``CoverClaimWait`` of the slice decision
+stage (a client pass that hits a way claimed by a host request), was not
+reached. host_at_max_wait_bound builds the case of a host request at its
+maximum whose own line is busy, but in a traced run of seed 203 each of the
+five host passes that missed and found no usable way also had
+``p2_pend_i`` set, and such a pass sets no claim.
+No test reaches it, and it is not excluded.
 
 Time in CI
 ~~~~~~~~~~
