@@ -2872,7 +2872,7 @@ sharers as a separate case. cov_clean_wb_evicted may reach it when the
 CleanEvict clears the only sharer before the eviction is set up, but that
 was not measured.
 
-Three more tests, in ``dv/env/tests/cov_props.cpp``, reach five of the ten
+Four more tests, in ``dv/env/tests/cov_props.cpp``, reach six of the ten
 SV cover properties outside the error log. Each was checked to reach its
 points in a traced run of the simulator, from the signals of the cover
 property, before the coverage run. Two of them also require a harness cover
@@ -2921,14 +2921,23 @@ case.
        stops, and no R beat may be taken while RREADY is low. With RREADY
        high again all 80 must complete with the data of the golden model, and
        the response checker holds the reads of each ID to their order
+   * - cov_claim_wait
+     - 115
+     - A client pass that hits a way claimed by a host request
+       (``CoverClaimWait`` of the slice decision stage). The agent's
+       partition is at its maximum of one line and all eight ports write
+       that line, so a RdShared of another line of its set finds no usable
+       way while a write holds the line, and claims its way. Six rounds, each
+       with its own set, partition and phase of the request. Each request
+       must be granted within 5,000 cycles (the longest took 125) and count
+       no quota override, the host inclusion and directory checks run every
+       cycle, and the written line, the agents' copies and the tag recount
+       are checked at the end. In a traced run of seed 115 the claim was set
+       for 76 cycles and 17 client passes met it
 
-The remaining cover property, ``CoverClaimWait`` of the slice decision
-stage (a client pass that hits a way claimed by a host request), was not
-reached. host_at_max_wait_bound builds the case of a host request at its
-maximum whose own line is busy, but in a traced run of seed 203 each of the
-five host passes that missed and found no usable way also had
-``p2_pend_i`` set, and such a pass sets no claim.
-No test reaches it, and it is not excluded.
+host_at_max_wait_bound builds the same case once, but in a traced run of
+seed 203 its request found a usable way on its first pass, and every later
+pass saw its own line pending in the set, which sets no claim.
 
 Time in CI
 ~~~~~~~~~~

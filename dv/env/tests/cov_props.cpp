@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "host_checks.h"
 #include "ia_llc_regs.h"
 #include "ia_part_regs.h"
 #include "ia_test_util.h"
@@ -297,10 +298,104 @@ void test_cov_read_queue_full(Tb& tb) {
   std::printf("cov_read_queue_full: %llu of %d reads taken at AR while RREADY was low\n", ull(taken), kReads);
 }
 
+
+// HOST REQUEST CLAIMING ITS PARTITION'S BUSY LINE
+// The agent's partition is at its maximum of one line, and all eight ports write that line, so a RdShared of
+// another line of its set finds no usable way while a write holds it and claims the line's way. A client write
+// that then passes the line must wait for the claim. Each round uses its own set, partition and phase of the
+// request against the writes. The request must be granted within the limit, replacing its partition's own line
+// with no quota override counted, and the host inclusion and directory checks run throughout. The written line
+// is read back at the end of each round.
+void test_cov_claim_wait(Tb& tb) {
+  if (!bring_up(tb)) return;
+  uint64_t start = tb.cycle;
+  while (!tb.stop && !tb.host.credits_full() && tb.cycle - start < 2000) tb.step();
+  if (!tb.host.credits_full()) {
+    Log::get().error("cov_claim_wait: host link or credits not up");
+    return;
+  }
+  attach_host_checks(tb);
+  constexpr int kRounds = 6;
+  constexpr int kStreamPart = 20;
+  constexpr int kSlice = 1;
+  constexpr uint64_t kGrantLimit = 5000;
+  uint64_t longest = 0;
+  for (int round = 0; round < kRounds && !tb.stop; round++) {
+    const int part = 9 + round;
+    const uint64_t set = 40 + static_cast<uint64_t>(round) * 3;
+    tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(0)), static_cast<uint32_t>(part));
+    write_quota(tb, part, 0, 1);
+    auto lines = set_lines(tb, kSlice, set, 2, 0x6600);
+    const uint64_t own = lines[0];
+    const uint64_t asked = lines[1];
+    write_line(tb, 0, own, (1 << kUserDirectBit) | part);
+    tb.steps(100);
+    uint32_t occ = tb.apb_read(static_cast<uint16_t>(IA_LLC_OCC_OFFSET(part))) & IA_LLC_OCC_MASK;
+    if (occ != 1) {
+      Log::get().error("cov_claim_wait: OCC[%d] reads %u before round %d, expected 1", part, occ, round);
+      return;
+    }
+
+    auto stream = [&]() {
+      for (int p = 0; p < kNumPorts; p++) {
+        if (tb.client[p]->pending() < 4) {
+          tb.client[p]->push(tb.traffic.full_line(true, own, p, (1 << kUserDirectBit) | kStreamPart));
+        }
+      }
+    };
+    for (int i = 0; i < 200 + round && !tb.stop; i++) {
+      stream();
+      tb.step();
+    }
+    uint64_t overrides = read_quota_override(tb);
+    uint64_t asked_at = tb.cycle;
+    uint64_t granted = 0;
+    if (!tb.host.read_shared(0, asked)) {
+      Log::get().error("cov_claim_wait: the host model refused the RdShared of round %d", round);
+      return;
+    }
+    while (!tb.stop && tb.cycle - asked_at < kGrantLimit) {
+      stream();
+      tb.step();
+      if (tb.host.state(0, asked) == HostState::kS) {
+        granted = tb.cycle - asked_at;
+        break;
+      }
+    }
+    if (granted == 0) {
+      Log::get().error("cov_claim_wait: round %d: the RdShared at the maximum was not granted in %llu cycles", round,
+                       ull(kGrantLimit));
+      return;
+    }
+    longest = std::max(longest, granted);
+    uint64_t settle_start = tb.cycle;
+    while (!tb.stop && !(tb.idle() && tb.host.idle())) {
+      tb.step();
+      if (tb.cycle - settle_start > 50000) {
+        Log::get().error("cov_claim_wait: round %d: traffic still outstanding after 50,000 cycles", round);
+        return;
+      }
+    }
+    tb.steps(100);
+    if (read_quota_override(tb) != overrides) {
+      Log::get().error("cov_claim_wait: round %d: the request replaced its partition's own line but counted an "
+                       "override",
+                       round);
+    }
+    read_line(tb, 2, own);
+  }
+  tb.host.check_single_writer();
+  tb.host.check_copies(tb.cycle);
+  compare_recount(tb, "cov_claim_wait");
+  std::printf("cov_claim_wait: %d requests at the maximum granted, the longest after %llu cycles\n", kRounds,
+              ull(longest));
+}
+
 const TestTable kTests = {
     {"cov_counter_busy", test_cov_counter_busy},
     {"cov_maint_done_clear", test_cov_maint_done_clear},
     {"cov_read_queue_full", test_cov_read_queue_full},
+    {"cov_claim_wait", test_cov_claim_wait},
 };
 
 }  // namespace
