@@ -2681,57 +2681,47 @@ rows cover:
 Figures
 ~~~~~~~
 
-The figures below are those of the CI test set: the 43 kept tests and the
-two tests written for coverage. They were taken from the run of all 95
-reduced-build tests that chose the skip list (made before the skip list and
-the new tests existed) and from a coverage build of the two new tests, and
-merged and reported with the exclusions by ``make coverage`` with
-``COVERAGE_STAGE=report``. A later run of the 45 tests of the CI set by
-``dv/coverage.sh``, on a build already made, gave the same figures, with
-all 45 passing in 13 minutes with two jobs and 25 minutes of processor time.
+The last complete run of the CI set by ``make coverage`` was made on the
+tree before the four tests of ``dv/env/tests/cov_props.cpp`` and the last
+six exclusion rows. It gave the first row below.
+
+We then built this tree for coverage with the build phase of
+``make coverage`` and ran the four new tests on that build. Their data
+alone was merged and reported by ``dv/coverage.sh`` with
+``COVERAGE_STAGE=report``, which gave the second row. The four tests hit
+the six cover properties they aim at: ``CounterReadWaits`` and
+``ReadWaits`` 57 times, ``ClearDuringFlush`` 11, ``DoneAndClearMeet`` 2,
+``QueueAtSlotLimit`` 418 and ``CoverClaimWait`` 17. Every one of the 15
+exclusion rows names points, and together they remove 66 line points, 50
+branch points and 4 cover properties.
 
 .. list-table::
    :header-rows: 1
+   :widths: 34 22 22 22
 
-   * - Unit
+   * - Run
      - Line points
      - Branch points
      - SV cover properties
-   * - rtl/fe
-     - 70 of 70
-     - 168 of 170
-     - 16 of 18
-   * - rtl/slice
-     - 463 of 467
-     - 847 of 856
-     - 19 of 21
-   * - rtl/cfg
-     - 118 of 118
-     - 142 of 142
-     - 12 of 20
-   * - rtl/common
-     - 40 of 40
-     - 56 of 56
-     - 2 of 2
-   * - rtl/top
-     - 54 of 54
-     - 49 of 50
-     - none
-   * - rtl/macros
-     - 8 of 8
-     - 32 of 32
-     - none
-   * - All of rtl/
-     - 753 of 757 (99.5%)
-     - 1,294 of 1,306 (99.1%)
-     - 49 of 61
+   * - CI set, tree before these changes, 10 exclusion rows
+     - 786 of 787 (99.9%)
+     - 1,360 of 1,366 (99.6%)
+     - 60 of 70
+   * - The four new tests alone, this tree, 15 exclusion rows
+     - 731 of 787 (92.9%)
+     - 1,171 of 1,360 (86.1%)
+     - 23 of 66
 
-The 95 tests alone hit 752 of 757 line points and 1,284 of 1,306 branch
-points after the exclusions, and 756 of 823 line points (91.9%) and 1,288
-of 1,350 branch points (95.4%) without them. Every one of the 120 plan cover
-points is hit, the new ``error.count_saturated`` included. The full-build tests were not run under coverage this time, so
-``make coverage-full`` has no figures yet. Its four tests repeat tests of the
-reduced build at the larger size.
+The test phase of the whole CI set on this tree was stopped after five
+minutes with one of its 84 tests done. The build had taken 33 minutes of
+wall time for 22 minutes of processor time on a shared machine with a load
+average of 24 to 32, and at that rate the tests would not have ended in
+the time we had. The figures of the whole set on this tree were therefore
+not measured. If the other tests hit what they hit before, the set would
+reach 786 of 787 line points, 1,357 of 1,360 branch points and 66 of 66
+cover properties, and miss one line and three branches of the directory
+engine, which this run could not name. The build phase was timed with
+taskset on cores 2 to 7 and two jobs.
 
 Tests written for coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2875,7 +2865,7 @@ was not measured.
 Four more tests, in ``dv/env/tests/cov_props.cpp``, reach six of the ten
 SV cover properties outside the error log. Each was checked to reach its
 points in a traced run of the simulator, from the signals of the cover
-property, before the coverage run. Two of them also require a harness cover
+property, and then under the coverage build (see Figures). Two of them also require a harness cover
 point of the plan, so the coverage run fails when they stop reaching their
 case.
 
