@@ -2712,7 +2712,7 @@ branch points and 4 cover properties.
      - 1,171 of 1,360 (86.1%)
      - 23 of 66
 
-The test phase of the whole CI set on this tree was stopped after five
+The test phase of the whole CI set on this tree was stopped after six
 minutes with one of its 84 tests done. The build had taken 33 minutes of
 wall time for 22 minutes of processor time on a shared machine with a load
 average of 24 to 32, and at that rate the tests would not have ended in
