@@ -2723,6 +2723,11 @@ cover properties, and miss one line and three branches of the directory
 engine, which this run could not name. The build phase was timed with
 taskset on cores 2 to 7 and two jobs.
 
+``make coverage-full`` was started on this tree as well and did not end in
+the time we had. Its reduced build was made again in 7 minutes, mostly from
+the compiler cache, and its full build had compiled 183 of its 537 files
+after 14 minutes, so none of its tests ran and it has no figures.
+
 Tests written for coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
