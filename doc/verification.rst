@@ -2888,12 +2888,13 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage_exclusions.tsv`` names source lines whose points cannot be hit
-by design, each with its reason. A row gives the file, the lines (a number, a
-range, a regular expression, or a block from one expression to the next) and
-the reason, and every point on those lines leaves the figures. The script
-prints the number of excluded points, and a row that names no point fails
-the run, so that a stale row is noticed when the RTL moves. The ten rows
-remove 66 line and 44 branch points:
+by design or cannot be counted by the tool, and cover properties that only a
+unit testbench reaches, each with its reason. A row gives the file, the lines
+(a number, a range, a regular expression, or a block from one expression to
+the next) and the reason, and every point on those lines leaves the figures.
+The script prints the number of excluded points, and a row that names no
+point fails the run, so that a stale row is noticed when the RTL moves. The
+rows cover:
 
 - Functions that run at elaboration only: the macro tiling functions of the
   RAM wrapper, the SECDED check matrix, and the width function of the error
@@ -2907,61 +2908,80 @@ remove 66 line and 44 branch points:
   synchronizer's scan test mode.
 - Default arms of three case statements whose listed arms already cover
   every value their selector can take.
+- The taken arms of three early returns in module functions of the crossbar
+  (``rr_pick``, ``rr_next_mask``) and the data array (``pick_second``).
+  Verilator does not count such an arm. In a trial of ``rr_pick`` alone,
+  built with the options of the coverage run, the arm read zero while the
+  function returned from it in 175 of 257 calls, and the arm after it was
+  counted.
+- The parity starvation cover of the client read side, which cannot be hit.
+  A line response is refused only while a half held from the cycle before
+  takes its parity, and a half is held only by a line taken in that cycle.
+  A refused line is not taken, so a parity is never refused in two cycles in
+  a row, and ``starve_q`` stays zero. The starvation logic is therefore
+  dead, which we report to the designers rather than change here.
+- Cover properties that only a unit testbench reaches, where that
+  testbench now fails without them: a half-full counter accumulator
+  (``ia_cfg_tb``, whose largest-first flush adversary fills one to 24 and
+  fails below 16) and a read and a write of one data array line queued
+  behind each other (``tb_ia_data_array``, whose order test queues 150 of
+  each and checks their data). At the top level the slices spread at most
+  four events a cycle over the partitions, and ``cov_counter_busy`` saw at
+  most 6 in one accumulator. A tracker keeps its line locked in the
+  pipeline until the data array reports its write done, and writes a way
+  only after its own victim read, so a read and a write of one set and way
+  do not meet at the data array. That is an argument from the tracker and
+  the pipeline, not a proof.
 
 Figures
 ~~~~~~~
 
-The figures below are those of the CI test set: the 43 kept tests and the
-two tests written for coverage. They were taken from the run of all 95
-reduced-build tests that chose the skip list (made before the skip list and
-the new tests existed) and from a coverage build of the two new tests, and
-merged and reported with the exclusions by ``make coverage`` with
-``COVERAGE_STAGE=report``. A later run of the 45 tests of the CI set by
-``dv/coverage.sh``, on a build already made, gave the same figures, with
-all 45 passing in 13 minutes with two jobs and 25 minutes of processor time.
+The last complete run of the CI set by ``make coverage`` was made on the
+tree before the four tests of ``dv/env/tests/cov_props.cpp`` and the last
+six exclusion rows. It gave the first row below.
+
+We then built this tree for coverage with the build phase of
+``make coverage`` and ran the four new tests on that build. Their data
+alone was merged and reported by ``dv/coverage.sh`` with
+``COVERAGE_STAGE=report``, which gave the second row. The four tests hit
+the six cover properties they aim at: ``CounterReadWaits`` and
+``ReadWaits`` 57 times, ``ClearDuringFlush`` 11, ``DoneAndClearMeet`` 2,
+``QueueAtSlotLimit`` 418 and ``CoverClaimWait`` 17. Every one of the 15
+exclusion rows names points, and together they remove 66 line points, 50
+branch points and 4 cover properties.
 
 .. list-table::
    :header-rows: 1
+   :widths: 34 22 22 22
 
-   * - Unit
+   * - Run
      - Line points
      - Branch points
      - SV cover properties
-   * - rtl/fe
-     - 70 of 70
-     - 168 of 170
-     - 16 of 18
-   * - rtl/slice
-     - 463 of 467
-     - 847 of 856
-     - 19 of 21
-   * - rtl/cfg
-     - 118 of 118
-     - 142 of 142
-     - 12 of 20
-   * - rtl/common
-     - 40 of 40
-     - 56 of 56
-     - 2 of 2
-   * - rtl/top
-     - 54 of 54
-     - 49 of 50
-     - none
-   * - rtl/macros
-     - 8 of 8
-     - 32 of 32
-     - none
-   * - All of rtl/
-     - 753 of 757 (99.5%)
-     - 1,294 of 1,306 (99.1%)
-     - 49 of 61
+   * - CI set, tree before these changes, 10 exclusion rows
+     - 786 of 787 (99.9%)
+     - 1,360 of 1,366 (99.6%)
+     - 60 of 70
+   * - The four new tests alone, this tree, 15 exclusion rows
+     - 731 of 787 (92.9%)
+     - 1,171 of 1,360 (86.1%)
+     - 23 of 66
 
-The 95 tests alone hit 752 of 757 line points and 1,284 of 1,306 branch
-points after the exclusions, and 756 of 823 line points (91.9%) and 1,288
-of 1,350 branch points (95.4%) without them. Every one of the 120 plan cover
-points is hit, the new ``error.count_saturated`` included. The full-build tests were not run under coverage this time, so
-``make coverage-full`` has no figures yet. Its four tests repeat tests of the
-reduced build at the larger size.
+The test phase of the whole CI set on this tree was stopped after six
+minutes with one of its 84 tests done. The build had taken 33 minutes of
+wall time for 22 minutes of processor time on a shared machine with a load
+average of 24 to 32, and at that rate the tests would not have ended in
+the time we had. The figures of the whole set on this tree were therefore
+not measured. If the other tests hit what they hit before, the set would
+reach 786 of 787 line points, 1,357 of 1,360 branch points and 66 of 66
+cover properties, and miss one line and three branches of the directory
+engine, which this run could not name. The build phase was timed with
+taskset on cores 2 to 7 and two jobs.
+
+``make coverage-full`` was started on this tree as well and did not end in
+the time we had. Its reduced build was made again in 7 minutes, mostly from
+the compiler cache, and its full build had compiled 183 of its 537 files
+after 14 minutes, so none of its tests ran and it has no figures.
 
 Tests written for coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3004,9 +3024,8 @@ listed as test gaps:
 - A miss whose victim is held by host agents while no host resources are
   free (slice decision stage), and an HRSP message dropped by the host port.
 - Three branches of early returns in functions of the crossbar and the data
-  array. An earlier note attributes these to Verilator, which did not count
-  the taken branch of such a return in a small trial. That was not checked
-  again here.
+  array. A trial later confirmed that Verilator does not count the taken arm
+  of such a return, and they are now excluded (see Exclusions).
 - Twelve SV cover properties: counter reads that wait, a counter read beside
   a write, a half-full accumulator and a clear during a flush (counter
   unit), a status or capture clear that meets an event (error log), done
@@ -3101,9 +3120,74 @@ about two minutes of wall time together with two jobs, and cov_errlog_clears
 took 11 seconds. No test was written for the eviction of a line with no
 sharers as a separate case. cov_clean_wb_evicted may reach it when the
 CleanEvict clears the only sharer before the eviction is set up, but that
-was not measured. No test was written for the three early-return branches
-or for the ten SV cover properties outside the error log, so they remain
-gaps. None of the points is known to be unreachable.
+was not measured.
+
+Four more tests, in ``dv/env/tests/cov_props.cpp``, reach six of the ten
+SV cover properties outside the error log. Each was checked to reach its
+points in a traced run of the simulator, from the signals of the cover
+property, and then under the coverage build (see Figures). Two of them also require a harness cover
+point of the plan, so the coverage run fails when they stop reaching their
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Points aimed at, and what is checked
+   * - cov_counter_busy
+     - 112
+     - A counter read that waits two cycles (``CounterReadWaits`` of the
+       register block, ``ReadWaits`` of the counter unit) and a clear during
+       a flush (``ClearDuringFlush``). Every port reads resident lines of
+       one partition, so the partition's row is written back every other
+       cycle. 150 reads of CNT_LO[HIT] under that load must each take one
+       or two wait states (57 took two, plan point
+       ``counter.read_two_waits``) and return a count between the reads that
+       had their data before the setup phase and the reads whose AR came
+       before the last two cycles of the access phase. CNT_HI must read
+       zero. Then CNT_CLEAR is written 24 times under the same load. After
+       the last clear, HIT must lie between the reads whose AR came after it
+       and the reads that had no data before it, and MISS must read zero.
+       Both bounds take a slice to count a line access after its AR and
+       before its data
+   * - cov_maint_done_clear
+     - 113
+     - Completion of a maintenance operation in the cycle of a clear of
+       MAINT_STATUS.DONE (``DoneAndClearMeet``). Eight CLEAN operations on
+       an idle block, with DONE cleared back to back from the start and the
+       DONE interrupt enabled, every other one with the clears one cycle
+       later. ``irq_o`` must rise in every operation, stay high through the
+       first clear whose access phase ends after DONE is set and fall after
+       it, and a clear that ends as the operation completes must leave DONE
+       set. MAINT_STATUS must then read BUSY and DONE clear. Two of the
+       eight operations met a clear (plan point ``maint.done_meets_clear``)
+   * - cov_read_queue_full
+     - 114
+     - The read burst queue of a port at its slot limit
+       (``QueueAtSlotLimit``). Port 0 holds RREADY low and issues 80
+       two-beat reads of one line each. The port takes 65 of them before AR
+       stops, and no R beat may be taken while RREADY is low. With RREADY
+       high again all 80 must complete with the data of the golden model, and
+       the response checker holds the reads of each ID to their order
+   * - cov_claim_wait
+     - 115
+     - A client pass that hits a way claimed by a host request
+       (``CoverClaimWait`` of the slice decision stage). The agent's
+       partition is at its maximum of one line and all eight ports write
+       that line, so a RdShared of another line of its set finds no usable
+       way while a write holds the line, and claims its way. Six rounds, each
+       with its own set, partition and phase of the request. Each request
+       must be granted within 5,000 cycles (the longest took 125) and count
+       no quota override, the host inclusion and directory checks run every
+       cycle, and the written line, the agents' copies and the tag recount
+       are checked at the end. In a traced run of seed 115 the claim was set
+       for 76 cycles and 17 client passes met it
+
+host_at_max_wait_bound builds the same case once, but in a traced run of
+seed 203 its request found a usable way on its first pass, and every later
+pass saw its own line pending in the set, which sets no claim.
 
 CI time
 -------
