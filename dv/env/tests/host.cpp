@@ -325,11 +325,27 @@ void test_host_rand_evict(Tb& tb) {
 
 // CASE FILES
 struct CaseEvent {
-  uint64_t at = 0;
-  std::string who;   // host, nic, reset-release
+  int64_t at = 0;
+  std::string who;   // host, nic, maint, reset-release
   int index = 0;     // agent or port
-  std::string what;  // message, access or block/link
+  std::string what;  // message, access, operation or block/link
   std::string line;
+  std::string last;  // last line of a maintenance range
+};
+
+// A client access repeated count times, every cycles apart, on one port or on all of them (port -1).
+struct CaseStream {
+  int64_t at = 0;
+  int port = 0;
+  std::string what;
+  std::string line;  // or read-new
+  int64_t every = 1;
+  int count = 0;
+};
+
+struct CaseCheck {
+  std::string name;
+  uint64_t cycles = 0;  // bound of done-within and granted-within
 };
 
 struct CaseFile {
@@ -338,10 +354,127 @@ struct CaseFile {
   std::vector<std::pair<std::string, bool>> resident;  // name, dirty
   std::vector<std::tuple<int, std::string, std::string>> held;
   std::vector<CaseEvent> events;
+  std::vector<CaseStream> streams;
   std::string deliver_first;
   int sweep_first = 0, sweep_last = 0;
-  std::vector<std::string> expects;
+  std::vector<CaseCheck> expects;
+  int maint_events = 0;
+  bool has(const char* check) const {
+    for (const auto& e : expects) {
+      if (e.name == check) return true;
+    }
+    return false;
+  }
 };
+
+uint32_t maint_op(const std::string& name) {
+  if (name == "clean") return IA_LLC_MAINT_OP_CLEAN;
+  if (name == "inval") return IA_LLC_MAINT_OP_INVAL;
+  if (name == "clean-inv") return IA_LLC_MAINT_OP_CLEAN_INV;
+  return 0;
+}
+
+bool known_access(const std::string& what) { return what == "read" || what == "write" || what == "stash"; }
+
+bool known_message(const std::string& what) {
+  return what == "RdShared" || what == "RdOwn" || what == "DirtyEvict" || what == "CleanEvict";
+}
+
+bool parse_port(const std::string& word, int* port) {
+  if (word == "all") {
+    *port = -1;
+    return true;
+  }
+  char* end = nullptr;
+  long value = std::strtol(word.c_str(), &end, 10);
+  *port = static_cast<int>(value);
+  return !word.empty() && *end == '\0' && value >= 0 && value < kNumPorts;
+}
+
+// Reads one statement into the case; false when the line does not parse.
+bool parse_statement(const std::string& op, std::istringstream& words, CaseFile& c, int* at_count) {
+  if (op == "line") {
+    std::string name, kw1, kw2;
+    uint64_t set = 0, tag = 0;
+    bool ok = static_cast<bool>(words >> name >> kw1 >> set >> kw2 >> tag) && kw1 == "set" && kw2 == "tag";
+    c.lines[name] = {set, tag};
+    return ok;
+  }
+  if (op == "setup") {
+    std::string kind;
+    words >> kind;
+    if (kind == "only-way") return static_cast<bool>(words >> c.only_way);
+    if (kind == "resident") {
+      std::string n, how;
+      bool ok = static_cast<bool>(words >> n >> how) && (how == "clean" || how == "dirty");
+      c.resident.push_back({n, how == "dirty"});
+      return ok;
+    }
+    if (kind == "host") {
+      int agent = 0;
+      std::string st, n;
+      bool ok = static_cast<bool>(words >> agent >> st >> n) && agent >= 0 && agent < kNumAgents &&
+                (st == "S" || st == "E" || st == "M");
+      c.held.emplace_back(agent, st, n);
+      return ok;
+    }
+    return false;
+  }
+  if (op == "at") {
+    CaseEvent e;
+    bool ok = static_cast<bool>(words >> e.at >> e.who);
+    if (!ok) return false;
+    if (e.who == "reset-release") {
+      ok = static_cast<bool>(words >> e.what) && (e.what == "block" || e.what == "link");
+    } else if (e.who == "maint") {
+      ok = static_cast<bool>(words >> e.what >> e.line >> e.last) && maint_op(e.what) != 0;
+      c.maint_events++;
+    } else if (e.who == "host") {
+      ok = static_cast<bool>(words >> e.index >> e.what >> e.line) && e.index >= 0 && e.index < kNumAgents &&
+           known_message(e.what);
+    } else if (e.who == "nic") {
+      ok = static_cast<bool>(words >> e.index >> e.what >> e.line) && e.index >= 0 && e.index < kNumPorts &&
+           known_access(e.what);
+    } else {
+      ok = false;
+    }
+    c.events.push_back(e);
+    (*at_count)++;
+    return ok;
+  }
+  if (op == "stream") {
+    CaseStream s;
+    std::string who, port, kw1, kw2;
+    bool ok = static_cast<bool>(words >> s.at >> who >> port >> s.what >> s.line >> kw1 >> s.every >> kw2 >> s.count);
+    ok = ok && who == "nic" && parse_port(port, &s.port) && known_access(s.what) && kw1 == "every" &&
+         kw2 == "count" && s.every > 0 && s.count > 0 && (s.line != "read-new" || s.what == "read");
+    c.streams.push_back(s);
+    return ok;
+  }
+  if (op == "deliver") {
+    std::string first, kw, second;
+    bool ok = static_cast<bool>(words >> first >> kw >> second) && kw == "before";
+    c.deliver_first = first;
+    return ok;
+  }
+  if (op == "sweep") return static_cast<bool>(words >> c.sweep_first >> c.sweep_last) && c.sweep_first <= c.sweep_last;
+  if (op == "expect") {
+    CaseCheck check;
+    if (!(words >> check.name)) return false;
+    if (check.name == "done-within" || check.name == "granted-within") {
+      c.expects.push_back(check);
+      return static_cast<bool>(words >> c.expects.back().cycles) && c.expects.back().cycles > 0;
+    }
+    static const char* const kPlain[] = {"no-protocol-error", "inclusion", "single-writer", "data",
+                                         "complete",          "credits",   "maint-result"};
+    c.expects.push_back(check);
+    for (const char* name : kPlain) {
+      if (check.name == name) return true;
+    }
+    return false;
+  }
+  return false;
+}
 
 // The run script names the folder of the case files with +case_dir.
 bool load_case(const std::string& name, CaseFile& c) {
@@ -363,62 +496,42 @@ bool load_case(const std::string& name, CaseFile& c) {
     auto hash = text.find('#');
     if (hash != std::string::npos) text.resize(hash);
     std::istringstream words(text);
-    std::string op;
+    std::string op, extra;
     if (!(words >> op)) continue;
-    bool ok = true;
-    if (op == "line") {
-      std::string name_, kw1, kw2;
-      uint64_t set = 0, tag = 0;
-      ok = static_cast<bool>(words >> name_ >> kw1 >> set >> kw2 >> tag) && kw1 == "set" && kw2 == "tag";
-      c.lines[name_] = {set, tag};
-    } else if (op == "setup") {
-      std::string kind;
-      words >> kind;
-      if (kind == "only-way") {
-        ok = static_cast<bool>(words >> c.only_way);
-      } else if (kind == "resident") {
-        std::string n, how;
-        ok = static_cast<bool>(words >> n >> how) && (how == "clean" || how == "dirty");
-        c.resident.push_back({n, how == "dirty"});
-      } else if (kind == "host") {
-        int agent = 0;
-        std::string st, n;
-        ok = static_cast<bool>(words >> agent >> st >> n);
-        c.held.emplace_back(agent, st, n);
-      } else {
-        ok = false;
-      }
-    } else if (op == "at") {
-      CaseEvent e;
-      ok = static_cast<bool>(words >> e.at >> e.who);
-      if (ok && e.who == "reset-release") {
-        ok = static_cast<bool>(words >> e.what);
-      } else if (ok) {
-        ok = static_cast<bool>(words >> e.index >> e.what >> e.line);
-      }
-      e.index = ok ? e.index : 0;
-      c.events.push_back(e);
-      at_count++;
-    } else if (op == "deliver") {
-      std::string first, kw, second;
-      ok = static_cast<bool>(words >> first >> kw >> second) && kw == "before";
-      c.deliver_first = first;
-    } else if (op == "sweep") {
-      ok = static_cast<bool>(words >> c.sweep_first >> c.sweep_last);
-    } else if (op == "expect") {
-      std::string check;
-      ok = static_cast<bool>(words >> check);
-      c.expects.push_back(check);
-    } else {
-      ok = false;
-    }
-    if (!ok) {
+    if (!parse_statement(op, words, c, &at_count) || (words >> extra)) {
       Log::get().error("case %s: cannot read the line '%s'", name.c_str(), text.c_str());
       return false;
     }
   }
   if (at_count < 2) {
     Log::get().error("case %s: fewer than two timed statements", name.c_str());
+    return false;
+  }
+
+  // every name used is declared, and the maintenance checks have an operation to judge
+  std::vector<std::string> used;
+  if (!c.only_way.empty()) used.push_back(c.only_way);
+  for (const auto& r : c.resident) used.push_back(r.first);
+  for (const auto& h : c.held) used.push_back(std::get<2>(h));
+  for (const auto& e : c.events) {
+    if (!e.line.empty()) used.push_back(e.line);
+    if (!e.last.empty()) used.push_back(e.last);
+  }
+  for (const auto& s : c.streams) {
+    if (s.line != "read-new") used.push_back(s.line);
+  }
+  for (const auto& n : used) {
+    if (!c.lines.count(n)) {
+      Log::get().error("case %s: line %s is not declared", name.c_str(), n.c_str());
+      return false;
+    }
+  }
+  if (c.maint_events > 1) {
+    Log::get().error("case %s: more than one maintenance operation", name.c_str());
+    return false;
+  }
+  if (c.maint_events == 0 && (c.has("done-within") || c.has("maint-result"))) {
+    Log::get().error("case %s: a maintenance check without a maintenance operation", name.c_str());
     return false;
   }
   return true;
@@ -432,7 +545,6 @@ uint64_t case_line(const Tb& tb, const CaseFile& c, const std::string& name) {
   }
   return la_of(it->second.second, it->second.first, 0, tb.build.set_bits());
 }
-
 // Leaves line the only usable way of its set. The set is filled, the other fifteen ways are disabled by
 // double-bit tag errors, and the error-set table and the error log are cleared again.
 bool only_way(Tb& tb, uint64_t line) {
@@ -486,12 +598,76 @@ AxiBurst partial_write(Tb& tb, uint64_t line, int id) {
   return b;
 }
 
-void issue_event(Tb& tb, const CaseFile& c, const CaseEvent& e) {
+// One run of a case: the operation it started, its host requests and its client writes.
+struct CaseRun {
+  const CaseFile* c = nullptr;
+  const char* name = "";
+  int shift = 0;
+
+  // maintenance
+  uint32_t op = 0;
+  uint64_t first = 0, last = 0;
+  int64_t named_at = 0;
+  size_t ctrl = 0;
+  bool pushed = false;
+  bool started = false;
+  uint64_t start = 0;        // first cycle of the operation
+  bool polling = false;
+  size_t poll = 0;
+  uint64_t poll_at = 0;      // cycle the read was pushed
+  uint64_t clear_seen = 0;   // DONE was still clear in this cycle
+  bool done = false;
+  uint64_t done_by = 0;      // DONE was set no later than this cycle
+  bool late_done = false;
+
+  struct Request {
+    int agent;
+    uint64_t line;
+    std::string name;
+    bool own;
+    uint64_t issued;
+    uint64_t granted = 0;
+    bool late = false;
+  };
+  std::vector<Request> requests;
+  std::map<uint64_t, int> writes;  // client writes and stashes the case issued, per line
+  uint64_t fresh = 0;              // read-new lines issued so far
+  std::vector<uint64_t> fresh_sets;
+};
+
+constexpr int64_t kMaintLead = 11;  // five back-to-back register writes, then the first cycle of the operation
+constexpr uint64_t kFreshTag = 0x40000;
+constexpr int kStreamId = 16;
+
+uint64_t fresh_line(Tb& tb, CaseRun& run) {
+  uint64_t n = run.fresh++;
+  uint64_t sets = run.fresh_sets.size();
+  return la_of(kFreshTag + n / sets, run.fresh_sets[n % sets], 0, tb.build.set_bits());
+}
+
+void issue_access(Tb& tb, CaseRun& run, int port, const std::string& what, uint64_t line, int id) {
+  if (what == "read") {
+    tb.client[port]->push(tb.traffic.full_line(false, line, id));
+    return;
+  }
+  run.writes[line]++;
+  if (what == "write") {
+    tb.client[port]->push(partial_write(tb, line, id));
+  } else {
+    tb.client[port]->push(tb.traffic.full_line(true, line, id, 1 << kUserStashBit));
+  }
+}
+
+void issue_event(Tb& tb, CaseRun& run, const CaseEvent& e) {
+  const CaseFile& c = *run.c;
   uint64_t line = case_line(tb, c, e.line);
   if (e.who == "host") {
     bool ok = false;
-    if (e.what == "RdShared") ok = tb.host.read_shared(e.index, line);
-    if (e.what == "RdOwn") ok = tb.host.read_own(e.index, line);
+    if (e.what == "RdShared" || e.what == "RdOwn") {
+      bool own = e.what == "RdOwn";
+      ok = own ? tb.host.read_own(e.index, line) : tb.host.read_shared(e.index, line);
+      if (ok) run.requests.push_back({e.index, line, e.line, own, tb.cycle});
+    }
     if (e.what == "DirtyEvict" || e.what == "CleanEvict") {
       // a back-invalidate that arrived first has taken the line, and at this shift the writeback does not cross it
       if (tb.host.state(e.index, line) == HostState::kI && !tb.host.busy(e.index, line)) {
@@ -503,17 +679,152 @@ void issue_event(Tb& tb, const CaseFile& c, const CaseEvent& e) {
     }
     if (!ok) Log::get().error("case: agent %d cannot send %s for %s in its state", e.index, e.what.c_str(), e.line.c_str());
   } else if (e.who == "nic") {
-    if (e.what == "read") {
-      tb.client[e.index]->push(tb.traffic.full_line(false, line, 9));
-    } else if (e.what == "write") {
-      tb.client[e.index]->push(partial_write(tb, line, 9));
-    } else if (e.what == "stash") {
-      tb.client[e.index]->push(tb.traffic.full_line(true, line, 9, 1 << kUserStashBit));
-    } else {
-      Log::get().error("case: unknown client access %s", e.what.c_str());
-    }
+    issue_access(tb, run, e.index, e.what, line, 9);
+  } else if (e.who == "maint") {
+    run.op = maint_op(e.what);
+    run.first = line;
+    run.last = case_line(tb, c, e.last);
+    run.named_at = e.at;
+    tb.apb_driver.push(true, IA_LLC_MAINT_FIRST_LO_OFFSET, static_cast<uint32_t>(run.first << 6));
+    tb.apb_driver.push(true, IA_LLC_MAINT_FIRST_HI_OFFSET,
+                       static_cast<uint32_t>((run.first << 6) >> 32) & IA_LLC_MAINT_FIRST_HI_ADDR_MASK);
+    tb.apb_driver.push(true, IA_LLC_MAINT_LAST_LO_OFFSET, static_cast<uint32_t>(run.last << 6));
+    tb.apb_driver.push(true, IA_LLC_MAINT_LAST_HI_OFFSET,
+                       static_cast<uint32_t>((run.last << 6) >> 32) & IA_LLC_MAINT_LAST_HI_ADDR_MASK);
+    run.ctrl = tb.apb_driver.push(true, IA_LLC_MAINT_CTRL_OFFSET,
+                                  (run.op << IA_LLC_MAINT_CTRL_OP_SHIFT) | IA_LLC_MAINT_CTRL_START_MASK);
+    run.pushed = true;
   }
 }
+
+// A case write to the line whose B had not come before the setup phase of the starting write.
+bool written_since_start(Tb& tb, const CaseRun& run, uint64_t line) {
+  auto it = run.writes.find(line);
+  if (it == run.writes.end()) return false;
+  int before = 0;
+  for (const auto& client : tb.client) {
+    for (const auto& w : client->completed_writes) {
+      if (w.first >> 6 == line && w.second < run.start - 2) before++;
+    }
+  }
+  return it->second > before;
+}
+
+bool requested_since_start(const CaseRun& run, int agent, uint64_t line, bool own_only) {
+  for (const auto& r : run.requests) {
+    if (r.agent == agent && r.line == line && (r.own || !own_only) && r.issued + 1 >= run.start) return true;
+  }
+  return false;
+}
+
+// Judged in the cycle the status read that found DONE returns, two cycles after the register was sampled.
+void check_maint_result(Tb& tb, const CaseRun& run) {
+  const CaseFile& c = *run.c;
+  bool cleans = run.op != IA_LLC_MAINT_OP_INVAL;
+  bool invalidates = run.op != IA_LLC_MAINT_OP_CLEAN;
+  int judged = 0;
+  for (const auto& kv : c.lines) {
+    uint64_t line = case_line(tb, c, kv.first);
+    if (line < run.first || line > run.last) continue;
+    if (written_since_start(tb, run, line)) {
+      std::printf("%s: shift %d, line %s was written after the start, so its result is free\n", run.name, run.shift,
+                  kv.first.c_str());
+      continue;
+    }
+    judged++;
+    if (cleans) {
+      const Golden::BaseLine& stored = tb.store.line(line_addr(tb, line));
+      std::vector<uint32_t> found;
+      for (int b = 0; b < kLineBytes; b++) {
+        tb.golden.matching_writes(line_addr(tb, line) + static_cast<uint64_t>(b), stored.data[b], run.start,
+                                  run.start, &found);
+        if (found.empty()) {
+          Log::get().error("%s: shift %d, memory byte %d of line %s reads %02x at DONE, not the data the line held at "
+                           "the start",
+                           run.name, run.shift, b, kv.first.c_str(), stored.data[b]);
+          break;
+        }
+      }
+    }
+    for (int a = 0; a < kNumAgents; a++) {
+      HostState s = tb.host.state(a, line);
+      if (s == HostState::kI) continue;
+      bool owner = s == HostState::kE || s == HostState::kM;
+      if (invalidates && !requested_since_start(run, a, line, false)) {
+        Log::get().error("%s: shift %d, agent %d holds line %s in %s at DONE of %s without a request after the start",
+                         run.name, run.shift, a, kv.first.c_str(), state_name(s), invalidates && cleans ? "CLEAN_INV" : "INVAL");
+      } else if (!invalidates && owner && !requested_since_start(run, a, line, true)) {
+        Log::get().error("%s: shift %d, agent %d owns line %s in %s at DONE of CLEAN without a RdOwn after the start",
+                         run.name, run.shift, a, kv.first.c_str(), state_name(s));
+      }
+    }
+  }
+  if (judged == 0) Log::get().error("%s: shift %d, maint-result found no line of the scope to judge", run.name, run.shift);
+}
+
+// Follows the starting write and reads MAINT_STATUS one read after the other.
+void poll_maint(Tb& tb, CaseRun& run) {
+  const CaseFile& c = *run.c;
+  if (run.pushed && !run.started) {
+    const ApbDriver::Op* op = tb.apb_driver.result(run.ctrl);
+    if (!op || !op->done) return;
+    run.started = true;
+    run.start = tb.cycle;
+    run.clear_seen = run.start;
+  }
+  if (!run.started || run.done) return;
+  if (run.polling) {
+    const ApbDriver::Op* op = tb.apb_driver.result(run.poll);
+    if (!op || !op->done) return;
+    run.polling = false;
+    // read data is sampled in the setup phase
+    uint64_t sampled = run.poll_at + 1;
+    if (op->rdata & IA_LLC_MAINT_STATUS_REFUSED_MASK) {
+      Log::get().error("%s: shift %d, the maintenance start was refused with reason %u", run.name, run.shift,
+                       reg_field(op->rdata, IA_LLC_MAINT_STATUS_REASON_MASK, IA_LLC_MAINT_STATUS_REASON_SHIFT));
+      run.done = true;
+      return;
+    }
+    if (op->rdata & IA_LLC_MAINT_STATUS_DONE_MASK) {
+      run.done = true;
+      run.done_by = sampled;
+      if (c.has("maint-result")) check_maint_result(tb, run);
+    } else {
+      run.clear_seen = sampled;
+      for (const auto& check : c.expects) {
+        if (check.name == "done-within" && !run.late_done && sampled > run.start + check.cycles) {
+          run.late_done = true;
+          Log::get().error("%s: shift %d, MAINT_STATUS.DONE still clear %llu cycles after the start, bound %llu",
+                           run.name, run.shift, ull(sampled - run.start), ull(check.cycles));
+        }
+      }
+    }
+  }
+  if (!run.polling && !run.done) {
+    run.poll_at = tb.cycle;
+    run.poll = tb.apb_driver.push(false, IA_LLC_MAINT_STATUS_OFFSET);
+    run.polling = true;
+  }
+}
+
+// A request counts as sent in the cycle after the test hands it to its agent, and as granted once the agent has its
+// GO and both data beats, so the time taken is a few cycles longer than from the request at the pins to its GO.
+void check_grants(Tb& tb, CaseRun& run, uint64_t bound) {
+  for (auto& r : run.requests) {
+    if (r.granted || r.late || tb.cycle <= r.issued + 1 + bound) continue;
+    r.late = true;
+    tb.host.describe(stdout);
+    Log::get().error("%s: shift %d, agent %d %s of line %s not granted %llu cycles after it was sent, bound %llu",
+                     run.name, run.shift, r.agent, r.own ? "RdOwn" : "RdShared", r.name.c_str(),
+                     ull(tb.cycle - r.issued - 1), ull(bound));
+  }
+}
+
+struct StreamRun {
+  const CaseStream* stream;
+  int port;
+  int issued;
+};
 
 // One run of a case at one shift of its second timed statement.
 void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
@@ -522,10 +833,10 @@ void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
   std::vector<CaseEvent> events = c.events;
   int timed = 0;
   for (auto& e : events) {
-    if (timed++ == 1) e.at = static_cast<uint64_t>(static_cast<int64_t>(e.at) + shift);
+    if (timed++ == 1) e.at += shift;
     if (e.who == "reset-release") {
       link_case = true;
-      (e.what == "block" ? block_at : link_at) = static_cast<int64_t>(e.at);
+      (e.what == "block" ? block_at : link_at) = e.at;
     }
   }
   tb.host.cfg = HostLinkCfg();
@@ -560,34 +871,140 @@ void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
   }
   if (tb.stop) return;
 
-  // timed statements; those of a link case count from the block's reset release
-  uint64_t base = link_case ? reset_release - static_cast<uint64_t>(block_at) : tb.cycle + 1;
-  std::stable_sort(events.begin(), events.end(), [](const CaseEvent& a, const CaseEvent& b) { return a.at < b.at; });
-  for (const auto& e : events) {
-    if (e.who == "reset-release") continue;
-    while (!tb.stop && tb.cycle < base + e.at) tb.step();
-    issue_event(tb, c, e);
+  CaseRun run;
+  run.c = &c;
+  run.name = name;
+  run.shift = shift;
+  std::vector<uint64_t> case_sets;
+  for (const auto& kv : c.lines) case_sets.push_back(kv.second.first);
+  for (uint64_t set = 0; set < static_cast<uint64_t>(tb.build.sets_per_slice); set++) {
+    if (std::find(case_sets.begin(), case_sets.end(), set) == case_sets.end()) run.fresh_sets.push_back(set);
   }
-  host_drain(tb);
+  uint64_t granted_bound = 0;
+  for (const auto& check : c.expects) {
+    if (check.name == "granted-within") granted_bound = check.cycles;
+  }
+  tb.host.on_grant = [&run, &tb](int agent, uint64_t line) {
+    for (auto& r : run.requests) {
+      if (r.agent == agent && r.line == line && !r.granted) {
+        r.granted = tb.cycle;
+        break;
+      }
+    }
+  };
+  for (auto& client : tb.client) {
+    client->record_writes = true;
+    client->completed_writes.clear();
+  }
+
+  // Timed statements count from one base. Those of a link case count from the block's reset release, the others
+  // start in the next cycle, or later when a shift or the lead of a maintenance start places one before cycle 0.
+  auto issue_time = [](const CaseEvent& e) { return e.who == "maint" ? e.at - kMaintLead : e.at; };
+  int64_t earliest = 0;
+  for (const auto& e : events) {
+    if (e.who != "reset-release") earliest = std::min(earliest, issue_time(e));
+  }
+  for (const auto& s : c.streams) earliest = std::min(earliest, s.at);
+  int64_t base = link_case ? static_cast<int64_t>(reset_release) - block_at
+                           : static_cast<int64_t>(tb.cycle) + 1 - earliest;
+  std::stable_sort(events.begin(), events.end(),
+                   [&](const CaseEvent& a, const CaseEvent& b) { return issue_time(a) < issue_time(b); });
+  std::vector<StreamRun> streams;
+  uint64_t stream_accesses = 0;
+  for (const auto& s : c.streams) {
+    for (int p = 0; p < kNumPorts; p++) {
+      if (s.port >= 0 && p != s.port) continue;
+      streams.push_back({&s, p, 0});
+      stream_accesses += static_cast<uint64_t>(s.count);
+    }
+  }
+
+  // the cycle watchdog counts per run, and a long stream drains for longer
+  tb.max_cycles = tb.cycle + 400000 + 8 * stream_accesses;
+  uint64_t drain_limit = kHostDrain + 8 * stream_accesses;
+  size_t next = 0;
+  uint64_t last_issue = 0;
+  while (!tb.stop) {
+    int64_t now = static_cast<int64_t>(tb.cycle) - base;
+    while (next < events.size() && issue_time(events[next]) <= now) {
+      if (events[next].who != "reset-release") issue_event(tb, run, events[next]);
+      next++;
+      last_issue = tb.cycle;
+    }
+    bool streaming = false;
+    for (auto& s : streams) {
+      const CaseStream& cs = *s.stream;
+      while (s.issued < cs.count && cs.at + cs.every * s.issued <= now) {
+        uint64_t line = cs.line == "read-new" ? fresh_line(tb, run) : case_line(tb, c, cs.line);
+        issue_access(tb, run, s.port, cs.what, line, kStreamId + (s.issued & 7));
+        s.issued++;
+        last_issue = tb.cycle;
+      }
+      streaming = streaming || s.issued < cs.count;
+    }
+    poll_maint(tb, run);
+    if (granted_bound) check_grants(tb, run, granted_bound);
+    bool waiting = run.pushed && !run.done;
+    if (next >= events.size() && !streaming && !waiting) break;
+    if (next >= events.size() && !streaming && tb.cycle > last_issue + drain_limit) {
+      Log::get().error("%s: shift %d, no MAINT_STATUS.DONE %llu cycles after the last statement", name, shift,
+                       ull(drain_limit));
+      break;
+    }
+    tb.step();
+  }
+  // the clients and agents drain with the grant bound still checked
+  uint64_t drain_start = tb.cycle;
+  while (!tb.stop && !(tb.idle() && tb.host.idle()) && tb.cycle - drain_start < drain_limit) {
+    tb.step();
+    if (granted_bound) check_grants(tb, run, granted_bound);
+  }
+  host_drain(tb, drain_limit);
+  tb.host.on_grant = nullptr;
+  for (auto& client : tb.client) {
+    client->record_writes = false;
+    client->completed_writes.clear();
+  }
+  if (run.started && run.done_by) {
+    std::printf("%s: shift %d, operation started at case cycle %lld (named %lld), DONE set %llu to %llu cycles "
+                "after its start\n",
+                name, shift, static_cast<long long>(static_cast<int64_t>(run.start) - base),
+                static_cast<long long>(run.named_at), ull(run.clear_seen - run.start + 1),
+                ull(run.done_by - run.start));
+  } else if (run.started) {
+    std::printf("%s: shift %d, operation started at case cycle %lld (named %lld), no DONE seen\n", name, shift,
+                static_cast<long long>(static_cast<int64_t>(run.start) - base), static_cast<long long>(run.named_at));
+  }
+  for (const auto& r : run.requests) {
+    if (r.granted) {
+      std::printf("%s: shift %d, agent %d %s of line %s granted %llu cycles after it was sent\n", name, shift, r.agent,
+                  r.own ? "RdOwn" : "RdShared", r.name.c_str(), ull(r.granted - r.issued - 1));
+    }
+  }
   if (tb.stop) return;
+  if (run.done) tb.apb_write(IA_LLC_MAINT_STATUS_OFFSET, IA_LLC_MAINT_STATUS_DONE_MASK | IA_LLC_MAINT_STATUS_REFUSED_MASK);
 
   for (const auto& check : c.expects) {
-    if (check == "no-protocol-error") {
+    if (check.name == "no-protocol-error") {
       expect_host_errors(tb, name, 0, 0);
-    } else if (check == "inclusion") {
+    } else if (check.name == "inclusion") {
       check_directory(tb, name);
-    } else if (check == "single-writer") {
+    } else if (check.name == "single-writer") {
       tb.host.check_single_writer();
-    } else if (check == "data") {
+    } else if (check.name == "data") {
       tb.host.check_copies(tb.cycle);
       for (const auto& kv : c.lines) read_line(tb, 6, case_line(tb, c, kv.first));
-    } else if (check == "credits") {
+    } else if (check.name == "credits") {
       if (!tb.host.credits_full()) {
         tb.host.describe(stdout);
         Log::get().error("%s: host credits not all back at the end", name);
       }
-    } else if (check != "complete") {
-      Log::get().error("%s: unknown check %s", name, check.c_str());
+    } else if (check.name == "granted-within") {
+      for (const auto& r : run.requests) {
+        if (!r.granted) Log::get().error("%s: shift %d, agent %d request of %s never granted", name, shift, r.agent, r.name.c_str());
+      }
+    } else if (check.name == "done-within" || check.name == "maint-result") {
+      if (!run.done) Log::get().error("%s: shift %d, the operation never set DONE", name, shift);
     }
   }
 }
@@ -611,6 +1028,11 @@ void test_host_case_wb_behind_victim(Tb& tb) {
 void test_host_case_link_credits_reset(Tb& tb) {
   run_case(tb, "model_link_credits_reset", "host_case_link_credits_reset");
 }
+void test_host_case_walker_lock(Tb& tb) { run_case(tb, "model_walker_lock", "host_case_walker_lock"); }
+void test_host_case_host_claim(Tb& tb) { run_case(tb, "model_host_claim", "host_case_host_claim"); }
+void test_host_case_hit_wait(Tb& tb) { run_case(tb, "model_host_hit_wait", "host_case_hit_wait"); }
+void test_host_case_tracker_owed(Tb& tb) { run_case(tb, "model_tracker_owed", "host_case_tracker_owed"); }
+void test_host_case_clean_rdown(Tb& tb) { run_case(tb, "model_clean_rdown", "host_case_clean_rdown"); }
 
 // DIRECTED TESTS
 // A client write back-invalidates an M holder whose DirtyEvict of the line is on its way, at offsets of
@@ -1589,6 +2011,11 @@ const TestTable kTests = {
     {"host_case_victim_merge", test_host_case_victim_merge},
     {"host_case_wb_behind_victim", test_host_case_wb_behind_victim},
     {"host_case_link_credits_reset", test_host_case_link_credits_reset},
+    {"host_case_walker_lock", test_host_case_walker_lock},
+    {"host_case_host_claim", test_host_case_host_claim},
+    {"host_case_hit_wait", test_host_case_hit_wait},
+    {"host_case_tracker_owed", test_host_case_tracker_owed},
+    {"host_case_clean_rdown", test_host_case_clean_rdown},
     {"host_bi_cross_wb", test_host_bi_cross_wb},
     {"host_stash_modified", test_host_stash_modified},
     {"host_dirty_victim_uncorr", test_host_dirty_victim_uncorr},
