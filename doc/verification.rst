@@ -825,12 +825,67 @@ no entry may record as owner an agent that holds the line in S, and the
 occupancy counters must equal a recount. ErrHostProto and ErrOrphanWb must
 read zero unless the test provokes them.
 
-The four case files of the protocol models are run by a small interpreter
-of their statements. The arbiter cycle that a statement names is not
-visible at the pins, so each sweep is widened by four cycles at both ends.
-The only-way setup leaves the named line the only usable way of its set by
-disabling the other fifteen ways with double-bit tag errors, one way at a
-time, and then clears the error-set table and the error log.
+The nine case files of the protocol models are run by a small interpreter
+of their statements, which refuses a line it cannot read, an undeclared
+line name and an unknown check. The arbiter cycle that a statement names
+is not visible at the pins, so each sweep is widened by four cycles at
+both ends. Every statement counts from one base cycle, which is moved
+later when a shift places a statement before the first one, so a negative
+shift really reverses the order of the two statements. The only-way setup
+leaves the named line the only usable way of its set by disabling the
+other fifteen ways with double-bit tag errors, one way at a time, and then
+clears the error-set table and the error log.
+
+A ``maint`` statement writes MAINT_FIRST and MAINT_LAST and then MAINT_CTRL
+with OP and START, as five back-to-back APB writes that begin 11 cycles
+before the named cycle, so that the operation starts in it. The start is
+taken as the cycle after the access phase of the starting write, and
+MAINT_STATUS is then read one read after the other while the case runs.
+A REFUSED start fails the test. A ``stream`` statement is not shifted by the
+sweep. Each access is pushed to its port at its cycle, and the port issues
+it as its queue and its limit of eight outstanding reads and eight writes
+allow. A stream access uses IDs 16 to 23 in turn. A read-new access reads a
+line of slice 0 that the run has not used, in a set that holds none of the
+case's lines, so that the case's lines are never evicted by the stream.
+
+The checks added for the wait counterexamples work as follows.
+
+- ``done-within`` fails once a status read sampled later than the bound
+  after the start still finds DONE clear.
+- ``granted-within`` counts a host request as sent in the cycle after the
+  test hands it to its agent, and as granted once the agent holds its GO
+  and both data beats. The time measured is therefore a few cycles longer
+  than from the request at the pins to its GO. It fails once a request has
+  waited longer than the bound, and at the end for a request never granted.
+- ``maint-result`` is judged when the status read that finds DONE returns,
+  two cycles after the register was sampled. A line of the case in the
+  scope is judged unless a client write of the case to it got its B at or
+  after the setup phase of the starting write. For CLEAN and CLEAN_INV
+  every byte in memory must be a value that a read at the start could
+  return. After CLEAN no agent may hold the line in E or M unless it sent
+  a RdOwn of the line from the start on, and after INVAL and CLEAN_INV no
+  agent may hold it unless it sent a request from the start on. The check
+  does not look at the tags, so it does not show that the line has left
+  the cache. For an agent that holds a line in M at the start, the data
+  before and after its store both pass.
+
+The run of each shift has its own cycle watchdog of 400,000 cycles plus
+eight cycles per streamed access.
+
+The bounds in the case files were checked against the specification for
+the reduced build. For ``model_walker_lock`` Maintenance operations gives
+2 x 256 + 64 = 576 cycles, one revisit of 72 cycles, the client write in
+flight on the line and the drain of one write-back, well under the 2,500 of
+the file. For ``model_host_claim`` Replacement bounds the wait of the
+claiming miss by the write in flight on the claimed way, a nap of 15
+cycles and one pass, and the fill and grant follow, well under 1,000. The
+other two bounds are not the specification's. ``model_host_hit_wait`` is
+the case that Slice actions leaves without a bound, and its 1,000 cycles
+come from the wait check of ``host.m``. In ``model_tracker_owed`` the grant
+bound rests on the oldest waiting request getting the next freed tracker
+entry (Ordering and outcomes), but Maintenance operations leaves the wait of
+a walker write-back for a tracker entry out of its bound, so the DONE bound
+of 2,500 cycles comes from the owed entry of ``trk.m`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -871,6 +926,29 @@ time, and then clears the error-set table and the error log.
      - 48
      - Model case: the link leaves reset 16 cycles before to 4 cycles after
        the block, then a RdOwn and a client read of the line
+   * - host_case_walker_lock
+     - 120
+     - Model case: a range CLEAN of a dirty line that three ports write
+       every 6 cycles each, DONE within 2,500 cycles
+   * - host_case_host_claim
+     - 121
+     - Model case: a RdShared miss whose only way takes client writes from
+       two ports and full-line writes from a third, granted within 1,000
+       cycles. The stash statement names port 3, where a stash is an
+       ordinary write
+   * - host_case_hit_wait
+     - 122
+     - Model case: a RdShared that hits a line three ports write every 6
+       cycles each, granted within 1,000 cycles
+   * - host_case_tracker_owed
+     - 123
+     - Model case: read misses from all eight ports to new lines of slice 0,
+       a RdShared miss and a range CLEAN of a dirty line behind them, granted
+       within 1,000 cycles and DONE within 2,500
+   * - host_case_clean_rdown
+     - 124
+     - Model case: a RdOwn of a dirty line 4 cycles before to 70 cycles
+       after the start of a range CLEAN over it, with maint-result
    * - host_bi_cross_wb
      - 49
      - A client write back-invalidates an agent in M whose DirtyEvict is sent
@@ -2442,10 +2520,9 @@ It stops after 359 states with client writes to the line following one
 another, so the run is kept as a known issue, and the specification says
 so (Slice actions). Each trace is kept as a case file
 (``model_walker_lock``, ``model_host_claim``, ``model_host_hit_wait`` and
-``model_tracker_owed``). They need statements that start a maintenance
-operation and stream client accesses and checks on the DONE time and the
-GO time, which the case interpreter does not read yet, so they have no
-top-level test.
+``model_tracker_owed``), and each is replayed by a top-level test
+(host_case_walker_lock, host_case_host_claim, host_case_hit_wait and
+host_case_tracker_owed, see Host coherence tests).
 
 We ran every default run separately with ``MODEL_THREADS=1`` under
 ``taskset -c 2-7`` and ``/usr/bin/time``, while other jobs kept the load
@@ -2617,7 +2694,7 @@ a CLEAN can be granted after the walker has passed its line, so the
 requester owns the line when DONE is set, which the specification then
 forbade. The specification now allows it (Maintenance operations), and the
 model checks the rule as amended. Its case file is ``model_clean_rdown``,
-and its test needs the same new statements.
+replayed by host_case_clean_rdown.
 
 Mutant proofs
 -------------
