@@ -1017,6 +1017,9 @@ void run_case(Tb& tb, const char* file, const char* name) {
   for (int shift = c.sweep_first - 4; shift <= c.sweep_last + 4 && !tb.stop; shift++) {
     run_case_once(tb, c, shift, name);
     tb.cover.hit(std::string("host.case.") + file);
+    // a long case shows its progress even when the run is stopped from outside
+    std::printf("%s: shift %d ended at cycle %llu\n", name, shift, ull(tb.cycle));
+    std::fflush(stdout);
   }
 }
 
