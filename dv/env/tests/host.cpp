@@ -445,9 +445,17 @@ bool parse_statement(const std::string& op, std::istringstream& words, CaseFile&
   if (op == "stream") {
     CaseStream s;
     std::string who, port, kw1, kw2;
-    bool ok = static_cast<bool>(words >> s.at >> who >> port >> s.what >> s.line >> kw1 >> s.every >> kw2 >> s.count);
+    bool ok = static_cast<bool>(words >> s.at >> who >> port >> s.what);
+    // read-new stands for the access and its line
+    if (ok && s.what == "read-new") {
+      s.what = "read";
+      s.line = "read-new";
+    } else if (ok) {
+      ok = static_cast<bool>(words >> s.line) && s.line != "read-new";
+    }
+    ok = ok && static_cast<bool>(words >> kw1 >> s.every >> kw2 >> s.count);
     ok = ok && who == "nic" && parse_port(port, &s.port) && known_access(s.what) && kw1 == "every" &&
-         kw2 == "count" && s.every > 0 && s.count > 0 && (s.line != "read-new" || s.what == "read");
+         kw2 == "count" && s.every > 0 && s.count > 0;
     c.streams.push_back(s);
     return ok;
   }
