@@ -846,7 +846,9 @@ sweep. Each access is pushed to its port at its cycle, and the port issues
 it as its queue and its limit of eight outstanding reads and eight writes
 allow. A stream access uses IDs 16 to 23 in turn. A read-new access reads a
 line of slice 0 that the run has not used, in a set that holds none of the
-case's lines, so that the case's lines are never evicted by the stream.
+case's lines, so that the case's lines are never evicted by the stream. The
+tracker case writes ``read-new`` in place of both the access and the line,
+and the interpreter reads it in that form.
 
 The checks added for the wait counterexamples work as follows.
 
