@@ -452,7 +452,8 @@ allowed, and the checker must accept either.
        WREADY or ARREADY low. No request is dropped or answered with an
        error. A request waiting for a tracker or buffer entry is not overtaken
        indefinitely by younger requests, because the oldest waiting request
-       gets the next freed entry of the kind it needs
+       gets the next freed entry of the kind it needs that no maintenance
+       write-back or host request is owed (see Maintenance operations)
    * - Stash writes from ports 0 and 1 to one slice in the same cycle
      - Each slice accepts write data from both stash ports in the same cycle,
        so neither port is stalled by the other
@@ -801,9 +802,13 @@ requester, whatever the directory records for it.
   with BISnpData first. A client write, a stash, an eviction and a
   maintenance invalidate send BISnpInv to all sharers first.
 - An evicted host-held line stays held by the block, with its data and its
-  address locked, until all back-invalidates for it have been answered, and is
-  then written back if dirty. A host-held line is therefore always either
-  resident or held as a victim.
+  address locked, until all back-invalidates for it have been answered. The
+  block's own dirty data of the victim is written to memory at the
+  eviction, without waiting for the answers, and dirty data that an agent
+  returns is written after it, so memory ends with the agent's data. No
+  other write of the line reaches memory in between, and no read of the
+  line reaches memory before the last of these writes. A host-held line is
+  therefore always either resident or held as a victim.
 - A writeback of a line that is locked by a transaction in progress (for
   example a back-invalidate or an eviction) is absorbed by that transaction,
   which takes its data and clears the agent's sharer bit. This includes a
@@ -825,6 +830,17 @@ requester, whatever the directory records for it.
   host-agent partition map (see Registers) gives the agent. A host request
   that finds no eligible way is held in the block and retried until it can
   allocate (see Replacement).
+- A host request that misses and finds a usable way but no tracker entry or
+  no buffer is owed the next ones that free in its slice, in the same way as
+  a write-back of a maintenance operation, and the one of the two that began
+  to wait first goes first. It allocates within the longest transaction that
+  holds a tracker entry or buffer of its slice when it first waits, plus 111
+  cycles: its nap of 15 cycles, at most 16 cycles for a slot in the
+  pipeline, its trip of 8 cycles, and one revisit of the walker of 72 cycles
+  when a write-back began to wait first. A host request that waits for its
+  slot gets one within 16 cycles, whatever the client load. From then on it
+  is granted as any miss is, so client misses that keep every entry busy
+  cannot delay its grant beyond that.
 
 Messages the block does not expect
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -902,21 +918,21 @@ the line also clears the bit, and host requests leave it alone.
 
 When no way is eligible, a client read is answered from memory without
 allocating and a client write or stash is written through to memory. A host
-request is the exception, because inclusion needs the allocation. It takes
-a way outside the quota rules (see Partitions and quotas) and never
-bypasses the cache. It is held in the block and retried only while no way
-of its set is usable, that is while every way is disabled, pending or used
-by an older operation, or while its partition is at its maximum and its
-only lines in the set are pending or used. The first pass that finds this
-claims the ways it waits for (its partition's lines in the set at its
-maximum, otherwise the whole set) until the request allocates. Client
-accesses that hit a claimed way wait, and client misses do not choose a
-claimed way as victim, so no new transaction starts on those ways. The
-wait is therefore bounded by the longest fill, write, grant or
-back-invalidate in flight on them at that pass, plus one nap of the host
-request of 15 cycles and one pass through the pipeline. A miss that needs a
-victim buffer or back-invalidate credits while none is free also waits, for
-every kind of requester.
+request is the exception, because inclusion needs the allocation. It takes a
+way outside the quota rules (see Partitions and quotas) and never bypasses
+the cache. It is held in the block and retried only while no way of its set
+is usable, that is while every way is disabled, pending or used by an older
+operation, or while its partition is at its maximum and its only lines in
+the set are pending or used. The first pass that finds this claims the ways
+it waits for (its partition's lines in the set at its maximum, otherwise the
+whole set) until the request allocates. Client accesses that hit a claimed
+way wait, and client misses do not choose a claimed way as victim, so no new
+transaction starts on those ways. The wait is therefore bounded by the
+longest fill, write, grant or back-invalidate in flight on them at that
+pass, plus one nap of the host request of 15 cycles, at most 16 cycles for
+its slot and one pass through the pipeline. A miss that needs a victim
+buffer or back-invalidate credits while none is free also waits, for every
+kind of requester.
 
 Partitions and quotas
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1304,11 +1320,19 @@ requests to the line cannot extend it, because they wait for the lock. A
 client access or host request that waits for the lock waits no longer than
 the walker's work on that set.
 
-This bound leaves out the wait of a write-back for a tracker entry and a
-pool buffer. The walker takes an entry only when one is free at its pass
-and no waiting client withholds it, so client misses that keep every entry
-busy can delay a write-back, and with it the operation, for as long as
-they go on.
+A write-back that finds no tracker entry or no buffer at its pass is owed
+the next ones that free in its slice. Until it has started, client accesses
+take no tracker entry and no buffer there, and host writebacks and answers
+use only the entry reserved for them. The slice's host request is the one
+requester that can go first, when it began to wait before the write-back
+(see Slice actions under Host coherence port). A write-back therefore starts
+within the longest transaction that holds a tracker entry or buffer of its
+slice when it first waits, plus 111 cycles: one revisit of 72 cycles, and 39
+cycles for the pass of a host request that goes first (its nap of 15 cycles,
+at most 16 cycles for its slot and its trip of 8 cycles). The bound of an
+operation above grows by this wait for each write-back that found no entry
+or buffer. Client misses that keep every entry busy cannot extend it,
+because each of them must wait for the write-back.
 
 During a CLEAN, client accesses to a line being written back wait for its
 write response. The address lock of the write-back is what keeps any later
