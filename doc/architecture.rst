@@ -329,7 +329,63 @@ replaying first would let a younger request to its line complete ahead of
 it, which the pipeline model showed.
 
 When the oldest waiting entry fails for lack of a tracker or pool entry,
-freed entries of that kind are held for it.
+freed entries of that kind are held for it (see Progress rules).
+
+Progress rules
+~~~~~~~~~~~~~~
+
+Three kinds of requester can be owed the tracker entries and pool buffers
+that free in a slice. The decision stage keeps one record for each:
+
+=====================================  ===================================  ==================================
+Registers in ``ia_slice_pipe_dec``     Set when                             Cleared when
+=====================================  ===================================  ==================================
+``wh_trk_q``, ``wh_pool_q``,           the oldest retry-queue pass fails    that pass is replayed
+``wh_slot_q``                          for lack of an entry or buffer
+``walk_wait_q``, ``walk_wait_set_q``   a write-back of the set that the     the walker allocates, the walker's
+                                       walker is working on finds no        record leaves that set, or the
+                                       entry or buffer                      walk ends
+``host_wait_q``                        the host request misses, has a       the next pass of the request
+                                       usable way and finds no entry or
+                                       buffer
+``host_first_q``                       the host request is the first of     the walker is the first of the
+                                       the two to wait                      two to wait
+=====================================  ===================================  ==================================
+
+The rules are:
+
+- While the walker or the host request is owed, no client pass takes a
+  tracker entry or a pool buffer, and host data takes only the reserved
+  last entry of the tracker, which the tracker gives to host data before
+  any other.
+- Of the walker and the host request, the one that began to wait first
+  allocates first.
+- The walker and the host request do not wait for the oldest client pass.
+  The client withholder takes the next entry that neither of them is owed.
+- A client pass turned away by these rules is woken by the next release or
+  freed buffer, as for any lack of resources.
+
+Only a write-back of the set in the walker's record is owed, because the
+passes of higher sets that are already in flight are repeated anyway, and
+an owed walker that has moved on would hold back every client for
+nothing.
+
+When the walker or the host request first waits, every common tracker entry,
+or every pipe buffer it needs, belongs to a transaction in flight. At most
+two of them must release, one for the requester that goes first and one for
+itself, so the entry is free no later than the end of the longest of those
+transactions. The walker comes back within 72 cycles. The host request naps
+at most 15 cycles and wakes at a release or a freed buffer, gets its slot
+within 16 cycles (see Host passes) and takes 8 cycles through the
+pipeline. Each wait
+therefore ends within that longest transaction plus 111 cycles, the figure
+the interface specification gives, and client misses that arrive meanwhile
+do not extend it. Before these rules the walker took an entry only when one
+was free at its pass and no client withheld it, so misses that kept every
+entry busy delayed a CLEAN for as long as they went on.
+
+The records add 3 + SetBits flops to each slice, and the share of the host
+request in S0 (see Host passes) adds 4. Neither has been through synthesis.
 
 Host rules
 ~~~~~~~~~~
@@ -384,8 +440,8 @@ Snoop              the lowest owned way (CLEAN, directory engine client-read
                    once per way
 =================  ==========================================================
 
-A write-back takes a tracker entry of kind ``TrkMaintWb``, which uses the
-eviction's victim path: the line is read on data port B into a pool entry and
+A write-back takes a tracker entry of kind ``TrkMaintWb`` (owed to it as
+Progress rules describe), which uses the eviction's victim path: the line is read on data port B into a pool entry and
 written to memory, and the entry keeps the line and its way locked until the
 write response. INVAL writes dirty data back in the same way as CLEAN_INV.
 
@@ -709,6 +765,16 @@ or until a tracker release, the end of a host hold, the last answer to a
 request's snoop, an install or a freed pool entry, whichever comes first.
 Host passes take the S0 set gate like every other pass.
 
+A host request ranks below replays of the retry queue in S0, and every
+release wakes the replays that wait for it, so under a stream of releases
+the replays could take every slot. A host request that has waited 12
+cycles for a slot therefore goes ahead of everything but a due share of
+the scrubber or the walker. With those two shares and the set gate it gets
+a slot within 16 cycles, which the assertion ``HostRequestSlotWithin16`` in
+``ia_slice_pipe_arb`` checks. No test has shown a host request starved of
+slots without this share. It is there because the bounds of the
+interface specification count on the slot.
+
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,
 owner, dirty), the client lock from the tracker CAM and the older-pass
@@ -803,9 +869,10 @@ the whole line into its way (``TrkWriteHit``) for a resident line, which
 also marks the line dirty, or a write to memory (``TrkWriteThrough``) for a
 held victim, an orphan writeback and a snooped line lost to a tag error.
 Data for a held victim waits until the tracker has written the block's own
-dirty victim. The last tracker entry is reserved for host data passes when
-no other entry is free, so a set whose ways all wait for back-invalidates
-still drains. Discarded data frees its slot at once. Each freed slot gives
+dirty victim. The last tracker entry is reserved for host data passes, and
+the tracker gives it to host data before any other entry, so a set whose
+ways all wait for back-invalidates still drains and host data never takes a
+common entry that is held back for another pass (see Progress rules). Discarded data frees its slot at once. Each freed slot gives
 one ``hdat_free`` pulse, at most one per cycle.
 
 Measured size
