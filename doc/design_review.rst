@@ -37,6 +37,9 @@ unit and top-level test named below exists and passes against the merged
 design, ``stash_rate_loaded`` (DR5) included. A case stays open only where
 its row says so.
 
+Row D1 was found during design work, from a wait that the interface
+specification left unbounded, and was not part of the reviews.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 8 33 30 22
@@ -348,3 +351,21 @@ its row says so.
        reorder buffers, and the data is corrected or poisoned on read.
      - Unit test ``miss_path`` (pool error injection). Unit test ``fe_port``
        (reorder buffer error injection).
+   * - D1
+     - high
+     - Client misses keep every unreserved tracker entry of a slice busy, so
+       each freed entry is taken by a miss that waits in the retry queue,
+       and the oldest of them withholds freed entries from everyone else.
+       A maintenance write-back and the slice's host request then find no
+       entry at any pass, and a CLEAN and a host grant wait for as long as
+       the misses go on, with the HREQ credits the request holds.
+     - A write-back of the set the walker works on, and the host request,
+       that find no entry or buffer are owed the next ones that free.
+       Client passes take none meanwhile, host data takes its reserved
+       entry first, and of the two the first to wait goes first. A host
+       request that has waited 12 cycles for a pipeline slot goes ahead of
+       replays. Each wait ends within the longest transaction in flight plus
+       111 cycles.
+     - Top-level test ``progress_full_tracker``, which failed before the
+       fix with DONE after 13,675 cycles against a bound of 7,899 and the
+       grant after 10,485 against 1,551, and passes with 1,840 and 1,161.

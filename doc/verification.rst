@@ -1392,6 +1392,52 @@ cycles, so the walker found the line free between two grants, and in
 host_at_max_wait_bound the waiting request won the way after one write. The
 claim is therefore not shown to be needed by a test.
 
+Progress beside a full tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+progress_full_tracker (seed 206, in a file of its own) drives the wait of a
+maintenance write-back and of a host request for a tracker entry, which
+client misses could extend without limit before the progress rules of the
+microarchitecture note. The memory of slice 2 answers reads after 600 cycles
+and writes after 30, and all eight ports stream read misses of new lines
+into sets 64 and up of that slice, eight reads outstanding per port. Before
+the operation the test checks the load over 2,000 cycles: at least 24.8
+fills outstanding on average (four fifths of the 31 unreserved entries) and
+ports held back on AR. It then starts CLEAN over eight dirty lines, one in
+each of sets 8 to 15 of the slice, and agent 0 asks for a line of set 31
+that is not resident, while the stream goes on. In the listed run 29.9
+fills were outstanding on average and a quiet read miss of the slice took
+619 cycles, so the longest transaction was taken as 715 cycles.
+
+The test takes the longest transaction in flight as a quiet read miss of the
+slice plus three cycles per tracker entry, for the AR and the two R beats of
+every other fill that can go first. DONE must come within the walk of 2 x
+SetsPerSlice + 64 cycles that the specification gives, plus, for each of
+the eight write-backs, that transaction and 111 cycles, plus one more
+transaction for the drain. The grant must come within
+a quiet grant of the same slice, three cycles per entry for its own fill
+under load, that transaction and 111 cycles. At DONE each line must have
+been written to memory. After the stream has drained the lines must be
+resident and clean, and after an INVAL of the range reads of them must
+return the data written before the operation, so memory held it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 18 30
+
+   * - Figure
+     - Measured
+     - Bound
+     - Design before the progress rules
+   * - CLEAN of eight dirty lines
+     - DONE after 1,840 cycles
+     - 7,899 cycles
+     - DONE after 13,675 cycles, so the test fails
+   * - RdShared of a line that is not resident
+     - Granted after 1,161 cycles, 629 for the quiet request
+     - 1,551 cycles
+     - Granted after 10,485 cycles
+
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1675,8 +1721,9 @@ that copy.
        eight other lines of the same sets. Misses then find every way held,
        and evictions find lines modified. Forwarded data of each held victim
        must reach memory before any read of the line, and by the quiet
-       point at the end of each of two rounds. At least 20 such victims
-       must land (58 in the last run)
+       point at the end of each of two rounds. At most one write of the
+       line, the block's own write-back of the victim, may land before it.
+       At least 20 such victims must land (61 in the last run)
 
 Measured targets
 ----------------
@@ -3102,13 +3149,14 @@ Not yet tested
   only. Under traffic, checks_victim_forward checks only that data an
   agent forwarded for such a victim reaches memory before any read of the
   line, and a victim whose data is the block's own copy is not checked
-  before the next quiet point. In checks_victim_forward the block wrote
-  seven of these lines to memory about ten cycles after the back-invalidate
-  reached the agent, with data other than the agent's, and then wrote the
-  forwarded data. This is read as the block's own write-back of the victim
-  ahead of the answers, which the specification does not order against
-  them, and the data of that first write was not compared with the golden
-  memory. In host_rand_mix, host_rand_bp, host_rand_hot, host_rand_evict and
+  before the next quiet point. The block writes its own dirty copy of an
+  evicted line to memory as soon as the victim has been read, whether or
+  not agents still hold the line, and data an agent forwards for the held
+  victim is written after that write has been taken. The specification
+  now states this order, and checks_victim_forward allows one write of the
+  line before the forwarded data and no more (7 of the
+  61 victims in the last run had it). The data of that first write
+  is not compared with the golden memory. In host_rand_mix, host_rand_bp, host_rand_hot, host_rand_evict and
   host_rand_full no back-invalidate was seen whose line was already gone
   from the tag arrays when it reached the pins. Why these tests show no
   such victim has not been probed.
@@ -3131,9 +3179,11 @@ Not yet tested
 - The maintenance tests check lines touched during an operation only
   through memory and later reads, not through their tag state, because the
   block may handle such a line or leave it.
-- No test holds every tracker entry of a slice busy with client misses
-  during an operation, the one wait of the walker that the specification
-  leaves unbounded. The lock that a pass of the walker puts on a way, and
+- progress_full_tracker keeps the tracker of one slice busy with read
+  misses only. Write misses, which also hold client buffers, and a host
+  request and a write-back that begin to wait in the same few cycles, so
+  that one of them goes first, are not driven on purpose. The lock that a
+  pass of the walker puts on a way, and
   the claim of a host request that waits for a usable way, are driven by
   the bound tests with one line each. A lock taken over by a pass of a
   lower set, whose waiting passes are then woken only by the retry queue's
