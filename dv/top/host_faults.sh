@@ -62,11 +62,11 @@ PY
 }
 
 # Tests of each fault. host_set_all_bi sends no BISnpData, so lost_sharer is not reached there and the test of its
-# own takes its place. no_claim only shows in the wait of a host request at its maximum.
+# own takes its place. no_claim only shows in the wait of a host request at its maximum while client writes keep its ways busy.
 fault_tests() {
   case $1 in
     lost_sharer) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_victims 92\nchecks_sharer_kept 12\n' ;;
-    no_claim) printf 'host_at_max_wait_bound 203\n' ;;
+    no_claim) printf 'cov_claim_wait 115\n' ;;
     *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
@@ -75,7 +75,7 @@ fault_tests() {
 first_check() {
   case $1 in
     lost_sharer) echo "checks_sharer_kept|host checks: .* is resident without the agent's sharer bit" ;;
-    no_claim) echo "host_at_max_wait_bound|host_at_max_wait_bound: the request at its maximum (took|was not granted)" ;;
+    no_claim) echo "cov_claim_wait|cov_claim_wait: round [0-9]+: the RdShared at the maximum was not granted" ;;
   esac
 }
 
