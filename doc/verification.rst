@@ -874,6 +874,12 @@ The checks added for the wait counterexamples work as follows.
 The run of each shift has its own cycle watchdog of 400,000 cycles plus
 eight cycles per streamed access.
 
+The write streams of ``model_walker_lock`` and ``model_host_claim`` run 100
+accesses a port. Writes to one line are taken one at a time, about 15
+cycles apart, so the streams keep the line busy for about 4,500 cycles of
+each shift, past the bounds of both files. With 600 accesses a port, as the
+model wrote them, each test took about 500,000 cycles over its sweep.
+
 The bounds in the case files were checked against the specification for
 the reduced build. For ``model_walker_lock`` Maintenance operations gives
 2 x 256 + 64 = 576 cycles, one revisit of 72 cycles, the client write in
