@@ -55,30 +55,57 @@ if {$nets == 0} {
 }
 
 # ROUTER DRC
+# The router writes the violations left at the end of the route. A report
+# with text but no violation entry is not understood, which fails.
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_report]} {
   set channel [open $drc_report r]
-  set violations [regexp -all -line {^violation type} [read $channel]]
+  set drc_text [read $channel]
   close $channel
-  result "router DRC violations" $violations [expr {$violations == 0 ? "met" : "failed"}]
+  set violations [regexp -all -line {^\s*violation type} $drc_text]
+  if {$violations == 0 && [string trim $drc_text] ne ""} {
+    result "router DRC violations" "unparsed $drc_report" missing
+  } else {
+    result "router DRC violations" $violations [expr {$violations == 0 ? "met" : "failed"}]
+  }
 } else {
   result "router DRC violations" "no $drc_report" missing
 }
 
+# PORT DELAYS
+# Every port but the clock needs its own minimum and maximum delay.
+# check_setup lists each port that lacks either, and prints nothing when
+# all have both.
+set port_report $::env(REPORTS_DIR)/7_port_delays.rpt
+check_setup -verbose -no_input_delay -no_output_delay > $port_report
+set channel [open $port_report r]
+set port_text [string trim [read $channel]]
+close $channel
+if {$port_text eq ""} {
+  result "ports without min and max delay" 0 met
+} else {
+  puts $port_text
+  set missing_ports [llength [regexp -all -inline -line {^  \S} $port_text]]
+  result "ports without min and max delay" $missing_ports failed
+}
+
 # TIMING
-# A corner without a timed path has no figure, which fails as well.
+# A corner without a timed path has no figure, which fails as well. The
+# worst paths go to a report of their own for each corner and check.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [worst_slack -corner $corner -$delay]
-    if {![string is double -strict $slack] || abs($slack) > 1e20} {
+    set tns [total_negative_slack -corner $corner -$delay]
+    if {![string is double -strict $slack] || abs($slack) > 1e20 || ![string is double -strict $tns]} {
       result "worst $check slack, $corner" "no timed path" missing
       continue
     }
-    result "worst $check slack, $corner" [format "%.1f ps" $slack] [expr {$slack >= 0 ? "met" : "failed"}]
-    report_checks -path_delay $delay -corner $corner -group_path_count 20 -format end \
-      > $::env(REPORTS_DIR)/7_${corner}_${check}.rpt
-    report_checks -path_delay $delay -corner $corner -group_path_count 3 -fields {fanout} \
-      >> $::env(REPORTS_DIR)/7_${corner}_${check}.rpt
+    result "worst $check slack, $corner" [format "%.1f ps, TNS %.1f ps" $slack $tns] \
+      [expr {$slack >= 0 ? "met" : "failed"}]
+    set paths $::env(REPORTS_DIR)/7_${corner}_${check}.rpt
+    report_checks -path_delay $delay -corner $corner -group_path_count 10 -sort_by_slack \
+      -format summary > $paths
+    report_checks -path_delay $delay -corner $corner -group_path_count 3 -fields {fanout} >> $paths
   }
 }
 
