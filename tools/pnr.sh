@@ -105,6 +105,8 @@ run_report() {
     "PNR_REPORT_DB=$db.odb" "PNR_REPORT_SDC=$db.sdc" > "$out/report.log" 2>&1 || status=$?
   grep -A 20 '^stage ' "$out/report.log" || true
   [[ $status -eq 0 ]] || fail "sign-off checks failed, see $out/report.log"
+  # A script that stops early without an error still exits 0.
+  grep -q '^sign-off met$' "$out/report.log" || fail "sign-off gave no verdict, see $out/report.log"
 }
 
 # EQUIVALENCE
