@@ -56,5 +56,8 @@ set_input_delay -min $input_min_delay {*}$port_clock [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
 # PORT LOADS
+# Outputs get the slew limit of the standard cell libraries. Without one the
+# repairs left long wires to output pins at over twice that slew.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+set_max_transition 320 [all_outputs]
