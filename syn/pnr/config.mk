@@ -38,12 +38,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The 218 macros take about 206,000 um2 and the standard cells about
-# 39,000 um2. The die is sized for the macros with their halos and the
-# passages between them, not for the cells.
-export DIE_AREA      = 0 0 760 760
-export CORE_AREA     = 5 5 755 755
+# The 214 macros take about 209,000 um2, 385,000 um2 with their halos, and
+# the standard cells about 50,000 um2. The macros are fenced into the left
+# 675 um, about as wide as the macro placer packed them unfenced, and the
+# pins stay off the edges beside them. Unfenced in a 760 um die, the pins
+# sat along the macros on the left and top edges, and their wires over the
+# macros and through one passage to the top edge left global routing with
+# an overflow it could not clear. The strip on the right, free of macros,
+# takes the pins and the logic behind them.
+export DIE_AREA      = 0 0 860 760
+export CORE_AREA     = 5 5 855 755
 export PLACE_DENSITY = 0.60
+export RTLMP_FENCE_LX = 5
+export RTLMP_FENCE_LY = 5
+export RTLMP_FENCE_UX = 680
+export RTLMP_FENCE_UY = 755
+export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-690 -exclude bottom:0-690
 
 # RESET TIMING
 # The reset tree is built by the first repair after global placement, so the
