@@ -69,7 +69,20 @@ if {[file exists $drc_report]} {
     result "router DRC violations" $violations [expr {$violations == 0 ? "met" : "failed"}]
   }
 } else {
-  result "router DRC violations" "no $drc_report" missing
+  # The router may leave no report when no violation is left. Its count in
+  # the stage's metrics is then the figure.
+  set metrics $::env(LOG_DIR)/5_2_route.json
+  set violations ""
+  if {[file exists $metrics]} {
+    set channel [open $metrics r]
+    regexp {"detailedroute__route__drc_errors"\s*:\s*(\d+)} [read $channel] -> violations
+    close $channel
+  }
+  if {$violations eq ""} {
+    result "router DRC violations" "no $drc_report, no count in $metrics" missing
+  } else {
+    result "router DRC violations" "$violations (metrics)" [expr {$violations == 0 ? "met" : "failed"}]
+  }
 }
 
 # PORT DELAYS
