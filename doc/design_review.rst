@@ -368,4 +368,43 @@ specification left unbounded, and was not part of the reviews.
        111 cycles.
      - Top-level test ``progress_full_tracker``, which failed before the
        fix with DONE after 13,675 cycles against a bound of 7,899 and the
-       grant after 10,485 against 1,551, and passes with 1,840 and 1,161.
+       grant after 10,485 against 1,551, and passes with 1,843 and 1,161.
+   * - D2
+     - high
+     - Three ports write the line of a dirty way that a CLEAN must write
+       back. Each write takes the line before the walker's revisit, so the
+       walker finds the way busy at every pass and the operation never
+       reports done.
+     - A way the walker still has work on is locked against new client
+       accesses and host requests until the walker's work on it ends.
+     - Model ``host.m`` with ``WALK_LOCK=false`` stops on the walker's wait.
+       Top-level tests ``host_case_walker_lock`` (the model's case) and
+       ``maint_write_stream_bound``.
+   * - D3
+     - high
+     - A host request at its partition's maximum whose only lines in the
+       set are pending or locked by client writes and stashes waits while
+       each new client access takes the way again.
+     - The request claims those ways, and client passes that meet a claimed
+       way wait for the request.
+     - Model ``host.m`` with ``HOST_CLAIM=false`` stops on the request's
+       wait. Top-level tests ``host_case_host_claim`` and
+       ``cov_claim_wait``, which catches the deliberate bug ``no_claim`` of
+       the host fault script.
+   * - D4
+     - high
+     - A host request that hits a line which client writes keep locked is
+       retried when the lock ends, and a later client write can take the
+       line first, so the request can wait for as long as the writes go on.
+     - None yet. It is a known issue of the release.
+     - Model ``host.m`` with ``HIT_WAIT=true`` stops on the wait. Top-level
+       test ``host_case_hit_wait`` fails and is listed as a known issue.
+   * - D5
+     - medium
+     - A dirty victim held for its back-invalidates is written to memory
+       when it is read, and an agent's forwarded data follows as a second
+       write, so memory briefly holds the block's copy.
+     - The specification states this order. The address lock keeps reads
+       of the line out in between, so memory ends with the agent's data.
+     - Top-level test ``checks_victim_forward``, which fails if more than
+       one write of the line lands before the forwarded data.

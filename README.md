@@ -81,7 +81,12 @@ most tests use.
 - Miss path: 32 MSHRs per slice with read coalescing, a line buffer pool with
   SECDED in four banks, two write-data lanes per slice, dirty eviction with
   write-back, write-through and read bypass when no way is eligible,
-  same-address ordering at memory, memory read and write errors.
+  same-address ordering at memory, memory read and write errors. A walker
+  write-back or the slice's host request that finds no tracker entry or
+  buffer is owed the next ones that free, ahead of client misses, so a
+  slice whose tracker client misses keep full still completes maintenance
+  and grants host requests, and a host request that has waited 12 cycles
+  for a pipeline slot goes ahead of replays.
 - Host coherence: the host port with link-ready bring-up, credits both ways
   and per-slice routing, and in every slice the directory engine. RdShared
   and RdOwn get GO_S and GO_E with data and per-half poison, lines stay
@@ -137,8 +142,9 @@ most tests use.
   oldest event, and the front end logs a damaged reorder-buffer beat within
   six cycles on every port at once.
 - Murphi models of the host protocol (with maintenance operations, the
-  partition maximum and the host port's hold of HREQ) and of the slice
-  pipeline (`make model`), SymbiYosys proofs of the FIFO, the round-robin
+  partition maximum, the host port's hold of HREQ, the walker lock and the
+  host claim), of the slice pipeline and of the sharing of tracker entries
+  (`make model`), whose counterexamples are replayed by top-level tests, SymbiYosys proofs of the FIFO, the round-robin
   arbiter, the host credit counters, the maintenance sequencer, the pool
   allocator, exclusive ownership in the directory engine's decisions and
   its back-invalidate sender, the retry queue's bound on replaying its
@@ -169,15 +175,19 @@ most tests use.
 | GO spacing of one slice; of four slices together, cycles | 5.00; 2.00 | 5; 2 (one DDAT beat a cycle) | `make test` (host_go_stream) |
 | Grant spacing with one credit per outbound channel returned the cycle after delivery, cycles | 4.00 | 4 | `make test` (host_stall_one_credit) |
 | Reorder buffer errors of all eight ports in the same cycles, cycles from a damaged beat to its count in ERR_COUNT | at most 4 (336 beats in 6 rounds) | at most 6 | `make test` (fe_err_all_ports) |
+| CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,843 and the grant after 1,161 (13,675 and 10,485 before the owed entries) | at most 7,899 and 1,551 (the longest transaction in flight, 715 cycles, plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
+| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,594 to 2,366 cycles over seeds 1 to 20, 93 and 101 before the owed entries; 1,579 to 1,839 over seeds 8, 93 and 101 after them | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
 | Flops outside macros per slice, full build | 19,892 to 19,893 | at most 20,000 | `make synth` |
-| Flops of front end, host port and configuration unit, full build | 19,906 | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +84.3 ps (a slice's look stage into its retry queue's ready bits) | 0 or more | `make synth` |
-| Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 863,216 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's synthesized netlist to its RTL, unit by unit | glue proved in 4 s; front end undecided after 2,507 s (a failure); slice not equivalent at `err_o` and `mem_aw_o` seven cycles after reset | every unit proved | `make pnr` (equivalence step) |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 0 unrouted nets of 374,961, 0 router DRC violations, 760 x 760 um die, 341,222 standard cells and 218 macros; with the timing repairs after the clock tree and global routing skipped, setup -166.9 ps (WC) and +863.6 ps (BC), hold -104.3 ps (WC) and -452.3 ps (BC), both hold misses on outputs; run on a tag array version that was not kept and on the port constraints before the last change, not rerun on the RTL in the tree (see Known issues) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
-| Host protocol model, two agents, two lines, a host request held at the head of HREQ until its GO | no error: 1,533,921 states; with maintenance (one outstanding operation) CLEAN 2,260,076, INVAL 2,721,974, CLEAN_INV 2,721,974; at the partition maximum 3,067,846 (598,346 with one outstanding operation) | | `make model` |
+| Flops of front end, host port and configuration unit, full build | 19,925, measured with a one-hot read bank select of 16 flops in the reorder buffer that was then taken back | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +0.6 ps (reorder buffer to client R data), with the one-hot read bank select above; +7.6 ps without it and before the last occupancy counter change | 0 or more | `make synth` |
+| Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 870,158 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
+| Equivalence of the trial block's synthesized netlist to its RTL, unit by unit, mode `replace` | reorder buffer (26 s), read side, write side and port engine of each of the eight ports (14 to 83 s each), crossbar (45 s), front end with those boxed (8 s) and glue (8 s) proved, on a synthesis that keeps those units; slice undecided after 1,200 s (a failure); routed netlists not checked | every unit proved | `make pnr` (equivalence step) |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed: in both attempts on the RTL of this tree global routing did not converge (860 x 760 um die, 413,037 standard cells and 214 macros, 78,428 tracks of overflow, GRT-0116; 760 x 760 um, 42,310 tracks, stopped), so unrouted nets, DRC and routed slack were not measured. After the clock tree, with placement parasitics, setup +132.6 ps (WC) and +970.1 ps (BC), hold +11.7 ps (WC) and +10.2 ps (BC). The best routed figures are still those of an earlier tree: every net routed, 0 DRC violations, setup -166.9 ps (WC), hold -104.3 ps (WC) and -452.3 ps (BC) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
+| Host protocol model, two agents, two lines, with the walker lock and host claim | no error: 351,717 states; with maintenance (one outstanding operation) CLEAN 599,332, INVAL 689,459, CLEAN_INV 689,459; CLEAN with two host operations 2,093,256; at the partition maximum 703,434. With the claim off it stops on the host request's wait after 389 states, with the lock off on the walker's wait after 495 | | `make model` |
+| Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
+| Longest default run of the models, processor time on one thread | 115 s (host model, CLEAN with two host operations) | at most 300 s | `make model` |
 | Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 99.9% of lines (786 of 787), 99.6% of branches (1,360 of 1,366), after 66 line and 44 branch points excluded by 10 rows; 130 of 130 plan cover points; 60 of 70 SV cover properties | at least 90% each, every plan cover point | `make coverage` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
 | Mutants: 48 rows (28 in control logic), caught or proved equivalent | 41 killed, 7 proved equivalent, 0 known survivors, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
@@ -207,85 +217,94 @@ needs about an hour there, which is over the half hour CI aims at.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Tracker entries: a walker write-back and the allocation of a host request
-  wait for a free tracker entry, and client misses could keep all 32
-  entries busy without limit (found by reasoning, no test). This is a
-  possible hang, so the block is not releasable until the walker and host
-  requests get an entry that client misses cannot take from them.
-- host_victims_tight stopped on its host request watchdog with seeds 93 and
-  101, and with 8 of its first 20 seeds. This was no hang: the agents queue
-  about 1,700 requests at the link early in a round, and with one DDAT
-  credit the grants of the whole block are bound by that credit's round
-  trip, two per GO. The block used each returned outbound credit two cycles
-  after its pulse and now uses it in the next cycle, which the
-  specification requires (Host coherence port). Both seeds pass, but their
-  longest waits at the link are 18,742 and 19,074 of the 20,000 cycles the
-  watchdog allows, because the test asks for about five times more grants
-  than such a link carries, so the test needs new rates.
-- The victim tests miss their own minimums with many seeds outside the
-  test list: host_victims_tight with 11 of seeds 1 to 60 (no victim held
-  modified, because its agents store to a line only when a random action
-  picks that line) and host_victims with 6 of seeds 1 to 20 on the design
-  before the host port's credit change (seed 3, kept in the test list,
-  passes since that change; the others were not rerun). Data and memory
-  checks pass in all of them. Seed 8 of host_victims_tight is in the test
-  list as a known issue. host_victims_poison missed its minimum of 4 poisoned halves with 7
-  of seeds 1 to 20, and with seed 94 of the test list after the credit
-  change, so its agents now poison in 25% of their actions instead of 12%,
-  and seeds 1 to 17, 19, 20 and 94 pass. `make host-seeds` has run
-  20 seeds of its 14 tests on the design before the host port's credit
-  change and 60 and 30 seeds of host_victims_tight and host_rand_evict
-  after it, not the 200 seeds each it is made for (about 14 hours on two
-  cores).
-- In 7 of 58 held victims of checks_victim_forward, the block wrote a line
-  to memory about 10 cycles after the back-invalidate reached the agent,
-  with data other than the agent's, and wrote the agent's forwarded data
-  about 40 cycles later. Memory ends right, but the specification says a
-  held victim is written back after its answers, and the first write's data
-  was not checked (not probed).
-- Write rate: each slice takes at most one full-line write every two
-  cycles, and write_stream now judges eight ports writing together against
-  the time the busiest slice needs at that rate, from the test's own
-  addresses and the slice hash. Seed 40 took 1,728 cycles against a bound
-  of 1,711 (1.871 lines per cycle in all, above the 1.8 of the
-  specification). Not probed.
+- Host request behind client writes: a host request that hits a line which
+  client writes keep locked can be held back for as long as the writes go
+  on. host_case_hit_wait (three ports writing the line every 6 cycles each)
+  sees a RdShared not granted within 1,000 cycles, on the design before and
+  after the tracker-entry rule, and the host model finds the same wait with
+  its switch HIT_WAIT set. The specification (Slice actions) gives this wait
+  no bound. This is a possible starvation of a host request, so the block is
+  not releasable until such a request gets the line ahead of later client
+  writes.
+- Walker pace: host_case_tracker_owed fails. With read misses of all eight
+  ports keeping slice 0 busy, a CLEAN of one line reported DONE 15,677
+  cycles after its start, about 61 cycles a set, against the case's 2,500
+  cycles and the 2 x SetsPerSlice + 64 cycles that Maintenance operations
+  gives an operation under a saturating load. Either the walker's share of
+  pipeline slots or the specification's bound must change (not probed in
+  the RTL). maint_saturated assumes 64 cycles a set.
+- Write rate: write_stream seed 40 took 1,728 cycles against a bound of
+  1,711 derived from the busiest slice's 849 writes at 0.5 lines per cycle
+  (1.871 lines per cycle in all, above the 1.8 of the specification). A
+  traced run shows the busiest slice acked its last write 1,710 cycles
+  after the first AW, inside the bound. The run ends late because each
+  port's W beats leave in AW order, as AXI4 requires, so writes for the
+  other slices wait behind beats refused by the full slice (4,984
+  port-cycles). The bound treats the slices as independent, which ports
+  with in-order W channels do not give.
+- Host seed sweep: `make host-seeds` has run 6 to 22 seeds of each of its
+  14 tests, all passing, on the design before the tracker-entry rule, not
+  the 200 seeds each it is made for. One seed of all 14 tests takes about
+  700 s of simulation, so 200 seeds need about 39 hours. host_victims and
+  host_victims_poison queue host requests faster than the block grants
+  them, and their longest waits reach 12,265 to 16,304 of the 20,000
+  cycles their host request watchdog allows (seeds 1 to 20).
+  host_victims_tight now acts in short windows, with waits of 1,594 to
+  2,366 cycles. Its minimum of victims held by several agents is reached
+  by chance (seed 19 had 4, where 1 is needed).
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
   unread headers and the test no longer runs at the header maximum.
-- Layout: the layout has not run on the RTL in the tree or with the current
-  constraints. Its best figures are still those of the earlier third
-  attempt (every net routed, no DRC violation, setup -166.9 ps at WC, hold
-  -104.3 ps at WC and -452.3 ps at BC on outputs, with the timing repairs
-  after the clock tree and global routing skipped). The layout flow now
-  keeps those repairs on, and the port delays count from the clock at the
-  block's reset synchronizer, so they follow the clock tree at each corner;
-  neither has run in a layout. The report script that judges routing, DRC
-  and slack at both corners has not run on a layout either.
-- Equivalence: the trial block's synthesized netlist is proved equal to its
-  RTL for the glue only. The front end's proof was undecided after 2,507 s,
-  and the slice's proof finds a difference at `err_o` and `mem_aw_o` seven
-  cycles after reset, also with unknown and unset registers relaxed, which
-  has not been traced to the RTL or the job set-up (`make pnr`). The
-  routed netlists have not been checked.
-- Timing margin: the full build meets 360 MHz by +84.3 ps by the synthesis
-  estimate (`make synth`, run before the host port's credit change and the
-  new port constraints). Before buffering, the worst path runs from the
-  walker's record in the decision stage through the data array's direct
-  port A issue into a macro address (-2,183 ps in the raw netlist). The
-  trial block synthesized for the layout, with the RTL ports of the front
-  end and slice kept, misses 360 MHz by 126 ps on the slice's path from the
-  look stage's row register to the tag array write data (`make pnr`,
-  synthesis step). A slice synthesized alone (`make synth-unit`) estimates
-  -215.2 ps on the quota flags into the tag path, against -86.0 ps before
-  the walker lock and the host claim. The host port's outbound readies now
-  pass a zero test of the credit count, which has not been timed.
-- Maintenance: the walker lock and the host claim are not in the Murphi
-  models, and no test shows that the claim is needed. If a lower set ever
-  takes over the walker's record, its waiters are woken only by the retry
-  queue's 64-cycle timer (by reasoning, not seen). INVAL writes dirty data
-  back, which the specification allows, so the allowance for dropped data
-  has never run against a design that drops it. Two maintenance tests run
-  on the full build, and the idle bound was not measured there.
+- Layout: the trial block does not route. In two attempts on the RTL of
+  this tree (`make pnr`), global routing did not converge: with the macros
+  in a 760 x 760 um die the overflow (42,310 tracks) sat in a passage
+  between macros leading to the pins, and with the macros fenced to the
+  left of an 860 x 760 um die and the pins moved away from them it moved
+  into the front end (78,428 tracks), where the client ports'
+  reorder-buffer macros pack together and their write-data wires meet.
+  The macro arrangement of the front end, not the die size, decides it.
+  After the clock tree both attempts met setup and hold at WC and BC with
+  placement parasitics (best: setup +132.6 ps WC, hold +10.2 ps BC). The
+  port delays now count from the clock at the reset synchronizer and kept
+  that reference through the clock tree, and the earlier output hold
+  misses are gone at that stage. No routed netlist exists, so the report
+  step, the routed equivalence and the routed gate-level reset check have
+  not run on a layout. The best routed figures remain those of an earlier
+  tree (setup -166.9 ps at WC, hold -104.3 ps at WC and -452.3 ps at BC).
+  The report script's port-delay line fails falsely when library warnings
+  of the first timing update land in its output (found on the clock-tree
+  database, not fixed). In the stock ASAP7 BC library the XOR2 and XNOR2
+  arcs are skipped, and the macros have one timing file for both corners.
+- Equivalence: the synthesized netlist's front end is proved unit by unit
+  (reorder buffer, read and write sides and port engines of all eight
+  ports, crossbar, then the front end with those boxed) and so is the glue,
+  on a synthesis that keeps those units as modules. The layout's synthesis
+  keeps only `ia_fe` and `ia_slice`, so on its netlist the front-end unit
+  jobs fail. The slice's proof is undecided within its budget (1,200 s,
+  a failure), and its units are not kept in synthesis. The jobs run in
+  mode `replace`, because payload registers without reset that synthesis
+  turns into constants (an error event's fields while it is not valid)
+  differ under mode `reset`. The routed netlists have not been checked.
+- Timing margin: `make synth` estimates +0.6 ps of setup slack at 360 MHz
+  on the reorder buffer's path to client R data, with a one-hot read bank
+  select in the reorder buffer that was then taken back because it gained
+  nothing; without it, before the last change to the occupancy counters,
+  the estimate was +7.6 ps. The same front-end RTL gave +89.4 ps in an
+  earlier run, so the estimate moves with synthesis's area trade-offs.
+  Before repair the data array's bank choice into the enables and
+  addresses of its 64 macros reaches -2,348.5 ps, and the trial block's
+  synthesis estimate is -12.7 ps (quota flags into the slice).
+  Registering the macro inputs would add a cycle to the hit path's credit
+  loop and drop a slice to 0.80 hit reads a cycle.
+- Maintenance: if a lower set ever takes over the walker's record, its
+  waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
+  not seen). INVAL writes dirty data back, which the specification allows,
+  so the allowance for dropped data has never run against a design that
+  drops it. Two maintenance tests run on the full build, and the idle bound
+  was not measured there. A dirty victim is written to memory as soon as it
+  is read, before the answers of its back-invalidates, and an agent's
+  forwarded data is written after it. The specification states this order
+  and checks_victim_forward checks it.
 - Host side: a slice sends one GO every five cycles, which the DDAT channel
   (one GO every two cycles for the block) makes enough. A slice's DBI or
   DRSP promise of a following message is withheld for one cycle when a hold
@@ -306,29 +325,27 @@ as a known issue without failing the run.
 - Error logging: the bounds that keep the error gatherers and the tag error
   backlog from overflowing, and each source's batch limit, are argued and
   checked by simulation assertions only.
-- Line and branch coverage runs in CI on the reduced build only, over the
-  tests that `dv/coverage_select.py` chose (the others are in
-  `dv/coverage_skip.tsv`); the tests added since all run under coverage.
-  `make coverage-full` and `make victim-partition` were not rerun on the
-  design in the tree. With the six cov_* tests added for the missed host
-  directory, host port and error log points, the CI coverage run misses one
-  line and three branches of the directory engine, three early-return
-  branches of the crossbar and the data array, and 10 of the 70 SV cover
-  properties: the counter unit's waiting reads, half-full accumulator and
-  clear during a flush, the maintenance sequencer's done meeting a clear,
-  the read path's parity starvation and queue at its slot limit, the data
-  array's read and write waiting for each other, and the host claim's wait
-  (`make coverage`).
+- Client read side: its parity starvation logic cannot be reached, because
+  a refused line is never taken and a parity cannot be refused two cycles
+  in a row, so that logic is dead and its cover property is excluded
+  (found by the coverage work, not removed from the RTL).
+- Coverage: `make coverage-full` and `make victim-partition` were not run
+  on this tree (the full-build coverage build was stopped at 508 of 537
+  files), so the full-build tests are not measured. The counter unit's
+  half-full accumulator and the data array's read and write waits are
+  reached only by their unit testbenches, and their cover properties are
+  excluded at the top level with that reason.
 - Formal: the client read side is proved only to 10 cycles from reset, so
   the wrap of its 64-slot ring, long bursts and stalls are checked only by
   the property simulation. Its order property lets a WRAP burst return to
   its first line, which every WRAP burst that starts inside a line now does.
   The deliberate test bugs of the proofs (`dv/formal/bugs.sh`) run outside
   CI; their last run gave 24 as expected, 0 not.
-- Models: the maintenance and partition-maximum runs of the Murphi models
-  are cut to one outstanding operation, the pipeline model has no walker
-  passes, and its default runs leave out CleanEvict, so a writeback from a
-  shared copy is not checked there. Under a load average of 20 to 27 the
-  host maintenance runs took up to 374 s with two threads, past the five
-  minutes allowed, while idle runs take 61 to 126 s on one thread (see
-  `dv/model/README.rst`).
+- Models: the maintenance runs of the host model keep one host or NIC
+  operation outstanding, plus a CLEAN with two host operations and no NIC
+  access. The walker lock and the host claim are checked together only by
+  a CLEAN run by hand (3,703,616 states, 296 s). The pipeline model has no
+  walker passes, and its default runs leave out CleanEvict, so a writeback
+  from a shared copy is not checked there. Every default run took at most
+  115 s of processor time on one thread (see `dv/model/README.rst`).
+- CI time: see the figures of `bash .ci/run` below the results table.
