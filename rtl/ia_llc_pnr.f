@@ -21,6 +21,7 @@ rtl/slice/ia_data_beat_enc.sv
 rtl/slice/ia_data_beat_dec.sv
 rtl/slice/ia_data_wbuf.sv
 rtl/slice/ia_data_bout.sv
+rtl/slice/ia_data_sched.sv
 rtl/slice/ia_data_array.sv
 rtl/slice/ia_pool_alloc.sv
 rtl/slice/ia_pool_lanes.sv

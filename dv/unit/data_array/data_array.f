@@ -10,5 +10,6 @@ rtl/slice/ia_data_beat_enc.sv
 rtl/slice/ia_data_beat_dec.sv
 rtl/slice/ia_data_wbuf.sv
 rtl/slice/ia_data_bout.sv
+rtl/slice/ia_data_sched.sv
 rtl/slice/ia_data_array.sv
 dv/unit/data_array/tb_ia_data_array.sv

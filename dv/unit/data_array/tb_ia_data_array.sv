@@ -500,8 +500,8 @@ module tb_ia_data_array;
   int unsigned write_waits_seen;
 
   always @(posedge clk) begin
-    if (rst_n && dut.a_push && dut.a_new_wait != '0) read_waits_seen++;
-    if (rst_n && dut.w_accept && (dut.w_new_wait_a != '0 || dut.w_new_wait_b != '0)) write_waits_seen++;
+    if (rst_n && dut.u_sched.a_push && dut.u_sched.a_new_wait != '0) read_waits_seen++;
+    if (rst_n && dut.u_sched.w_accept && (dut.u_sched.w_new_wait_a != '0 || dut.u_sched.w_new_wait_b != '0)) write_waits_seen++;
   end
 
   task automatic test_order();
@@ -756,7 +756,7 @@ module tb_ia_data_array;
     int unsigned entry;
     entry = 2;
     for (int unsigned index = 0; index < 2; index++) begin
-      if (dut.w_valid_q[index] && !dut.staged_q[index]) entry = index;
+      if (dut.u_sched.w_valid_q[index] && !dut.staged_q[index]) entry = index;
     end
     case (entry)
       0: dut.u_wbuf.gen_write_ram[0].u_ram.backdoor_flip(0, position);
