@@ -33,6 +33,7 @@ rtl/slice/ia_pool_lanes.sv
 rtl/slice/ia_pool_readers.sv
 rtl/slice/ia_mem_wr.sv
 rtl/slice/ia_pool_out.sv
+rtl/slice/ia_pool_fill.sv
 rtl/slice/ia_mem_if.sv
 rtl/slice/ia_tracker.sv
 rtl/slice/ia_miss_path.sv

@@ -195,12 +195,6 @@ module ia_mem_if (
     );
   end
 
-  // VICTIM SECOND HALF
-  logic      vh1_valid_q;
-  pool_idx_t vh1_entry_q;
-  trk_idx_t  vh1_idx_q;
-  pool_row_t vh1_row_q;
-
   // CLIENT LANE STATE
   logic [Lanes-1:0]      lane_write;
   pool_idx_t [Lanes-1:0] lane_write_entry;
@@ -218,44 +212,20 @@ module ia_mem_if (
   logic [Lanes-1:0]      lane_held_valid;
   pool_idx_t [Lanes-1:0] lane_held_entry;
 
-  // FILL STAGE
-  logic      rs_valid_q;
-  trk_idx_t  rs_idx_q;
-  logic      rs_last_q;
-  logic [BeatBits-1:0] rs_data_q;
-  logic      rs_poison_q;
-  logic      rs_fix0_q;    // the last beat was bad after a clean first beat
-  logic      rs_fixing_q;  // this row rewrites the first beat as poisoned
-  logic [TrackerEntries-1:0] fill_bad_q;  // first beat of the entry's fill was bad
-  logic      rs_bad;
-  logic      live_q;       // out of reset, so the memory channels may be ready
-  pool_idx_t rs_entry_q;
-  pool_idx_t rs_entry;
-  logic      rs_go;
-  pool_row_t rs_row;
-
-  // The fill entry is looked up when the beat is captured, to keep the
-  // tracker's entry mux off the bank select. It is fixed while the fill runs.
-  assign rs_entry = rs_entry_q;
-  assign rs_go    = rs_valid_q &&
-                    !(hb_valid_i && (bank_of_entry(hb_entry_i) == bank_of_entry(rs_entry))) &&
-                    !(vh1_valid_q && (bank_of_entry(vh1_entry_q) == bank_of_entry(rs_entry))) &&
-                    !(mg_write && (bank_of_entry(mg_write_entry) == bank_of_entry(rs_entry)));
-
-  ia_data_beat_enc u_rs_enc (
-    .data_i  (rs_data_q),
-    .poison_i(rs_poison_q),
-    .check_o (rs_row.check)
-  );
-
-  assign rs_row.data   = rs_data_q;
-  assign rs_row.poison = rs_poison_q;
-  assign rs_row.strb   = '1;
-
-  // A bad beat poisons the whole line. When only the last beat is bad, the
-  // first one is already in the pool, so one more row write marks it.
-  assign rs_bad        = mem_r_i.poison || resp_bad(mem_r_i.resp);
-  assign mem_r_ready_o = live_q && (!rs_valid_q || (rs_go && !(rs_last_q && rs_fix0_q)));
+  // FILL PATH
+  logic             live_q;  // out of reset, so the memory channels may be ready
+  pool_row_t        hb_row;
+  logic             second_go;
+  pool_idx_t        second_entry;
+  pool_row_t        second_row;
+  logic             fill_go;
+  pool_idx_t        fill_entry;
+  logic             fill_half;
+  pool_row_t        fill_row;
+  logic             victim_go;
+  pool_idx_t        victim_entry;
+  pool_row_t        victim_row;
+  logic [Banks-1:0] top_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,54 +235,49 @@ module ia_mem_if (
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rs_valid_q  <= 1'b0;
-      rs_idx_q    <= '0;
-      rs_entry_q  <= '0;
-      rs_last_q   <= 1'b0;
-      rs_poison_q <= 1'b0;
-      rs_fix0_q   <= 1'b0;
-      rs_fixing_q <= 1'b0;
-      fill_bad_q  <= '0;
-    end else if (mem_r_valid_i && mem_r_ready_o) begin
-      rs_valid_q  <= 1'b1;
-      rs_idx_q    <= trk_idx_t'(mem_r_i.id);
-      rs_entry_q  <= entry_fill_pool_i[trk_idx_t'(mem_r_i.id)];
-      rs_last_q   <= mem_r_i.last;
-      rs_poison_q <= rs_bad || (mem_r_i.last && fill_bad_q[trk_idx_t'(mem_r_i.id)]);
-      rs_fix0_q   <= mem_r_i.last && rs_bad && !fill_bad_q[trk_idx_t'(mem_r_i.id)];
-      rs_fixing_q <= 1'b0;
-      fill_bad_q[trk_idx_t'(mem_r_i.id)] <= !mem_r_i.last && rs_bad;
-    end else if (rs_go) begin
-      if (rs_last_q && rs_fix0_q) begin
-        rs_last_q   <= 1'b0;
-        rs_poison_q <= 1'b1;
-        rs_fix0_q   <= 1'b0;
-        rs_fixing_q <= 1'b1;
-      end else begin
-        rs_valid_q  <= 1'b0;
-        rs_fixing_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mem_r_valid_i && mem_r_ready_o) rs_data_q <= mem_r_i.data;
-  end
-
-  assign fill_done_o     = rs_go && ((rs_last_q && !rs_fix0_q) || rs_fixing_q);
-  assign fill_done_idx_o = rs_idx_q;
-
-  // BANKS HELD BY THE TWO TOP SOURCES
-  logic [Banks-1:0] top_busy;
-
-  always_comb begin
-    top_busy = '0;
-    if (hb_valid_i) top_busy[bank_of_entry(hb_entry_i)] = 1'b1;
-    if (vh1_valid_q) top_busy[bank_of_entry(vh1_entry_q)] = 1'b1;
-    if (rs_go) top_busy[bank_of_entry(rs_entry)] = 1'b1;
-  end
+  ia_pool_fill u_fill (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .live_i             (live_q),
+    .entry_fill_pool_i  (entry_fill_pool_i),
+    .entry_victim_pool_i(entry_victim_pool_i),
+    .ar_valid_i         (ar_valid_i),
+    .ar_ready_o         (ar_ready_o),
+    .ar_idx_i           (ar_idx_i),
+    .ar_line_i          (ar_line_i),
+    .mem_ar_valid_o     (mem_ar_valid_o),
+    .mem_ar_ready_i     (mem_ar_ready_i),
+    .mem_ar_o           (mem_ar_o),
+    .mem_r_valid_i      (mem_r_valid_i),
+    .mem_r_ready_o      (mem_r_ready_o),
+    .mem_r_i            (mem_r_i),
+    .hb_valid_i         (hb_valid_i),
+    .hb_entry_i         (hb_entry_i),
+    .hb_poison_i        (hb_poison_i),
+    .hb_data_i          (hb_data_i),
+    .dat_b_rsp_valid_i  (dat_b_rsp_valid_i),
+    .dat_b_rsp_ready_o  (dat_b_rsp_ready_o),
+    .dat_b_rsp_i        (dat_b_rsp_i),
+    .lane_held_i        (lane_held),
+    .mg_write_i         (mg_write),
+    .mg_write_entry_i   (mg_write_entry),
+    .hb_row_o           (hb_row),
+    .second_go_o        (second_go),
+    .second_entry_o     (second_entry),
+    .second_row_o       (second_row),
+    .fill_go_o          (fill_go),
+    .fill_entry_o       (fill_entry),
+    .fill_half_o        (fill_half),
+    .fill_row_o         (fill_row),
+    .victim_go_o        (victim_go),
+    .victim_entry_o     (victim_entry),
+    .victim_row_o       (victim_row),
+    .top_busy_o         (top_busy),
+    .fill_done_o        (fill_done_o),
+    .fill_done_idx_o    (fill_done_idx_o),
+    .victim_done_o      (victim_done_o),
+    .victim_done_idx_o  (victim_done_idx_o)
+  );
 
   // CLIENT LANES
   ia_pool_lanes u_lanes (
@@ -355,73 +320,6 @@ module ia_mem_if (
     return merged;
   endfunction
 
-  // VICTIM DATA FROM PORT B
-  trk_idx_t  b_idx;
-  pool_idx_t b_entry;
-  logic      b_fire;
-  pool_row_t [BeatsPerLine-1:0] b_row;
-
-  assign b_idx   = trk_idx_t'(dat_b_rsp_i.tag);
-  assign b_entry = entry_victim_pool_i[b_idx];
-
-  for (genvar half = 0; half < BeatsPerLine; half++) begin : gen_victim_half
-    ia_data_beat_enc u_enc (
-      .data_i  (dat_b_rsp_i.data[half*BeatBits+:BeatBits]),
-      .poison_i(dat_b_rsp_i.poison[half]),
-      .check_o (b_row[half].check)
-    );
-    assign b_row[half].data   = dat_b_rsp_i.data[half*BeatBits+:BeatBits];
-    assign b_row[half].poison = dat_b_rsp_i.poison[half];
-    assign b_row[half].strb   = '1;
-  end
-
-  // The second half is written in the next cycle, after anything that may
-  // take its bank then but a host beat. A host beat on that bank makes it
-  // wait, and the next response waits with it, so the handshake never waits
-  // for the beat pairing. The handshake avoids every bank that a writer holds
-  // a row for, whether or not that writer goes in this cycle, so it is worked
-  // out from registers and the data array's bank choice does not wait for
-  // the writers' own arbitration.
-  logic [Banks-1:0] b_blocked;
-  logic             vh1_go;
-
-  assign vh1_go = vh1_valid_q &&
-                  !(hb_valid_i && (bank_of_entry(hb_entry_i) == bank_of_entry(vh1_entry_q)));
-
-  always_comb begin
-    b_blocked = lane_held[0] | lane_held[1];
-    if (hb_valid_i) b_blocked[bank_of_entry(hb_entry_i)] = 1'b1;
-    if (vh1_valid_q) b_blocked[bank_of_entry(vh1_entry_q)] = 1'b1;
-    if (rs_valid_q) b_blocked[bank_of_entry(rs_entry)] = 1'b1;
-  end
-
-  // The entry lookup is only meaningful under valid, so ready is held high
-  // otherwise and never carries an unknown tag into the data array.
-  assign dat_b_rsp_ready_o = !(dat_b_rsp_valid_i &&
-                               (b_blocked[bank_of_entry(b_entry)] || (vh1_valid_q && !vh1_go)));
-  assign b_fire            = dat_b_rsp_valid_i && dat_b_rsp_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vh1_valid_q <= 1'b0;
-      vh1_entry_q <= '0;
-      vh1_idx_q   <= '0;
-    end else begin
-      vh1_valid_q <= b_fire || (vh1_valid_q && !vh1_go);
-      if (b_fire) begin
-        vh1_entry_q <= b_entry;
-        vh1_idx_q   <= b_idx;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_fire) vh1_row_q <= b_row[1];
-  end
-
-  assign victim_done_o     = vh1_go;
-  assign victim_done_idx_o = vh1_idx_q;
-
   // READERS
   // Reader 0 and 1 are the two engines toward the data array and the
   // response port, reader 2 feeds memory writes. They share the banks left
@@ -447,7 +345,7 @@ module ia_mem_if (
   logic                              mwr_free;
 
   assign reader_free = ~(top_busy | lane_busy | mg_busy |
-                         (b_fire ? (Banks'(1) << bank_of_entry(b_entry)) : '0));
+                         (victim_go ? (Banks'(1) << bank_of_entry(victim_entry)) : '0));
 
   ia_pool_readers #(
     .Readers  (Readers),
@@ -470,41 +368,28 @@ module ia_mem_if (
     .land_uncorr_o(rd_uncorr)
   );
 
-  // HOST BEAT ROW
-  pool_row_t hb_row;
-
-  ia_data_beat_enc u_hb_enc (
-    .data_i  (hb_data_i),
-    .poison_i(hb_poison_i),
-    .check_o (hb_row.check)
-  );
-
-  assign hb_row.data   = hb_data_i;
-  assign hb_row.poison = hb_poison_i;
-  assign hb_row.strb   = '1;
-
   // BANK PORTS
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bank_ce[bank]    = 1'b0;
       bank_we[bank]    = 1'b0;
       bank_addr[bank]  = '0;
-      bank_wdata[bank] = rs_row;
+      bank_wdata[bank] = fill_row;
       if (hb_valid_i && (bank_of_entry(hb_entry_i) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(hb_entry_i, hb_half_i);
         bank_wdata[bank] = hb_row;
-      end else if (vh1_go && (bank_of_entry(vh1_entry_q) == bank_t'(bank))) begin
+      end else if (second_go && (bank_of_entry(second_entry) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
-        bank_addr[bank]  = row_of(vh1_entry_q, 1'b1);
-        bank_wdata[bank] = vh1_row_q;
-      end else if (rs_go && (bank_of_entry(rs_entry) == bank_t'(bank))) begin
+        bank_addr[bank]  = row_of(second_entry, 1'b1);
+        bank_wdata[bank] = second_row;
+      end else if (fill_go && (bank_of_entry(fill_entry) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
-        bank_addr[bank]  = row_of(rs_entry, rs_last_q);
-        bank_wdata[bank] = rs_row;
+        bank_addr[bank]  = row_of(fill_entry, fill_half);
+        bank_wdata[bank] = fill_row;
       end else if (mg_write && (bank_of_entry(mg_write_entry) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
@@ -520,11 +405,11 @@ module ia_mem_if (
         bank_we[bank]    = 1'b1;
         bank_addr[bank]  = row_of(lane_write_entry[1], lane_write_half[1]);
         bank_wdata[bank] = lane_row[1];
-      end else if (b_fire && (bank_of_entry(b_entry) == bank_t'(bank))) begin
+      end else if (victim_go && (bank_of_entry(victim_entry) == bank_t'(bank))) begin
         bank_ce[bank]    = 1'b1;
         bank_we[bank]    = 1'b1;
-        bank_addr[bank]  = row_of(b_entry, 1'b0);
-        bank_wdata[bank] = b_row[0];
+        bank_addr[bank]  = row_of(victim_entry, 1'b0);
+        bank_wdata[bank] = victim_row;
       end else if (mg_read && (bank_of_entry(mg_read_entry) == bank_t'(bank))) begin
         bank_ce[bank]   = 1'b1;
         bank_addr[bank] = row_of(mg_read_entry, mg_read_half);
@@ -647,19 +532,6 @@ module ia_mem_if (
   assign mw_done_o     = mem_b_valid_i;
   assign mw_done_idx_o = trk_idx_t'(mem_b_i.id);
 
-  // FILL REQUESTS
-  assign mem_ar_valid_o = ar_valid_i;
-  assign ar_ready_o     = mem_ar_ready_i;
-  always_comb begin
-    mem_ar_o       = '0;
-    mem_ar_o.id    = MemIdWidth'(ar_idx_i);
-    mem_ar_o.addr  = {ar_line_i, LineOffsetBits'(0)};
-    mem_ar_o.len   = 8'd1;
-    mem_ar_o.size  = 3'd5;
-    mem_ar_o.burst = AxiBurstIncr;
-    mem_ar_o.cache = 4'b0011;
-  end
-
   // ERROR EVENTS
   // A memory error is logged per beat or response, and a pool error per row
   // read. Up to five can meet in a cycle, so they are gathered by kind.
@@ -738,18 +610,13 @@ module ia_mem_if (
 `endif
 
   `IA_ASSERT_INIT(ErrorInputPerReader, ErrSources == Readers + 2)
-  `IA_ASSERT(VictimRowOnFreeBank, b_fire |-> !top_busy[bank_of_entry(b_entry)] &&
-             !lane_busy[bank_of_entry(b_entry)] && !mg_busy[bank_of_entry(b_entry)])
+  `IA_ASSERT(VictimRowOnFreeBank, victim_go |-> !top_busy[bank_of_entry(victim_entry)] &&
+             !lane_busy[bank_of_entry(victim_entry)] && !mg_busy[bank_of_entry(victim_entry)])
   `IA_ASSERT(HostBeatOwnsBank, hb_valid_i |->
-             !(vh1_go && (bank_of_entry(vh1_entry_q) == bank_of_entry(hb_entry_i))) &&
+             !(second_go && (bank_of_entry(second_entry) == bank_of_entry(hb_entry_i))) &&
              !(mg_write && (bank_of_entry(mg_write_entry) == bank_of_entry(hb_entry_i))))
   `IA_ASSERT(MergeAddsNewBytes,
              mg_write |-> (bank_rdata[bank_of_entry(mg_write_entry)].strb & mg_beat_row.strb) == '0)
-  `IA_ASSERT(ReadIdInRange, mem_r_valid_i |-> (mem_r_i.id >> TrackerBits) == '0)
   `IA_ASSERT(WriteIdInRange, mem_b_valid_i |-> (mem_b_i.id >> TrackerBits) == '0)
-  `IA_ASSERT(VictimTagInRange, dat_b_rsp_valid_i |-> (dat_b_rsp_i.tag >> TrackerBits) == '0)
-  `IA_ASSERT_HANDSHAKE(MemArHandshake, mem_ar_valid_o, mem_ar_ready_i, mem_ar_o)
-  `IA_ASSERT_HANDSHAKE(BankRspHandshake, dat_b_rsp_valid_i, dat_b_rsp_ready_o, dat_b_rsp_i)
-  `IA_ASSERT_KNOWN(MemArValidKnown, mem_ar_valid_o)
 
 endmodule
