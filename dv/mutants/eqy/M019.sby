@@ -23,7 +23,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/slice/ia_data_wbuf.sv gold/rtl/slice/ia_data_bout.sv gold/rtl/slice/ia_data_array.sv --top ia_data_array
+read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/slice/ia_data_wbuf.sv gold/rtl/slice/ia_data_bout.sv gold/rtl/slice/ia_data_sched.sv gold/rtl/slice/ia_data_array.sv --top ia_data_array
 hierarchy -top ia_data_array
 proc
 flatten
@@ -35,7 +35,7 @@ expose -evert-dff t:$dff
 rename ia_data_array gold_top
 design -stash gold
 
-read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/slice/ia_data_wbuf.sv gate/rtl/slice/ia_data_bout.sv gate/rtl/slice/ia_data_array.sv --top ia_data_array
+read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/slice/ia_data_wbuf.sv gate/rtl/slice/ia_data_bout.sv gate/rtl/slice/ia_data_sched.sv gate/rtl/slice/ia_data_array.sv --top ia_data_array
 hierarchy -top ia_data_array
 proc
 flatten

@@ -14,7 +14,7 @@
 # over time by induction. Their reset values are part of the proof, because
 # async2sync puts the reset value in front of each register output. The
 # proof passes only if equiv_status finds no unproven pair.
-read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv dv/mutants/eqy/cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/slice/ia_data_wbuf.sv gold/rtl/slice/ia_data_bout.sv gold/rtl/slice/ia_data_array.sv --top ia_data_array
+read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv dv/mutants/eqy/cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/slice/ia_data_wbuf.sv gold/rtl/slice/ia_data_bout.sv gold/rtl/slice/ia_data_sched.sv gold/rtl/slice/ia_data_array.sv --top ia_data_array
 hierarchy -top ia_data_array
 proc
 flatten
@@ -26,7 +26,7 @@ expose -evert-dff t:$dff
 rename ia_data_array gold_top
 design -stash gold
 
-read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv dv/mutants/eqy/cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/slice/ia_data_wbuf.sv gate/rtl/slice/ia_data_bout.sv gate/rtl/slice/ia_data_array.sv --top ia_data_array
+read_slang -D SYNTHESIS -G SetsPerSlice=16 --empty-blackboxes --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv dv/mutants/eqy/cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/slice/ia_data_wbuf.sv gate/rtl/slice/ia_data_bout.sv gate/rtl/slice/ia_data_sched.sv gate/rtl/slice/ia_data_array.sv --top ia_data_array
 hierarchy -top ia_data_array
 proc
 flatten

@@ -45,33 +45,33 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/common/ia_fifo.sv gold/rtl/slice/ia_pool_alloc.sv gold/rtl/slice/ia_pool_out.sv gold/rtl/slice/ia_pool_lanes.sv gold/rtl/slice/ia_pool_readers.sv gold/rtl/slice/ia_mem_wr.sv gold/rtl/slice/ia_mem_if.sv ia_mem_if_fill_probe.sv --top ia_mem_if
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gold/rtl/common gold/rtl/pkg/ia_llc_pkg.sv gold/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gold/rtl/common/ia_err_gather.sv gold/rtl/common/ia_fifo.sv gold/rtl/slice/ia_pool_alloc.sv gold/rtl/slice/ia_pool_out.sv gold/rtl/slice/ia_pool_lanes.sv gold/rtl/slice/ia_pool_readers.sv gold/rtl/slice/ia_mem_wr.sv gold/rtl/slice/ia_pool_fill.sv gold/rtl/slice/ia_mem_if.sv ia_mem_if_fill_probe.sv --top ia_mem_if
 hierarchy -top ia_mem_if
 proc
 flatten
-expose w:u_fill_probe.valid_o w:u_fill_probe.read_last_o
+expose w:u_fill.u_fill_probe.valid_o w:u_fill.u_fill_probe.read_last_o
 memory -nordff
 opt_clean
 dffunmap
 expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out t:ia_err_gather
 expose -evert-dff t:$dff
 expose -cut w:reader_order
-expose -cut w:*_q w:u_fill_probe.* %d w:rs_last_q %d
+expose -cut w:*_q w:u_fill.u_fill_probe.* %d w:u_fill.rs_last_q %d
 rename ia_mem_if gold_top
 design -stash gold
 
-read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/common/ia_fifo.sv gate/rtl/slice/ia_pool_alloc.sv gate/rtl/slice/ia_pool_out.sv gate/rtl/slice/ia_pool_lanes.sv gate/rtl/slice/ia_pool_readers.sv gate/rtl/slice/ia_mem_wr.sv gate/rtl/slice/ia_mem_if.sv ia_mem_if_fill_probe.sv --top ia_mem_if
+read_slang -D SYNTHESIS --empty-blackboxes --blackboxed-module ia_pool_alloc --blackboxed-module ia_pool_out --blackboxed-module ia_err_gather -I gate/rtl/common gate/rtl/pkg/ia_llc_pkg.sv gate/rtl/pkg/ia_slice_pkg.sv cut_modules.sv gate/rtl/common/ia_err_gather.sv gate/rtl/common/ia_fifo.sv gate/rtl/slice/ia_pool_alloc.sv gate/rtl/slice/ia_pool_out.sv gate/rtl/slice/ia_pool_lanes.sv gate/rtl/slice/ia_pool_readers.sv gate/rtl/slice/ia_mem_wr.sv gate/rtl/slice/ia_pool_fill.sv gate/rtl/slice/ia_mem_if.sv ia_mem_if_fill_probe.sv --top ia_mem_if
 hierarchy -top ia_mem_if
 proc
 flatten
-expose w:u_fill_probe.valid_o w:u_fill_probe.read_last_o
+expose w:u_fill.u_fill_probe.valid_o w:u_fill.u_fill_probe.read_last_o
 memory -nordff
 opt_clean
 dffunmap
 expose -evert t:ia_ram t:ia_data_beat_enc t:ia_data_beat_dec t:ia_pool_alloc t:ia_pool_out t:ia_err_gather
 expose -evert-dff t:$dff
 expose -cut w:reader_order
-expose -cut w:*_q w:u_fill_probe.* %d w:rs_last_q %d
+expose -cut w:*_q w:u_fill.u_fill_probe.* %d w:u_fill.rs_last_q %d
 rename ia_mem_if gate_top
 design -stash gate
 

@@ -15,8 +15,8 @@ module m027_miter (
   miter u_miter (
     .in_clk_i         (clk_i),
     .in_rst_ni        (rst_ni),
-    .\in_rs_valid_q.i (fill_valid),
-    .gold_rs_valid_q  (fill_valid)
+    .\in_u_fill.rs_valid_q.i (fill_valid),
+    .\gold_u_fill.rs_valid_q  (fill_valid)
   );
 
   always @* if ($initstate) assume (!rst_ni);

@@ -13,7 +13,7 @@ module ia_mem_if_fill_probe (
 
 endmodule
 
-bind ia_mem_if ia_mem_if_fill_probe u_fill_probe (
+bind ia_pool_fill ia_mem_if_fill_probe u_fill_probe (
   .rs_valid_q (rs_valid_q),
   .rs_last_q  (rs_last_q),
   .valid_o    (),
