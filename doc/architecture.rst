@@ -589,6 +589,16 @@ Host data entries used as client data are freed by their reader in the same
 way. The pool passes every free of the cycle, up to four, to ``ia_dir_hdat``,
 which releases the slot of a host entry.
 
+The pool and the memory port of a slice are the memory interface
+(``ia_mem_if``). It holds the pool banks and the mux in front of their
+ports. The allocator, the client lanes, the readers, the out engines and the
+memory writer are submodules of it. The rows that do not come from a
+client lane are made in ``ia_pool_fill``: the fill stage behind the memory R
+channel, the victim lines taken from data port B with their held second
+half, and the host data beats. Each row is coded there, and the unit drives
+the AR channel as well. The write responses, the error events and the
+ordering checks of the memory channels stay in ``ia_mem_if``.
+
 Writers take the pool banks first: host data beats, the second half of a
 victim, fill beats, row merges, the two lane registers and the first half of
 a victim. The second half of a victim waits while a host beat takes its bank,
@@ -621,7 +631,12 @@ Data array
 
 The data array has eight single-port banks of 578-bit lines, selected by the
 low set bits. Port A carries hits and merge reads, port B carries victim
-reads and W carries writes.
+reads and W carries writes. The request queues, the order state of the write
+entries and the bank arbitration are in ``ia_data_sched``, which hands
+``ia_data_array`` one read on each lane and at most one write in each cycle,
+each with its line key. ``ia_data_array`` holds the banks with their enables
+and addresses, the lanes, the check-bit decoding and encoding, poison and the
+error events.
 
 - Port A: macro, raw register, correction. The corrected line goes straight
   to the response queue of the pipeline, which registers it.
