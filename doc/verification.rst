@@ -2092,6 +2092,21 @@ A tag array that sent every row write through a write buffer of three rows,
 to take the check-bit encoder off the path from the pipe's row decision,
 gave 20,071 flops per slice in the same run and was not kept.
 
+The memory interface and the data array were split into two modules each
+without a change of behaviour. ``make synth-unit`` at the reduced size gives
+the same flops and cells before and after the split: 4,780 flops and 42,365
+cells for ``ia_mem_if``, and 1,598 flops and 28,788 cells for
+``ia_data_array``. With ``UNIT_KEEP`` naming the new modules,
+``ia_pool_fill`` holds 605 of the memory interface's flops and
+``ia_data_sched`` 223 of the data array's. Each new RTL was also proved equal
+to the netlist of its module before the split, synthesized alone at the
+reduced size with the register policy of the trial block, by jobs with the
+settings of the trial block's equivalence step. The memory interface passed
+as it is. The data array passed once the registers of ``ia_data_sched`` in
+the reference had lost their instance prefix, which changes no logic. Without
+that renaming the checker found no relation between the registers within
+900 s and gave no answer.
+
 Layout of the trial block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2922,6 +2937,20 @@ part are given in ``dv/mutants/README.rst``. The last ``make mutants``, with
 all 48 rows (28 in control logic) in 1116 s: 41 killed, 7 proved equivalent,
 none surviving, waived, unbuilt or undecided.
 
+The data array's queues, write entries and bank arbitration then moved to
+``ia_data_sched.sv``, and the fill stage, victim rows and host beat row of
+the memory interface to ``ia_pool_fill.sv``. Five rows moved with their
+lines and keep their text: M019, M030 and M040 are now in
+``ia_data_sched.sv`` and M027 and M039 in ``ia_pool_fill.sv``. The proof
+scripts of M019, M020, M027 and M030 read the new files, and M027's probe is
+bound into ``ia_pool_fill``, where its two flags now live. The five rows were
+run again with ``dv/mutants/run_all.sh``, the script of ``make mutants``:
+M039 and M040 are killed by their unit tests, and M019, M027 and M030
+survive them and are proved equivalent. The proofs of M019, M020, M027 and
+M030 were run again with ``dv/mutants/eqy/run.sh``, the script of ``make
+mutant-proofs``, and all four passed (M019 in 723 s, M020 in 210 s, M027 in
+79 s and M030 in 664 s, one at a time on the shared machine).
+
 Cover points
 ------------
 
@@ -3041,7 +3070,8 @@ rows cover:
 - Default arms of three case statements whose listed arms already cover
   every value their selector can take.
 - The taken arms of three early returns in module functions of the crossbar
-  (``rr_pick``, ``rr_next_mask``) and the data array (``pick_second``).
+  (``rr_pick``, ``rr_next_mask``) and the data array's scheduler
+  (``pick_second`` in ``ia_data_sched``).
   Verilator does not count such an arm. In a trial of ``rr_pick`` alone,
   built with the options of the coverage run, the arm read zero while the
   function returned from it in 175 of 257 calls, and the arm after it was
