@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <type_traits>
 
@@ -9,24 +10,28 @@ namespace ia {
 
 inline uint64_t mask64(int width) { return width >= 64 ? ~0ULL : ((1ULL << width) - 1); }
 
+// Fields of up to 64 bits, taken a 32-bit word at a time
 inline uint64_t get_words(const uint32_t* words, int lsb, int width) {
   uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    if ((words[bit >> 5] >> (bit & 31)) & 1U) value |= 1ULL << i;
+  for (int done = 0; done < width;) {
+    int bit = lsb + done;
+    int shift = bit & 31;
+    int take = std::min(32 - shift, width - done);
+    value |= ((static_cast<uint64_t>(words[bit >> 5]) >> shift) & mask64(take)) << done;
+    done += take;
   }
   return value;
 }
 
 inline void set_words(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    uint32_t m = 1U << (bit & 31);
-    if ((value >> i) & 1ULL) {
-      words[bit >> 5] |= m;
-    } else {
-      words[bit >> 5] &= ~m;
-    }
+  for (int done = 0; done < width;) {
+    int bit = lsb + done;
+    int shift = bit & 31;
+    int take = std::min(32 - shift, width - done);
+    uint32_t m = static_cast<uint32_t>(mask64(take) << shift);
+    uint32_t part = static_cast<uint32_t>(((value >> done) & mask64(take)) << shift);
+    words[bit >> 5] = (words[bit >> 5] & ~m) | part;
+    done += take;
   }
 }
 
