@@ -162,7 +162,7 @@ if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   echo "time: $(grep -cvE '^\s*(#|$)' "$TESTS") runs took $((SECONDS - run_start)) s wall"
   # cycles and seconds of each run, the first four columns in the form of run_cycles.tsv
   grep -vE '^\s*(#|$)' "$TESTS" | while read -r build test seed; do
-    cycles=$(sed -n 's/^TEST .* cycles \([0-9]*\).*/\1/p' "$BUILD_DIR/logs/$build.$test.$seed.log" 2>/dev/null | tail -1)
+    cycles=$(sed -n 's/^TEST .*: \(PASS\|FAIL\) cycles \([0-9]*\).*/\2/p' "$BUILD_DIR/logs/$build.$test.$seed.log" 2>/dev/null | tail -1)
     seconds=$(cat "$BUILD_DIR/logs/$build.$test.$seed.seconds" 2>/dev/null)
     printf '%s\t%s\t%s\t%s\t%s\n' "$build" "$test" "$seed" "${cycles:-}" "${seconds:-}"
   done > "$BUILD_DIR/run_cycles.tsv"
