@@ -51,10 +51,11 @@ build() {
     # Inlined, every instance of the SECDED encoder carries its own points, which gave 200 MB of
     # constructor code, so modules stay separate and points are counted per module.
     extra+=(--coverage-line --coverage-user -fno-inline "$BUILD_DIR/ia_coverage_save.sv" "$BUILD_DIR/ia_coverage_save.cpp")
-    # Verilator joins its 500 output files into one compile unit per job, and the first unit took
-    # 35 MB, so the files are compiled one by one instead. The construction code runs once, so it
-    # is compiled without optimisation.
-    extra+=(--output-groups 0)
+    # Verilator joins its 520 output files into one compile unit per job, and the first unit took
+    # 35 MB. Compiled one by one, each file paid the compiler's start and the load of a 110 MB
+    # precompiled header, over a quarter of the compile, so they are joined into 32 units of each
+    # kind, of a few MB each. The construction code runs once, so it is compiled without optimisation.
+    extra+=(--output-groups 32)
     make_flags+=(OPT_FAST=-O1 OPT_SLOW=-O0)
     # The runtime library sets up and writes every point, which at its default of -Os took 13 of the 14 s
     # of a short test, so it is compiled at -O2, which took the test to 9 s.
