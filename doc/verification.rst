@@ -3016,6 +3016,11 @@ point. The set was chosen on the RTL of that run, so a later change to the
 RTL can move points between tests, and the list should be chosen again when
 the figures drop.
 
+The list was last chosen again within the 63 runs of a two-core CI run
+(see CI time). The 60 runs kept hit all 2,407 design and plan cover points
+that the 63 hit, and host_victims_tight with seeds 8 and 101 and
+host_at_max_wait_bound joined the list.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -3331,22 +3336,25 @@ start, wall time and processor time, and the scripts print the wall time of
 each build and of each set of runs. We measure a clean clone with an empty
 ``HOME`` under ``/usr/bin/time -v``, pinned to two cores with ``taskset -c
 0,1`` so that ``JOBS`` is 2. The other six cores of the machine were busy
-with other work and its memory was nearly full, so the figures include some
-contention.
+with other work (load average 20 to 30), so the figures include some
+contention for memory and caches. Processor time below is user and system
+time.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below come from a two-core run of ``bash .ci/run`` on a clean
-clone of this tree. We stopped it at 37 minutes, when it had used 64
-processor-minutes, because it would not have ended in the time we had. The
-mutant target ran in a second clean clone on the same two cores at the
-same time, so both ran slower than alone. Processor time is user and system
-time. The targets run side by side, so their wall times overlap.
+The last complete two-core run was made on the tree these changes start
+from. It passed in 85.3 minutes (5,117 s) and used 162.7 processor-minutes
+(9,574 s user, 188 s system). It closed with "178 passed, 0 failed", with
+write_stream seed 40, host_case_hit_wait and host_case_tracker_owed failing
+as known issues. Coverage reached 789 of 790 line points, 1,373 of 1,376
+branch points, 70 of 71 cover properties and 132 of 132 plan cover points.
+Its steps took the times below. The targets run side by side, so their
+wall times overlap.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 52 18 18
+   :widths: 12 48 20 20
 
    * - Target
      - Step
@@ -3354,69 +3362,153 @@ time. The targets run side by side, so their wall times overlap.
      - Wall time
    * - lint
      - Verilator, full and reduced build
-     - 128 s and 125 s
-     - 131 s and 152 s
+     - 85 s and 87 s
+     - 86 s and 93 s
    * -
-     - slang, both builds
-     - 34 s
-     - 52 s
+     - slang, full and reduced build
+     - 10 s and 11 s
+     - 10 s and 21 s
    * - elab
-     - Both builds
-     - 19 s
-     - 33 s
+     - Full and reduced build
+     - 6 s and 6 s
+     - 13 s and 12 s
    * - formal
      - Ten proofs, two at a time
-     - 167 s
-     - 179 s
-   * - mutants
-     - Unchanged top from an empty cache (212 s), 47 unit rows and M031
-       (231 s), in the second clone, with 41 killed and 7 proved equivalent
-       as before
-     - 7.8 min
-     - 9.8 min
+     - 102 s
+     - 129 s
    * - coverage
-     - Verilator alone on one core, then the C++ compile of the model
-     - not printed
-     - 240 s, then 1,356 s
+     - Verilator and the C++ compile of the coverage model
+     - 960 s
+     - 991 s
    * -
-     - 3 of the 53 runs had ended when we stopped
-     -
-     -
+     - 63 runs
+     - 2,597 s
+     - 2,919 s
    * - test
-     - 33 unit testbenches
-     -
-     - 171 s
-   * -
-     - Reduced top, harness from an empty cache; full top, harness from the
-       cache but for its main file
-     -
-     - 146 s and 27 s
-   * -
-     - 9 of the 138 top-level runs had ended when we stopped (the six
-       full-build rows and the longest reduced rows, started first), one of
-       them, host_at_max_excess, at the 15-minute guard of that tree
-     -
-     -
+     - 33 unit testbenches, reduced and full top, 148 top-level runs
+     - 5,663 s
+     - 122 s, 87 s and 16 s, 4,515 s
+   * - mutants
+     - Unchanged top, then 48 rows (47 unit rows and M031)
+     - 217 s
+     - 17 s, then 189 s
 
-The top-level runs of ``make test`` outweigh the rest. Run one at a time on
-a core of the loaded machine, 15 of them took 2.35 ms a simulated cycle on
-average, and the 132 reduced-build rows of ``dv/top/run_cycles.tsv``
-simulate 2.24 million cycles, which puts them near 90 processor-minutes. The
-52 runs of the coverage set that ended in the run that chose it took 35
-minutes. At those rates ``make ci`` needs well over 60 minutes on two cores,
-whatever the order of its jobs. The earlier eight-core run took 123
-processor-minutes in all. Less the cuts below (about 19 processor-minutes
-of coverage runs left out, about 4 from the coverage runtime and a few from
-the mutant rows and the cache) that would be about 50 minutes on two idle
-cores, but we could not measure that here.
+The top-level runs of ``make test`` take 58% of the processor time and the
+coverage target 36%, of which its runs are 43 processor-minutes and its
+build 16. Lint, elaboration, the proofs and the mutants together take 6%.
+The top-level runs alone need 94 processor-minutes, 47 minutes of two cores
+even with no core idle, so the two-core limit is not met by this flow, and
+the changes below do not close that gap (see What we left as it was).
 
-The coverage run is the longest chain, because Verilator spends about four
-minutes on one core before its C++ can be compiled. Under coverage, a short
-test spends most of its time in the coverage runtime, which registers every
-point when the model is built and writes them all at the end (13 of the 14 s
-of apb at the runtime's default of ``-Os``, measured with ``perf``). The
-simulator's builds cost little once the compiler cache holds the harness
-objects.
+By build, ``make ci`` makes these simulator builds:
+
+- Four builds of the top in the simulator: reduced and full for ``make
+  test``, the unchanged reduced top and the copy of M031 for ``make
+  mutants``. The simulator compiles the design itself in about 10 s of
+  processor time (a reduced build took 15 s of wall time and 11 s of
+  processor time with the harness in the compiler cache, and 96 s from an
+  empty cache). The rest is the harness, 37 C++ files at ``-O1``. The four
+  builds share them through the compiler cache, which the run
+  reported as 110 hits and 603 misses, most of the misses being the coverage
+  build's files.
+- One Verilator build of the top with coverage. Verilator runs on one core
+  for about four minutes at 4.8 GB, and its C++ (520 files, 142 MB, with a
+  precompiled header of 110 MB for each kind of file) then compiles with two
+  jobs.
+- 80 unit testbench builds, because the simulator compiles and runs a
+  testbench in one command: the 33 lines of ``dv/suite.txt`` and the 47 unit
+  rows of the mutant table. No unit row builds the top. Only M031 does,
+  because its catching test is a top-level test.
+
+The top-level runs simulated 2.75 million cycles, 83,000 of them in the six
+full-build rows, and their run times added up to 9,030 s with four
+processes sharing the two cores. A simulated cycle cost from 1.7 ms
+(host_case_hit_wait) to 8.1 ms (stash_rate_steady) of wall time, depending
+on how busy the design is, and 4 ms on the full build. The longest runs
+were host_at_max_excess (582 s), stash_rate_steady (473 s),
+host_case_host_claim (401 s), cov_clean_wb_evicted (361 s),
+host_case_hit_wait (341 s, 204,024 cycles before it fails as a known issue)
+and quota_guard (323 s). ``run_cycles.tsv`` in the build folder holds
+every run's cycles and seconds. The 63 coverage runs simulated 1.22 million
+cycles in 5,819 s of run time, led by host_case_hit_wait (871 s),
+host_case_host_claim (496 s) and host_case_walker_lock (421 s).
+
+We sampled the simulator's runs of rand_hot seed 5, host_rand_hot seed 43
+and checks_occupancy_frozen seed 14 with ``perf record``, and the first 90
+to 100 s of host_case_host_claim, host_at_max_excess and stash_rate_steady.
+The simulator's engine took 61% to 72% of the samples and the design's
+generated code 28% to 36%, and the harness's own functions took 2% to 6%.
+Its largest item was the reading and driving of the pins (2.3% to 3.3%),
+which went bit by bit. A short coverage run (cov_read_queue_full, 772
+cycles, 9.7 s) spends about 70% of its time in the coverage runtime, which
+registers every point at start and writes them at the end, so every
+coverage run costs about 7 s on top of its cycles.
+
+The simulator's build takes Verilator's options, but it compiles the design
+itself, so ``OPT_FAST`` and ``OPT_SLOW`` reach only the harness. We built
+the reduced top with ``-O0`` and ``-O3``, with ``--x-assign fast``, without
+``--x-initial unique`` and without ``--assert``, and ran read_order seed 48
+(7,886 cycles) twice on each. They took 14 to 21 s of processor time, and
+four runs of the unchanged build 15 to 17 s, so on the loaded machine we
+could not tell any of them from the unchanged build, and we kept the
+options as they are. The random start of ``--x-initial unique`` is part of
+the reset checks, and the only X value of the RTL is returned by a backdoor
+function of the RAM wrapper.
+The build has no trace and no coverage, and the verilate mode refuses the
+simulator's option that drops cover statements.
+
+What we changed
+~~~~~~~~~~~~~~~
+
+Each figure below compares the tree before and after the change on the same
+test and the same cores (2 to 7, two jobs, on the shared machine).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 18 18
+
+   * - Change
+     - Measured on
+     - Before
+     - After
+   * - The harness reads and drives its pin fields a 32-bit word at a time
+       (``dv/env/ia_bits.h``)
+     - rand_hot seed 5 in the simulator, both runs side by side under
+       ``perf record``: share of samples in the pin functions; all samples
+     - 2.25%; 55,252
+     - 0.31%; 53,679
+   * - The coverage model compiles in 32 units of each kind
+       (``--output-groups 32``) instead of 520 files one by one
+     - C++ compile of the model (its archive, without the harness), one job
+       each, side by side, no compiler cache: processor time; wall time
+     - 671 s; 1,477 s
+     - 486 s; 1,124 s
+   * - host_victims_tight seeds 8 and 101 and host_at_max_wait_bound join
+       the coverage skip list
+     - The 63 runs of the last two-core run: runs; points hit; run time
+     - 63; 2,407; 5,819 s
+     - 60; 2,407; 5,515 s
+
+The pin change gave the same log, line for line, for rand_hot seed 5, and
+2,000,000 random fields of 1 to 64 bits read and written by the old and the
+new functions agreed. With the units, a whole coverage build on cores 2 to
+7 took 1,030 s of wall time and 905 s of processor time, Verilator
+included, and cov_read_queue_full seed 114 gave the same log and the same
+5,707 coverage points and counts as the run of the old build. We chose the
+coverage set again within the 63 runs of the two-core run, as Test set
+under Line and branch coverage describes, and ``COVERAGE_STAGE=report`` on
+the data of the 60 runs gave the same figures as the 63: 789 of 790 lines,
+1,373 of 1,376 branches, 70 of 71 cover properties and 132 of 132 plan
+cover points. The three tests still run in ``make test``.
+
+We also refreshed ``dv/top/run_cycles.tsv`` from the two-core run, which
+had the new case and coverage tests and the shorter host_victims_tight, and
+the run script now takes a run's cycles from its verdict. It took the last
+number before the word cycles before, which for a failure message that
+counts cycles was none, so host_case_hit_wait had no count.
+
+We have not timed ``make ci`` on this tree. A two-core run takes about an
+hour and a half, and there were no free cores for it.
 
 How make ci runs
 ~~~~~~~~~~~~~~~~
@@ -3434,9 +3526,7 @@ How make ci runs
   ahead of them. Each run writes its cycles and seconds to
   ``run_cycles.tsv`` in its build folder, from which the table can be taken
   again. Because the targets share the cores, a run can take twice its time
-  alone, so the wall-clock guard of a run is 30 minutes. At 15 minutes the
-  longest run, host_at_max_excess (132,712 cycles), was ended by it in the
-  two-core run, with the mutant clone beside it.
+  alone, so the wall-clock guard of a run is 30 minutes.
 - Verilator writes the coverage model's C++ and exits before make compiles
   it, so its 4.8 GB are free during the compile. With ``--build`` it stayed
   in memory to the end, and in one two-core run on the shared machine it was
@@ -3445,64 +3535,45 @@ How make ci runs
   took apb from 14 to 9 s. The coverage data it writes are the same.
 - The mutant scratch folder is an absolute path, so the unchanged top and
   the copy of M031 build at the same depth as ``make test`` and find its
-  harness objects in the compiler cache. Before, the unchanged top built
-  under a folder twice as deep, and the mutant target compiled all 70 of its
-  harness files afresh. In the second clone, M031 found all 35 in the
-  cache. ``make ci`` prints the cache's hits and misses.
+  harness objects in the compiler cache. ``make ci`` prints the cache's hits
+  and misses.
 - The rows caught by a top-level test start first in the mutant target, and
   the simulator ends each unit simulation of a mutant row at its first error,
-  because one error kills the mutant. A killed row of the slice testbench
-  had run to its end before, and one of the front end wrote 18 million error
-  lines. The verdicts are unchanged.
-- The coverage test set was chosen again within the CI set, from the runs
-  of the 80 tests that it held. ``dv/coverage_select.py`` now weighs each
-  test by its run time under coverage, since every run pays the fixed setup
-  and write time, lets go of kept tests that add nothing once the others
-  are chosen, and keeps the skip list's earlier rows. It kept 53 of the 80,
-  among them host_victims_tight with seed 8, a known issue whose run it
-  could not use, and the 53 hit every one of the 2,371 design and plan
-  cover points that the other 79 hit. The 27 tests it left out took 1,162
-  of the 3,249 s of those 79 runs. Every test still runs in ``make test``.
+  because one error kills the mutant.
 
 What we left as it was
 ~~~~~~~~~~~~~~~~~~~~~~
 
+- The two-core limit. The top-level runs in the simulator need 94
+  processor-minutes and the coverage runs 43, and the changes above save a
+  few processor-minutes of the 163. Only fewer simulated cycles or a faster
+  simulator can close the gap. The largest single item is
+  host_case_hit_wait, which streams 1,800 writes to one line in each of its
+  shifts (about 29,000 cycles a shift) and runs 204,024 cycles before it
+  fails as a known issue, 341 s in the simulator and 871 s under coverage.
+  The claim and walker-lock cases were cut to 100 writes a port for the
+  same reason. Its stimulus is the test's own, so we did not change it.
 - No row was moved from the full build to the reduced one. The six rows are
   the only runs of the full configuration (2,048 sets a slice and 40-bit
   addresses) in ``make ci``, and four of their tests also run on the reduced
   build with seeds of their own, so what a full row adds is its check of
-  that configuration. A move would save only the difference between the two
-  builds' run times, because the full build stays while any row uses it.
-- The mutant rows caught by a unit test already build only that unit's
-  testbench. M031 is the only row that rebuilds the top, because its
-  catching test is a top-level test.
+  that configuration. Their outcome on the reduced build would not be the
+  same check. The full rows took 352 s of run time and their build 16 s.
 - The coverage build cannot reuse a test build, because the tests run in
-  the simulator of record and coverage is measured in Verilator.
-- The coverage run and the test run could share work if the tests run
-  under coverage were not run again in the simulator and counted from the
-  coverage run. That would save the simulator's runs of the 53 tests, about
-  762,000 cycles or 30 processor-minutes at the rate above, but their
+  the simulator of record and coverage is measured in Verilator. Counting
+  the verdicts of the 60 coverage runs instead of running those tests again
+  in the simulator would save most of their simulator time, but their
   verdicts would then come from Verilator, which stands in for the
   simulator only for coverage, so we did not do it.
-- We did not try other optimization levels for the harness or for the
-  generated code of the coverage model, nor fewer and larger compile units
-  for the coverage build (each of its 500 files loads a precompiled header
-  of 110 MB), for want of free cores to measure them on.
-
-Before the changes
-~~~~~~~~~~~~~~~~~~
-
-We did not get a complete two-core time of the tree before these changes.
-A clean clone of it on two cores finished lint, elab, formal and mutants in
-13.5 minutes. The mutant target took 10.5 minutes of it and compiled all 70
-harness files of its two top-level builds without a cache hit. make started
-the coverage build only after the lint runs, at minute 6, and at minute 20
-Verilator, which with ``--build`` kept its 4.8 GB during the compile, was
-killed for lack of memory on the shared machine, so the run failed. In a
-second clone we timed the coverage target alone: Verilator took 224 s on one
-core and its C++ compile 14 minutes of wall time with other work beside it,
-and a run of apb (365 cycles) took 13.7 s under coverage. An earlier
-eight-core run took 19.5 minutes and 123 processor-minutes.
+- The simulator's compile cache (``--cache``) took a second identical run
+  of the slice testbench from 40 to 17 s of processor time, but the same
+  testbench with seed 2 did not use it (42 s), and a clean clone starts
+  with it empty, so it saves nothing in CI.
+- The unchanged top of the mutant target took 17 s with the harness in the
+  compiler cache. Without it, M031 would compile the harness itself when
+  ``make test`` has not yet filled the cache, so we kept it.
+- The coverage runtime's fixed cost of about 7 s a run lies in Verilator's
+  own library, which we compile but did not change.
 
 Known failures
 --------------
