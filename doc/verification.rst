@@ -3333,8 +3333,8 @@ CI time
 and we aim at half an hour on eight. It installs its packages and runs
 ``make ci``. Every step of ``make ci`` prints a ``time:`` line with its
 start, wall time and processor time, and the scripts print the wall time of
-each build and of each set of runs. We measure a clean clone with an empty
-``HOME`` under ``/usr/bin/time -v``, pinned to two cores with ``taskset -c
+each build and of each set of runs. We measure ``bash .ci/run`` on a clean
+clone under ``/usr/bin/time -v``, pinned to two cores with ``taskset -c
 0,1`` so that ``JOBS`` is 2. The other six cores of the machine were busy
 with other work (load average 20 to 30), so the figures include some
 contention for memory and caches. Processor time below is user and system
