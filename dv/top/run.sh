@@ -51,10 +51,11 @@ build() {
     # Inlined, every instance of the SECDED encoder carries its own points, which gave 200 MB of
     # constructor code, so modules stay separate and points are counted per module.
     extra+=(--coverage-line --coverage-user -fno-inline "$BUILD_DIR/ia_coverage_save.sv" "$BUILD_DIR/ia_coverage_save.cpp")
-    # Verilator joins its 500 output files into one compile unit per job, and the first unit took
-    # 35 MB, so the files are compiled one by one instead. The construction code runs once, so it
-    # is compiled without optimisation.
-    extra+=(--output-groups 0)
+    # Verilator joins its 520 output files into one compile unit per job, and the first unit took
+    # 35 MB. Compiled one by one, each file paid the compiler's start and the load of a 110 MB
+    # precompiled header, over a quarter of the compile, so they are joined into 32 units of each
+    # kind, of a few MB each. The construction code runs once, so it is compiled without optimisation.
+    extra+=(--output-groups 32)
     make_flags+=(OPT_FAST=-O1 OPT_SLOW=-O0)
     # The runtime library sets up and writes every point, which at its default of -Os took 13 of the 14 s
     # of a short test, so it is compiled at -O2, which took the test to 9 s.
@@ -162,7 +163,7 @@ if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   echo "time: $(grep -cvE '^\s*(#|$)' "$TESTS") runs took $((SECONDS - run_start)) s wall"
   # cycles and seconds of each run, the first four columns in the form of run_cycles.tsv
   grep -vE '^\s*(#|$)' "$TESTS" | while read -r build test seed; do
-    cycles=$(sed -n 's/^TEST .* cycles \([0-9]*\).*/\1/p' "$BUILD_DIR/logs/$build.$test.$seed.log" 2>/dev/null | tail -1)
+    cycles=$(sed -n 's/^TEST .*: \(PASS\|FAIL\) cycles \([0-9]*\).*/\2/p' "$BUILD_DIR/logs/$build.$test.$seed.log" 2>/dev/null | tail -1)
     seconds=$(cat "$BUILD_DIR/logs/$build.$test.$seed.seconds" 2>/dev/null)
     printf '%s\t%s\t%s\t%s\t%s\n' "$build" "$test" "$seed" "${cycles:-}" "${seconds:-}"
   done > "$BUILD_DIR/run_cycles.tsv"
