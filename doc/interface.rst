@@ -784,11 +784,43 @@ requester, whatever the directory records for it.
   answers act as usual. The request is granted by its first pass after the
   last answer has been taken, so it waits for its own back-invalidates and
   one replay, however many other requesters want the line.
-- A host request whose line is locked by a client transaction (its fill, a
-  write that merges into it or its back-invalidates) waits and is replayed,
-  and it claims nothing. Client writes that follow one another on the line
-  can therefore hold it back for as long as they go on. Only a request that
-  misses claims ways (see Replacement).
+- A host request whose line is resident or pending, and which cannot be
+  granted at a pass, claims the line's way from that pass until its grant.
+  This is the case when the line is locked by a client transaction (its
+  fill, a write that merges into it or its back-invalidates), by a host
+  hold or by the walker. Client accesses and stashes that hit a claimed
+  way wait and are replayed, as for a line locked by a transaction, and
+  client misses in the set do not choose it as their victim. No client
+  transaction therefore starts on the line between the request's first
+  pass and its grant, while the transactions in flight at that pass,
+  host writebacks and answers go on. A miss claims ways in the same way
+  (see Replacement).
+- A client write that waits for the claim has not been ordered, because
+  its pass has not succeeded, so the host request takes its place ahead of
+  it in the slice order, which the order-free rows of Ordering and outcomes
+  allow. Writes that wait keep their order among themselves, same-ID order
+  included, and the GO carries every write ordered before the grant.
+- The wait of a host request whose line is resident or pending is bounded
+  as follows. T is the time from the request's first pass in its slice to
+  the last release of a lock on the line that is not the request's own
+  (zero when there is none). The claim leaves only the transactions in
+  flight at the first pass to hold such locks, together with the
+  writeback of an agent that held the line then and the answers to
+  back-invalidates already sent. R is the time from the pass that sends
+  the request's own back-invalidates to the pass that takes the last
+  answer. The granting pass reaches the decision stage within T + 52
+  cycles of the request reaching its slice, which happens only after
+  every earlier request of that slice has been granted, or within
+  T + R + 86 cycles when the request must snoop. The 52 cycles are 18 for
+  the first pass (at most 16 cycles for a slot and 2 cycles to the
+  decision stage) and 34 for the replay after the last release (one cycle
+  in flight, the nap of 15 cycles, 16 cycles for a slot and 2 cycles). A
+  snoop adds R and a second replay of 34 cycles. The bound assumes a free
+  hold entry, room for the GO and back-invalidate credits at the passes
+  that need them, and no tag error on the set. A walker lock on the way
+  adds the walker's work on the set (see Maintenance operations). If the
+  walker drops the line while it is claimed, the request is handled as a
+  miss from its next pass.
 - A back-invalidate is sent to an agent only when none is outstanding for
   that agent and line, so an agent never holds more than one
   back-invalidate per line.
