@@ -192,6 +192,7 @@ module ia_slice_pipe
   logic                p2_hit;
   way_t                p2_hit_way;
   logic                p2_pend;
+  way_t                p2_pend_way;
   logic                p2_lock;
   logic                p2_coal_ok;
   trk_idx_t            p2_coal_idx;
@@ -375,6 +376,7 @@ module ia_slice_pipe
     .p2_hit_o         (p2_hit),
     .p2_hit_way_o     (p2_hit_way),
     .p2_pend_o        (p2_pend),
+    .p2_pend_way_o    (p2_pend_way),
     .p2_lock_o        (p2_lock),
     .p2_coal_ok_o     (p2_coal_ok),
     .p2_coal_idx_o    (p2_coal_idx),
@@ -394,6 +396,7 @@ module ia_slice_pipe
     .rst_ni              (rst_ni),
     .p2_valid_i          (p2_valid),
     .p2_src_i            (p2_src),
+    .hreq_valid_i        (hreq_valid_i),
     .p2_req_i            (p2_req),
     .p2_slot_i           (p2_slot),
     .p2_set_i            (p2_set),
@@ -403,6 +406,7 @@ module ia_slice_pipe
     .p2_hit_i            (p2_hit),
     .p2_hit_way_i        (p2_hit_way),
     .p2_pend_i           (p2_pend),
+    .p2_pend_way_i       (p2_pend_way),
     .p2_lock_i           (p2_lock),
     .p2_coal_ok_i        (p2_coal_ok),
     .p2_coal_idx_i       (p2_coal_idx),

@@ -15,6 +15,7 @@ module ia_slice_pipe_dec
   // pass in S2
   input  logic                                  p2_valid_i,
   input  pipe_src_e                             p2_src_i,
+  input  logic                                  hreq_valid_i,   // the slice's host request is waiting
   input  slice_req_t                            p2_req_i,
   input  logic          [SlotBits-1:0]          p2_slot_i,
   input  set_t                                  p2_set_i,
@@ -24,6 +25,7 @@ module ia_slice_pipe_dec
   input  logic                                  p2_hit_i,
   input  way_t                                  p2_hit_way_i,
   input  logic                                  p2_pend_i,
+  input  way_t                                  p2_pend_way_i,
   input  logic                                  p2_lock_i,
   input  logic                                  p2_coal_ok_i,
   input  trk_idx_t                              p2_coal_idx_i,
@@ -192,6 +194,8 @@ module ia_slice_pipe_dec
   logic [SetBits-1:0] claim_set_q;
   logic [NumWays-1:0] claim_ways_q;
   logic             claim_here;
+  logic             claim_line;
+  way_t             line_way;
   logic             claimed;
   logic [NumWays-1:0] repl_excl;
 
@@ -338,23 +342,28 @@ module ia_slice_pipe_dec
   end
 
   // ===========================================================================
-  // WAYS KEPT FOR THE WALKER AND FOR A HOST REQUEST AT ITS MAXIMUM
+  // WAYS KEPT FOR THE WALKER AND FOR THE HOST REQUEST
   // ===========================================================================
-  // A host request that misses and finds no usable way claims the ways it
+  // A host request that cannot be granted at its pass claims the ways it
   // waits for, so that no client pass starts on them or evicts them until
-  // the request has allocated. At its maximum these are its partition's
-  // lines in the set, otherwise every way. The slice holds one host request
-  // at a time, so one claim is enough. Each pass of the request sets the
-  // claim again or drops it.
+  // the request has allocated or been granted. A request that hits, or finds
+  // its line pending, claims the line's way. A miss with no usable way
+  // claims its partition's lines in the set at its maximum, otherwise every
+  // way. The slice holds one host request at a time, so one claim is
+  // enough. Each pass of the request sets the claim again or drops it, and
+  // the grant drops it.
+  assign claim_line = p2_hit_i || p2_pend_i;
+  assign line_way   = p2_hit_i ? p2_hit_way_i : p2_pend_way_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_q      <= 1'b0;
       claim_set_q  <= '0;
       claim_ways_q <= '0;
     end else if (p2_hreq && !p2_err_i) begin
-      claim_q      <= !p2_hit_i && !p2_pend_i && !victim_valid;
+      claim_q      <= claim_line ? !host_done_i : !victim_valid;
       claim_set_q  <= p2_set_i[SetBits-1:0];
-      claim_ways_q <= own_wait ? own_ways : '1;
+      claim_ways_q <= claim_line ? (NumWays'(1) << line_way) : (own_wait ? own_ways : '1);
     end
   end
 
@@ -684,6 +693,8 @@ module ia_slice_pipe_dec
   `IA_ASSERT(OwedInTurn, alloc_valid_o && (p2_maint || p2_hreq) && walk_waiting && host_wait_q |->
              (p2_hreq == host_first_q))
   `IA_ASSERT(NoVictimClaimed, alloc_valid_o && miss_alloc && claim_here |-> !claim_ways_q[victim_way])
+  // The host port keeps the request until its grant, which drops the claim.
+  `IA_ASSERT(ClaimHasRequest, claim_q |-> hreq_valid_i)
   `IA_ASSERT_KNOWN(AllocKnown, alloc_valid_o)
   `IA_ASSERT(AllocPayloadKnown, alloc_valid_o |-> !$isunknown(alloc_o))
   `IA_ASSERT(CoalesceKnown, coal_valid_o |-> !$isunknown({coal_idx_o, coal_waiter_o}))
@@ -695,6 +706,7 @@ module ia_slice_pipe_dec
   `IA_COVER(CoverWalkerLockWait, p2_client && walk_locked)
   `IA_COVER(CoverHostLockWait, p2_hreq && walk_locked && !host_held_i)
   `IA_COVER(CoverClaimWait, p2_client && claimed)
+  `IA_COVER(CoverHitClaimWait, p2_client && claimed && $onehot(claim_ways_q))
   `IA_COVER(CoverWalkerOwed, walk_waiting && trk_any)
   `IA_COVER(CoverHostOwed, host_wait_q && trk_any)
   `IA_COVER(CoverBothOwed, walk_waiting && host_wait_q)

@@ -59,6 +59,7 @@ module ia_slice_pipe_look
   output logic                                  p2_hit_o,
   output way_t                                  p2_hit_way_o,
   output logic                                  p2_pend_o,
+  output way_t                                  p2_pend_way_o,
   output logic                                  p2_lock_o,
   output logic                                  p2_coal_ok_o,
   output trk_idx_t                              p2_coal_idx_o,
@@ -103,6 +104,7 @@ module ia_slice_pipe_look
   logic                p2_hit_q;
   way_t                p2_hit_way_q;
   logic                p2_pend_q;
+  way_t                p2_pend_way_q;
   logic                p2_lock_q;
   logic                p2_coal_ok_q;
   trk_idx_t            p2_coal_idx_q;
@@ -121,6 +123,7 @@ module ia_slice_pipe_look
   logic [NumWays-1:0] err_vec;
   logic               err_any;
   way_t               hit_way;
+  way_t               pend_way;
   logic               p1_client;
   logic               p1_maint;
   logic               d1_line_match;
@@ -148,11 +151,13 @@ module ia_slice_pipe_look
     end
   end
 
-  // lowest hit way
+  // lowest hit way and lowest pending way
   always_comb begin
-    hit_way = '0;
+    hit_way  = '0;
+    pend_way = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
       if (hit_vec[w]) hit_way = way_t'(unsigned'(w));
+      if (pend_vec[w]) pend_way = way_t'(unsigned'(w));
     end
   end
 
@@ -221,6 +226,7 @@ module ia_slice_pipe_look
       p2_hit_q         <= (hit_vec != '0);
       p2_hit_way_q     <= hit_way;
       p2_pend_q        <= (pend_vec != '0);
+      p2_pend_way_q    <= pend_way;
       p2_lock_q        <= cam_rsp_i.match || d1_line_match;
       p2_coal_ok_q     <= cam_rsp_i.match ? cam_rsp_i.coalesce : (d1_line_match && d1_coal_q
                                                                    && (p1_req_i.line == d1_line_q));
@@ -276,6 +282,7 @@ module ia_slice_pipe_look
   assign p2_hit_o         = p2_hit_q;
   assign p2_hit_way_o     = p2_hit_way_q;
   assign p2_pend_o        = p2_pend_q;
+  assign p2_pend_way_o    = p2_pend_way_q;
   assign p2_lock_o        = p2_lock_q;
   assign p2_coal_ok_o     = p2_coal_ok_q;
   assign p2_coal_idx_o    = p2_coal_idx_q;
