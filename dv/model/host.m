@@ -15,6 +15,7 @@ const
   HOST_CLAIM: true;    -- a host miss with no usable way claims the way against client accesses
   LATE_MAX: 2;         -- transactions started after a wait began that fail the wait checks
   HIT_WAIT: false;     -- also bound the wait of a host request that hits a line clients keep locked
+  HIT_CLAIM: true;     -- a host request that hits a locked or pending line claims its way against client accesses
   CHECK_LIVE: false;   -- also prove that a quiescent state stays reachable
 
 type
@@ -138,8 +139,9 @@ var
   mrec: boolean;                                   -- a walker pass left work on the way, which is locked
   mlate: Late;                                     -- transactions started on the way since then
   claim: boolean;                                  -- the waiting host request claims the way
+  hclaim: boolean;                                 -- the waiting host request hits and claims the way
   clate: Late;                                     -- client transactions started on the way since then
-  hlate: Late;                                     -- client transactions started on the line of a waiting host hit
+  hlate: Late;                                     -- client transactions started on the claimed line of a waiting host hit
 
 -- QUEUES
 
@@ -276,7 +278,7 @@ end;
 -- the way is claimed by the waiting host request
 function Claimed(): boolean;
 begin
-  return HOST_CLAIM & claim;
+  return (HOST_CLAIM & claim) | (HIT_CLAIM & hclaim);
 end;
 
 -- the way is usable by a host miss, which takes an invalid way at its
@@ -317,7 +319,7 @@ begin
        (exists a: Agent do exists l: Line do hq[a][l] != PNone & !Resident(l) end end) then
       clate := clate + 1;
     endif;
-    if client & HIT_WAIT & hlate < LATE_MAX & (exists a: Agent do hq[a][way.tag] != PNone end) then
+    if client & HIT_WAIT & hclaim & hlate < LATE_MAX & (exists a: Agent do hq[a][way.tag] != PNone end) then
       hlate := hlate + 1;
     endif;
   endif;
@@ -510,6 +512,7 @@ begin
   mrec := false;
   mlate := 0;
   claim := false;
+  hclaim := false;
   clate := 0;
   hlate := 0;
 end;
@@ -783,12 +786,19 @@ begin
   return !Resident(l) & !HostWayOk();
 end;
 
+-- A request whose line is resident or pending claims the way until its grant.
+function HitClaimWanted(l: Line): boolean;
+begin
+  return Resident(l);
+end;
+
 procedure Start(a: Agent; l: Line);
 var excl: boolean;
 begin
   excl := (hq[a][l] = POwn);
   hq[a][l] := PNone;
   claim := false;
+  hclaim := false;
   clate := 0;
   hlate := 0;
   -- a line that an agent takes for ownership during an operation may stay owned
@@ -850,6 +860,7 @@ begin
     Start(a, l);
   else
     claim := ClaimWanted(l);
+    hclaim := HitClaimWanted(l);
   endif;
 end;
 
@@ -865,10 +876,11 @@ ruleset a: Agent; l: Line do
   -- A pass that cannot start sets the claim again or drops it. Passes that
   -- change nothing are left out.
   rule "slice retries host request"
-    hq[a][l] != PNone & !CanStart(a, l) & claim != ClaimWanted(l)
+    hq[a][l] != PNone & !CanStart(a, l) & (claim != ClaimWanted(l) | hclaim != HitClaimWanted(l))
   ==>
   begin
     claim := ClaimWanted(l);
+    hclaim := HitClaimWanted(l);
     if !claim then
       clate := 0;
     endif;

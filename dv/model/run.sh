@@ -121,7 +121,8 @@ if [ ${#models[@]} -eq 0 ]; then
   c=("${consts[@]+"${consts[@]}"}")
   check host "${c[@]+"${c[@]}"}"
   check -e "host request waits" host HOST_CLAIM=false "${c[@]+"${c[@]}"}"
-  check -k "host request that hits waits" host HIT_WAIT=true "${c[@]+"${c[@]}"}"
+  check host HIT_WAIT=true "${c[@]+"${c[@]}"}"
+  check -e "host request that hits waits" host HIT_WAIT=true HIT_CLAIM=false "${c[@]+"${c[@]}"}"
   for op in 1 2 3; do
     check host MAINT_OP=$op MAX_OUT=1 "${c[@]+"${c[@]}"}"
   done
