@@ -787,9 +787,10 @@ begin
 end;
 
 -- A request whose line is resident or pending claims the way until its grant.
+-- Only NIC accesses read the claim, so without them it is left clear.
 function HitClaimWanted(l: Line): boolean;
 begin
-  return Resident(l);
+  return NIC_OPS & Resident(l);
 end;
 
 procedure Start(a: Agent; l: Line);
