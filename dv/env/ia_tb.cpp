@@ -403,6 +403,23 @@ std::array<uint64_t, kNumWays> Tb::tag_row(int slice, uint64_t set) {
   return words;
 }
 
+void Tb::claim_watch(uint64_t line) {
+  if (!backdoor_scope()) return;
+  tb_claim_watch(static_cast<long long>(line));
+}
+
+std::vector<std::array<int64_t, 7>> Tb::claim_records() {
+  std::vector<std::array<int64_t, 7>> records;
+  if (!backdoor_scope()) return records;
+  int count = tb_claim_count();
+  for (int i = 0; i < count; i++) {
+    std::array<int64_t, 7> r{};
+    for (int f = 0; f < 7; f++) r[f] = tb_claim_field(i, f);
+    records.push_back(r);
+  }
+  return records;
+}
+
 void Tb::tag_flip(int slice, uint64_t set, int way, int bit) {
   if (!backdoor_scope()) return;
   tb_tag_flip(slice, static_cast<int>(set % kNumBanks), static_cast<int>(set / kNumBanks), way * kTagWordBits + bit);

@@ -49,6 +49,10 @@ class Tb {
   // Way of a resident line (state P, C or D and not disabled), or -1.
   int find_way(uint64_t line, uint64_t* word = nullptr);
   std::array<uint32_t, kNumParts> recount_occupancy();
+  // Passes of the host requests of one line, one record per grant, in the fields of ClaimField.
+  enum ClaimField { kClaimArrive, kClaimFirst, kClaimFree, kClaimSnoop, kClaimAnswer, kClaimGrant, kClaimStarts };
+  void claim_watch(uint64_t line);
+  std::vector<std::array<int64_t, 7>> claim_records();
 
   // APB
   bool apb(bool write, uint16_t addr, uint32_t wdata, uint32_t* rdata, bool* slverr, uint8_t strb = 0xF);

@@ -50,8 +50,13 @@ edits = {
     # a design fault: a host request that finds no usable way claims none, so client passes keep starting on the
     # ways it waits for
     'no_claim': ('rtl/slice/ia_slice_pipe_dec.sv',
-                 '      claim_q      <= !p2_hit_i && !p2_pend_i && !victim_valid;\n',
-                 "      claim_q      <= 1'b0;\n"),
+                 '      claim_q      <= claim_line ? !host_done_i : !victim_valid;\n',
+                 "      claim_q      <= claim_line ? !host_done_i : 1'b0;\n"),
+    # a design fault: a host request whose line is resident or pending claims nothing, so client writes that follow
+    # one another keep taking the line ahead of it
+    'no_hit_claim': ('rtl/slice/ia_slice_pipe_dec.sv',
+                     '      claim_q      <= claim_line ? !host_done_i : !victim_valid;\n',
+                     "      claim_q      <= claim_line ? 1'b0 : !victim_valid;\n"),
 }
 path, old, new = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -62,11 +67,13 @@ PY
 }
 
 # Tests of each fault. host_set_all_bi sends no BISnpData, so lost_sharer is not reached there and the test of its
-# own takes its place. no_claim only shows in the wait of a host request at its maximum while client writes keep its ways busy.
+# own takes its place. no_claim only shows in the wait of a host request at its maximum while client writes keep its ways busy,
+# and no_hit_claim in the wait of a host request that hits a line client writes keep busy.
 fault_tests() {
   case $1 in
     lost_sharer) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_victims 92\nchecks_sharer_kept 12\n' ;;
     no_claim) printf 'cov_claim_wait 115\n' ;;
+    no_hit_claim) printf 'host_case_hit_wait 122\nhost_hit_claim_eight 125\n' ;;
     *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
@@ -76,10 +83,11 @@ first_check() {
   case $1 in
     lost_sharer) echo "checks_sharer_kept|host checks: .* is resident without the agent's sharer bit" ;;
     no_claim) echo "cov_claim_wait|cov_claim_wait: round [0-9]+: the RdShared at the maximum was not granted" ;;
+    no_hit_claim) echo "host_hit_claim_eight|host_hit_claim_eight: shift -?[0-9]+, ([0-9]+ client transactions started|agent [0-9] Rd[A-Za-z]+ of line A not granted)" ;;
   esac
 }
 
-FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim}
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim}
 status=0
 for fault in $FAULTS; do
   list=$BUILD_DIR/$fault.list

@@ -685,6 +685,155 @@ module tb_top
       default: ;
     endcase
   endtask
+
+  // HOST CLAIM PROBE
+  // Passes and lock releases of one watched line, from which a test checks the wait bound of host requests
+  // whose line is resident. The slice grants its host requests one at a time, so one record is open at a time.
+  localparam int unsigned ClaimRecords = 16;
+  localparam int unsigned ClaimFields  = 7;
+
+  export "DPI-C" task tb_claim_watch;
+  export "DPI-C" function tb_claim_count;
+  export "DPI-C" function tb_claim_field;
+
+  la_t                  claim_watch;
+  logic                 claim_on = 1'b0;
+  int                   claim_epoch = 0;       // bumped by each new watch
+  int                   claim_seen = 0;
+  logic                 claim_open = 1'b0;
+  longint               probe_cycle = 0;
+  longint               claim_cur[ClaimFields];
+  longint               claim_rec[ClaimRecords][ClaimFields];
+  int                   claim_count = 0;
+  logic [NumSlices-1:0] pr_arrive;
+  logic [NumSlices-1:0] pr_pass;
+  logic [NumSlices-1:0] pr_grant;
+  logic [NumSlices-1:0] pr_free;
+  logic [NumSlices-1:0] pr_start;
+  logic [NumSlices-1:0] pr_snoop;
+  logic [NumSlices-1:0] pr_answer;
+
+  // fields of a record
+  localparam int unsigned FArrive = 0;  // the request reaches its slice
+  localparam int unsigned FFirst  = 1;  // its first pass at the decision stage
+  localparam int unsigned FFree   = 2;  // last release of a lock on the line before the grant
+  localparam int unsigned FSnoop  = 3;  // the pass that sends its back-invalidates
+  localparam int unsigned FAnswer = 4;  // the pass that takes the last answer
+  localparam int unsigned FGrant  = 5;  // the granting pass
+  localparam int unsigned FStarts = 6;  // client transactions started on the line after the first pass
+
+  task automatic tb_claim_watch(input longint line);
+    claim_watch = la_t'(line);
+    claim_on    = 1'b1;
+    claim_epoch = claim_epoch + 1;
+  endtask
+
+  function automatic int tb_claim_count();
+    return (claim_seen == claim_epoch) ? claim_count : 0;
+  endfunction
+
+  function automatic longint tb_claim_field(input int index, input int field);
+    return claim_rec[index][field];
+  endfunction
+
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_claim_probe
+    assign pr_arrive[s] = u_dut.gen_slice[s].u_slice.u_pipe.hreq_valid_i
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.u_arb.hreq_line == claim_watch);
+    assign pr_pass[s]   = u_dut.gen_slice[s].u_slice.u_pipe.p2_valid
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.p2_src == ia_slice_pkg::SrcHreq)
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.p2_req.line == claim_watch);
+    assign pr_grant[s]  = pr_pass[s] && u_dut.gen_slice[s].u_slice.u_pipe.hreq_ready_o;
+    assign pr_snoop[s]  = pr_pass[s] && u_dut.gen_slice[s].u_slice.u_pipe.u_host.commit
+                          && u_dut.gen_slice[s].u_slice.u_pipe.u_host.main_out.dbi_valid;
+    assign pr_answer[s] = u_dut.gen_slice[s].u_slice.u_pipe.hrsp_ready_o
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.p2_req.line == claim_watch);
+    assign pr_free[s]   = (u_dut.gen_slice[s].u_slice.u_pipe.release_i
+                           && (u_dut.gen_slice[s].u_slice.u_pipe.release_line_i == claim_watch))
+                          || (u_dut.gen_slice[s].u_slice.u_pipe.hold_rel_valid
+                              && u_dut.gen_slice[s].u_slice.u_pipe.hold_rel_taken
+                              && (u_dut.gen_slice[s].u_slice.u_pipe.hold_rel_line == claim_watch));
+    // a tracker entry or a snoop of a client pass on the line, or its eviction by a client miss
+    assign pr_start[s]  = u_dut.gen_slice[s].u_slice.u_pipe.p2_valid
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.p2_src == ia_slice_pkg::SrcClient)
+                          && ((u_dut.gen_slice[s].u_slice.u_pipe.p2_req.line == claim_watch
+                               && (u_dut.gen_slice[s].u_slice.u_pipe.alloc_valid_o
+                                   || (u_dut.gen_slice[s].u_slice.u_pipe.u_host.commit
+                                       && u_dut.gen_slice[s].u_slice.u_pipe.u_host.main_out.dbi_valid)))
+                              || (u_dut.gen_slice[s].u_slice.u_pipe.alloc_valid_o
+                                  && u_dut.gen_slice[s].u_slice.u_pipe.alloc_o.victim_valid
+                                  && (u_dut.gen_slice[s].u_slice.u_pipe.alloc_o.victim_line == claim_watch))
+                              || (u_dut.gen_slice[s].u_slice.u_pipe.evict_valid
+                                  && (u_dut.gen_slice[s].u_slice.u_pipe.victim_line == claim_watch)));
+  end
+
+  // With +claim_trace every event of the watched line is printed.
+  logic                 claim_trace = 1'b0;
+  logic [NumSlices-1:0] pr_client;
+  logic [NumSlices-1:0] pr_wait_line;
+  logic [NumSlices-1:0] pr_wait_set;
+
+  initial claim_trace = $test$plusargs("claim_trace");
+
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_claim_trace
+    assign pr_client[s]    = u_dut.gen_slice[s].u_slice.u_pipe.p2_valid
+                             && (u_dut.gen_slice[s].u_slice.u_pipe.p2_src == ia_slice_pkg::SrcClient)
+                             && (u_dut.gen_slice[s].u_slice.u_pipe.p2_req.line == claim_watch);
+    assign pr_wait_line[s] = u_dut.gen_slice[s].u_slice.u_pipe.rq_wake_line;
+    assign pr_wait_set[s]  = u_dut.gen_slice[s].u_slice.u_pipe.rq_wake_set;
+  end
+
+  always @(posedge clk_i) begin
+    if (claim_on && claim_trace) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        if (pr_arrive[s] && !claim_open) $display("claim_trace %0d: host request reaches slice %0d", probe_cycle, s);
+        if (pr_pass[s]) begin
+          $display("claim_trace %0d: host request pass, %s", probe_cycle,
+                   pr_grant[s] ? "granted" : (pr_snoop[s] ? "snoops" : "waits"));
+        end
+        if (pr_client[s]) begin
+          $display("claim_trace %0d: client pass, %s", probe_cycle,
+                   pr_start[s] ? "starts" : (pr_wait_line[s] ? "waits for the line"
+                                           : (pr_wait_set[s] ? "waits for the set" : "other")));
+        end
+        if (pr_free[s]) $display("claim_trace %0d: lock released", probe_cycle);
+        if (pr_answer[s]) $display("claim_trace %0d: answer taken", probe_cycle);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    probe_cycle <= probe_cycle + 1;
+    if (claim_seen != claim_epoch) begin
+      claim_seen  <= claim_epoch;
+      claim_open  <= 1'b0;
+      claim_count <= 0;
+    end else if (claim_on && !claim_open && (pr_arrive != '0)) begin
+      claim_open <= 1'b1;
+      claim_cur[FArrive] <= probe_cycle;
+      claim_cur[FFirst]  <= -1;
+      claim_cur[FFree]   <= -1;
+      claim_cur[FSnoop]  <= -1;
+      claim_cur[FAnswer] <= -1;
+      claim_cur[FGrant]  <= -1;
+      claim_cur[FStarts] <= 0;
+    end
+    if (claim_on && claim_open && (claim_seen == claim_epoch)) begin
+      if ((pr_pass != '0) && (claim_cur[FFirst] < 0)) claim_cur[FFirst] <= probe_cycle;
+      if ((pr_free != '0) && (claim_cur[FFirst] >= 0)) claim_cur[FFree] <= probe_cycle;
+      if ((pr_start != '0) && (claim_cur[FFirst] >= 0)) claim_cur[FStarts] <= claim_cur[FStarts] + 1;
+      if ((pr_snoop != '0) && (claim_cur[FSnoop] < 0)) claim_cur[FSnoop] <= probe_cycle;
+      if ((pr_answer != '0) && (claim_cur[FSnoop] >= 0)) claim_cur[FAnswer] <= probe_cycle;
+      if (pr_grant != '0) begin
+        claim_open <= 1'b0;
+        if (claim_count < ClaimRecords) begin
+          for (int f = 0; f < ClaimFields; f++) claim_rec[claim_count][f] <= claim_cur[f];
+          if (claim_cur[FFirst] < 0) claim_rec[claim_count][FFirst] <= probe_cycle;
+          claim_rec[claim_count][FGrant] <= probe_cycle;
+          claim_count <= claim_count + 1;
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -374,7 +374,9 @@ uint32_t maint_op(const std::string& name) {
   return 0;
 }
 
-bool known_access(const std::string& what) { return what == "read" || what == "write" || what == "stash"; }
+bool known_access(const std::string& what) {
+  return what == "read" || what == "write" || what == "write-full" || what == "stash";
+}
 
 bool known_message(const std::string& what) {
   return what == "RdShared" || what == "RdOwn" || what == "DirtyEvict" || what == "CleanEvict";
@@ -474,7 +476,7 @@ bool parse_statement(const std::string& op, std::istringstream& words, CaseFile&
       return static_cast<bool>(words >> c.expects.back().cycles) && c.expects.back().cycles > 0;
     }
     static const char* const kPlain[] = {"no-protocol-error", "inclusion", "single-writer", "data",
-                                         "complete",          "credits",   "maint-result"};
+                                         "complete",          "credits",   "maint-result", "claim-bound"};
     c.expects.push_back(check);
     for (const char* name : kPlain) {
       if (check.name == name) return true;
@@ -661,6 +663,8 @@ void issue_access(Tb& tb, CaseRun& run, int port, const std::string& what, uint6
   run.writes[line]++;
   if (what == "write") {
     tb.client[port]->push(partial_write(tb, line, id));
+  } else if (what == "write-full") {
+    tb.client[port]->push(tb.traffic.full_line(true, line, id));
   } else {
     tb.client[port]->push(tb.traffic.full_line(true, line, id, 1 << kUserStashBit));
   }
@@ -835,6 +839,60 @@ struct StreamRun {
 };
 
 // One run of a case at one shift of its second timed statement.
+// Longest wait of the host requests of a case against the claim bound, over all shifts.
+struct ClaimSummary {
+  int64_t wait = -1;
+  int64_t bound = 0;
+  int64_t held = 0;
+  int64_t answers = 0;
+  int shift = 0;
+  int64_t most_slack = -1;
+  int grants = 0;
+};
+
+ClaimSummary claim_summary;
+
+// The wait bound of a host request whose line is resident or pending (Slice actions under Host coherence
+// port): T + 52 cycles from reaching its slice to its granting pass, and R + 34 more when it snoops.
+void check_claim_bound(Tb& tb, const char* name, int shift) {
+  constexpr int64_t kFirstAndReplay = 52;
+  constexpr int64_t kSnoopReplay = 34;
+  for (const auto& r : tb.claim_records()) {
+    int64_t first = r[Tb::kClaimFirst];
+    int64_t held = r[Tb::kClaimFree] >= 0 ? r[Tb::kClaimFree] - first : 0;
+    bool snooped = r[Tb::kClaimSnoop] >= 0;
+    if (snooped && r[Tb::kClaimAnswer] < 0) {
+      Log::get().error("%s: shift %d, a request snooped and was granted with no answer taken", name, shift);
+      continue;
+    }
+    int64_t answers = snooped ? r[Tb::kClaimAnswer] - r[Tb::kClaimSnoop] : 0;
+    int64_t bound = held + kFirstAndReplay + (snooped ? answers + kSnoopReplay : 0);
+    int64_t wait = r[Tb::kClaimGrant] - r[Tb::kClaimArrive];
+    std::printf("%s: shift %d, granting pass %lld cycles after the request reached its slice (first pass at %lld, "
+                "T %lld, R %lld, %s, bound %lld, client starts %lld)\n",
+                name, shift, static_cast<long long>(wait), static_cast<long long>(first - r[Tb::kClaimArrive]),
+                static_cast<long long>(held), static_cast<long long>(answers), snooped ? "snooped" : "no snoop",
+                static_cast<long long>(bound), static_cast<long long>(r[Tb::kClaimStarts]));
+    if (r[Tb::kClaimStarts] != 0) {
+      Log::get().error("%s: shift %d, %lld client transactions started on the line after the request's first pass",
+                       name, shift, static_cast<long long>(r[Tb::kClaimStarts]));
+    }
+    if (wait > bound) {
+      Log::get().error("%s: shift %d, granting pass %lld cycles after the request reached its slice, bound %lld",
+                       name, shift, static_cast<long long>(wait), static_cast<long long>(bound));
+    }
+    claim_summary.grants++;
+    if (wait > claim_summary.wait) {
+      claim_summary.wait = wait;
+      claim_summary.bound = bound;
+      claim_summary.held = held;
+      claim_summary.answers = answers;
+      claim_summary.shift = shift;
+    }
+    if (claim_summary.most_slack < 0 || bound - wait < claim_summary.most_slack) claim_summary.most_slack = bound - wait;
+  }
+}
+
 void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
   int64_t block_at = 0, link_at = 0;
   bool link_case = false;
@@ -903,6 +961,16 @@ void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
   for (auto& client : tb.client) {
     client->record_writes = true;
     client->completed_writes.clear();
+  }
+  // +claim_trace also arms the probe, which then prints every event of the line
+  const char* trace = Verilated::threadContextp()->commandArgsPlusMatch("claim_trace");
+  if (c.has("claim-bound") || (trace && *trace)) {
+    for (const auto& e : events) {
+      if (e.who == "host") {
+        tb.claim_watch(case_line(tb, c, e.line));
+        break;
+      }
+    }
   }
 
   // Timed statements count from one base. Those of a link case count from the block's reset release, the others
@@ -1013,6 +1081,8 @@ void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
       }
     } else if (check.name == "done-within" || check.name == "maint-result") {
       if (!run.done) Log::get().error("%s: shift %d, the operation never set DONE", name, shift);
+    } else if (check.name == "claim-bound") {
+      check_claim_bound(tb, name, shift);
     }
   }
 }
@@ -1022,12 +1092,24 @@ void run_case_once(Tb& tb, const CaseFile& c, int shift, const char* name) {
 void run_case(Tb& tb, const char* file, const char* name) {
   CaseFile c;
   if (!load_case(file, c)) return;
+  claim_summary = ClaimSummary();
   for (int shift = c.sweep_first - 4; shift <= c.sweep_last + 4 && !tb.stop; shift++) {
     run_case_once(tb, c, shift, name);
     tb.cover.hit(std::string("host.case.") + file);
     // a long case shows its progress even when the run is stopped from outside
     std::printf("%s: shift %d ended at cycle %llu\n", name, shift, ull(tb.cycle));
     std::fflush(stdout);
+  }
+  if (c.has("claim-bound") && !tb.stop) {
+    if (claim_summary.grants == 0) {
+      Log::get().error("%s: the probe saw no grant of the watched line", name);
+      return;
+    }
+    std::printf("MEASURED %s: %d grants, longest granting pass %lld cycles after the request reached its slice "
+                "(shift %d, T %lld, R %lld, bound %lld), least slack %lld cycles\n",
+                name, claim_summary.grants, static_cast<long long>(claim_summary.wait), claim_summary.shift,
+                static_cast<long long>(claim_summary.held), static_cast<long long>(claim_summary.answers),
+                static_cast<long long>(claim_summary.bound), static_cast<long long>(claim_summary.most_slack));
   }
 }
 
@@ -1042,6 +1124,8 @@ void test_host_case_link_credits_reset(Tb& tb) {
 void test_host_case_walker_lock(Tb& tb) { run_case(tb, "model_walker_lock", "host_case_walker_lock"); }
 void test_host_case_host_claim(Tb& tb) { run_case(tb, "model_host_claim", "host_case_host_claim"); }
 void test_host_case_hit_wait(Tb& tb) { run_case(tb, "model_host_hit_wait", "host_case_hit_wait"); }
+void test_host_hit_claim_eight(Tb& tb) { run_case(tb, "hit_claim_eight", "host_hit_claim_eight"); }
+void test_host_hit_claim_turns(Tb& tb) { run_case(tb, "hit_claim_turns", "host_hit_claim_turns"); }
 void test_host_case_tracker_owed(Tb& tb) { run_case(tb, "model_tracker_owed", "host_case_tracker_owed"); }
 void test_host_case_clean_rdown(Tb& tb) { run_case(tb, "model_clean_rdown", "host_case_clean_rdown"); }
 
@@ -2025,6 +2109,8 @@ const TestTable kTests = {
     {"host_case_walker_lock", test_host_case_walker_lock},
     {"host_case_host_claim", test_host_case_host_claim},
     {"host_case_hit_wait", test_host_case_hit_wait},
+    {"host_hit_claim_eight", test_host_hit_claim_eight},
+    {"host_hit_claim_turns", test_host_hit_claim_turns},
     {"host_case_tracker_owed", test_host_case_tracker_owed},
     {"host_case_clean_rdown", test_host_case_clean_rdown},
     {"host_bi_cross_wb", test_host_bi_cross_wb},
