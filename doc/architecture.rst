@@ -498,9 +498,11 @@ the walker's own snoop can hold the way. A host request that already locks
 the line for its own back-invalidates is let through, because the walker
 is waiting for it.
 
-The same stage keeps one claim for the slice's host request when it misses
-and finds no usable way: its partition's lines in the set at its maximum,
-otherwise every way of the set. Client passes that hit a claimed way wait,
+The same stage keeps one claim for the slice's host request. A request that
+misses and finds no usable way claims its partition's lines in the set at
+its maximum, otherwise every way of the set. A request whose line is
+resident or pending, and which is not granted at its pass, claims the
+line's way (see Host passes). Client passes that hit a claimed way wait,
 and client misses leave claimed ways out of the victim choice, until the
 request passes again. The record with its lock adds 1 + SetBits + 5 x 16
 flops to each slice and the claim 1 + SetBits + 16. With both,
@@ -809,6 +811,46 @@ a slot within 16 cycles, which the assertion ``HostRequestSlotWithin16`` in
 ``ia_slice_pipe_arb`` checks. No test has shown a host request starved of
 slots without this share. It is there because the bounds of the
 interface specification count on the slot.
+
+The slot alone does not get a host request its line. A request whose line
+a client write holds naps, and the release that ends the write wakes it
+together with every client write that waits for the line. The woken writes
+replay ahead of the request, and the first of them takes the line again
+before the request's next pass. A traced run of host_case_hit_wait at
+shift 1 on the design before the claim shows it. In the request's first
+1,000 cycles the line was released 63 times, each release was followed
+three cycles later by a client write that started on the line, and all 95
+passes of the request came after such a start and found the line locked.
+The request reached the decision stage two cycles behind the write,
+because replays rank above host requests in S0 and the set gate holds the
+request back for a cycle more. The decision
+stage therefore gives the request the slice's claim register at every pass
+that does not grant it and finds its line resident or pending, with the
+line's way: the hit way, or the pending way that the lookup stage records
+beside it (four flops). Client passes that hit the claimed way wait on a
+row write of the set, as for the walker lock, and client misses leave the
+way out of the victim choice. Only the transactions in flight at the
+request's first pass then hold the line, and the request is granted by
+its first replay after their last release. The granting pass drops the
+claim, and its directory write of the row wakes the waiting passes, which
+then find the grant hold and wait for the GOAck. The host port keeps the
+request at the head of HREQ until its grant, so a claim never outlives its
+request, which the assertion ``ClaimHasRequest`` checks, and reset clears
+it.
+
+The claim holds back client passes only. Fills, installs, host writebacks
+and answers, which finish the transactions in flight, pass it, and so do
+the walker's passes, so a walker lock on the way adds only the walker's
+work on the set. A request that hits needs no tracker entry, so the
+entries owed to the walker and to the host request are not involved, and
+a request whose line is pending becomes a hit when its fill installs.
+Client writes that wait for the claim keep their slots and their age order
+in the retry queue and are placed after the grant, which the specification
+allows because none of them has been ordered. A stash that hits waits as a
+write does, and a stash or write miss in the set cannot evict the claimed
+way, so it takes another way or writes through. Client read hits wait too,
+although they hold no lock, because the claim is kept per way and not per
+kind of access.
 
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,

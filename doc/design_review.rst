@@ -396,9 +396,23 @@ specification left unbounded, and was not part of the reviews.
      - A host request that hits a line which client writes keep locked is
        retried when the lock ends, and a later client write can take the
        line first, so the request can wait for as long as the writes go on.
-     - None yet. It is a known issue of the release.
-     - Model ``host.m`` with ``HIT_WAIT=true`` stops on the wait. Top-level
-       test ``host_case_hit_wait`` fails and is listed as a known issue.
+     - A host request whose line is resident or pending claims the line's
+       way at every pass that does not grant it, until its grant. Client
+       passes that hit the way wait and client misses do not evict it, so
+       only the transactions in flight at the request's first pass hold
+       the line. The specification bounds the wait by T + 52 cycles from
+       the request reaching its slice, or T + R + 86 when it snoops.
+     - Model ``host.m`` with ``HIT_WAIT=true`` finds no error in 353,061
+       states and stops on the wait with ``HIT_CLAIM=false``. Top-level
+       test ``host_case_hit_wait``, which was not granted within 1,000
+       cycles at shift 1 before the fix, passes with every grant within 30
+       cycles of sending. Top-level tests ``host_hit_claim_eight`` and
+       ``host_hit_claim_turns`` check the bound and that no client
+       transaction starts on the line after the first pass, with every
+       granting pass at least 27 and 22 cycles inside it. The deliberate
+       bug ``no_hit_claim`` of the host fault script takes the claim out
+       of a copy of the design for ``host_case_hit_wait`` and
+       ``host_hit_claim_eight``. That fault run has not been made yet.
    * - D5
      - medium
      - A dirty victim held for its back-invalidates is written to memory

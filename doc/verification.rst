@@ -834,7 +834,10 @@ later when a shift places a statement before the first one, so a negative
 shift really reverses the order of the two statements. The only-way setup
 leaves the named line the only usable way of its set by disabling the
 other fifteen ways with double-bit tag errors, one way at a time, and then
-clears the error-set table and the error log.
+clears the error-set table and the error log. Two more files in the same
+form, ``hit_claim_eight`` and ``hit_claim_turns``, were written for the
+claim of a host request whose line is resident. Their ``write-full``
+access is a full-line write without the stash bit.
 
 A ``maint`` statement writes MAINT_FIRST and MAINT_LAST and then MAINT_CTRL
 with OP and START, as five back-to-back APB writes that begin 11 cycles
@@ -854,6 +857,21 @@ The checks added for the wait counterexamples work as follows.
 
 - ``done-within`` fails once a status read sampled later than the bound
   after the start still finds DONE clear.
+- ``claim-bound`` reads a probe in the testbench that watches the line of
+  the case's first host statement in its slice: when each request reaches
+  the slice, its first pass at the decision stage, every release of a
+  tracker entry or host hold of the line, every client pass that starts a
+  tracker entry or a snoop on the line or evicts it, the pass that sends
+  the request's back-invalidates, the answers taken and the granting pass.
+  For every grant it takes T as the time from the first pass to the last
+  release before the grant, and R as the time from the snooping pass to
+  the last answer, and fails when a client transaction started after the
+  first pass or when the granting pass comes later than T + 52 cycles
+  after the request reached its slice (T + R + 86 when it snooped), the
+  bound of Slice actions. It also fails when no grant was seen. Each run
+  prints the longest wait over its shifts as a ``MEASURED`` line. With
+  ``+claim_trace=1`` on the command line the probe watches the line of any
+  case and prints each of these events with its cycle.
 - ``granted-within`` counts a host request as sent in the cycle after the
   test hands it to its agent, and as granted once the agent holds its GO
   and both data beats. The time measured is therefore a few cycles longer
@@ -887,9 +905,22 @@ flight on the line and the drain of one write-back, well under the 2,500 of
 the file. For ``model_host_claim`` Replacement bounds the wait of the
 claiming miss by the write in flight on the claimed way, a nap of 15
 cycles and one pass, and the fill and grant follow, well under 1,000. The
-other two bounds are not the specification's. ``model_host_hit_wait`` is
-the case that Slice actions leaves without a bound, and its 1,000 cycles
-come from the wait check of ``host.m``. In ``model_tracker_owed`` the grant
+other two bounds are not the specification's. ``model_host_hit_wait``
+keeps the 1,000 cycles that the wait check of ``host.m`` gave it, from
+before Slice actions bounded this wait. That bound is checked by the two
+claim tests below.
+
+On the reduced build under Verilator, with the seeds of the table,
+host_case_hit_wait passed with every request granted within 30 cycles of
+being sent. host_hit_claim_eight saw 57 grants over its 19 shifts, the
+longest granting pass 25 cycles after the request reached its slice
+against a bound of 52 cycles (T was 0), and no grant closer than 27
+cycles to its bound. host_hit_claim_turns saw 76 grants, 38 of them after
+a snoop, the longest 36 cycles after the request reached its slice against
+59 (T was 7), and no grant closer than 22 cycles to its bound. From
+sending to GO the longest waits were 33 and 72 cycles, the second for a
+request queued behind the other agent's. These runs were not repeated on
+the simulator of record. In ``model_tracker_owed`` the grant
 bound rests on the oldest waiting request getting the next freed tracker
 entry (Ordering and outcomes), but Maintenance operations leaves the wait of
 a walker write-back for a tracker entry out of its bound, so the DONE bound
@@ -948,6 +979,17 @@ of 2,500 cycles comes from the owed entry of ``trk.m`` alone.
      - 122
      - Model case: a RdShared that hits a line three ports write every 6
        cycles each, granted within 1,000 cycles
+   * - host_hit_claim_eight
+     - 125
+     - RdShared, RdOwn and RdShared of three agents, 200 cycles apart, to a
+       line that all eight ports write every 6 cycles each (ports 0 to 3
+       partial writes, 4 to 7 full-line writes), with claim-bound
+   * - host_hit_claim_turns
+     - 126
+     - Two agents take a line in turn (RdOwn right behind RdOwn, then
+       RdShared and RdOwn 300 cycles later) while eight ports write it
+       every 6 cycles each, half partial and half full, with claim-bound
+       and single-writer
    * - host_case_tracker_owed
      - 123
      - Model case: read misses from all eight ports to new lines of slice 0,
@@ -2667,10 +2709,12 @@ deadlocks after 158 states, with a client pass that withholds waiting for
 the owed pass and the owed pass waiting for the withholder.
 
 With ``HIT_WAIT=true`` the model counts the same way for a host request that
-hits a line locked by client transactions, which the design does not bound.
-It stops after 359 states with client writes to the line following one
-another, so the run is kept as a known issue, and the specification says
-so (Slice actions). Each trace is kept as a case file
+hits a line locked by client transactions, from the pass at which the
+request claims the line's way. With the claim honoured (``HIT_CLAIM``, on by
+default) it finds no error in 353,061 states. With ``HIT_CLAIM=false`` it
+stops after 359 states with client writes to the line following one
+another, the wait that the design had before the claim. Each trace is kept
+as a case file
 (``model_walker_lock``, ``model_host_claim``, ``model_host_hit_wait`` and
 ``model_tracker_owed``), and each is replayed by a top-level test
 (host_case_walker_lock, host_case_host_claim, host_case_hit_wait and
@@ -2680,8 +2724,11 @@ We ran every default run separately with ``MODEL_THREADS=1`` under
 ``taskset -c 2-7`` and ``/usr/bin/time``, while other jobs kept the load
 average between 17 and 26. The processor time includes the translation and
 compilation. The runs marked "must stop" pass when they stop on the wait
-check, and the known issue is reported as such without failing
-``make model``.
+check. The ``host`` rows were measured again after the hit claim was added,
+at a load average of about 24, so their search times, which are wall-clock
+times, exceed their processor times. ``host MAINT_OP=1 NIC_OPS=false`` ran
+past the 300 s wall-clock limit of ``run.sh`` at that load and was run
+again with ``-t 1500``.
 
 .. list-table::
    :header-rows: 1
@@ -2694,58 +2741,64 @@ check, and the known issue is reported as such without failing
      - Processor
      - Verdict
    * - ``host``
-     - 351,717
-     - 1,205,388
-     - 19 s
-     - 42 s
+     - 353,061
+     - 1,201,368
+     - 45 s
+     - 39 s
      - No error
    * - ``host HOST_CLAIM=false``
-     - 389
-     - 963
+     - 374
+     - 921
      - 0 s
-     - 26 s
+     - 24 s
      - Must stop: stopped on the host request wait
    * - ``host HIT_WAIT=true``
+     - 353,061
+     - 1,201,368
+     - 37 s
+     - 44 s
+     - No error
+   * - ``host HIT_WAIT=true HIT_CLAIM=false``
      - 359
      - 875
      - 0 s
-     - 29 s
-     - Known issue: stopped on the wait of a host request that hits
+     - 30 s
+     - Must stop: stopped on the wait of a host request that hits
    * - ``host MAINT_OP=1 MAX_OUT=1`` (CLEAN)
      - 599,332
      - 1,901,327
-     - 33 s
-     - 58 s
+     - 138 s
+     - 53 s
      - No error
    * - ``host MAINT_OP=2 MAX_OUT=1`` (INVAL)
-     - 689,459
-     - 2,293,804
-     - 40 s
-     - 65 s
+     - 689,471
+     - 2,293,830
+     - 108 s
+     - 58 s
      - No error
    * - ``host MAINT_OP=3 MAX_OUT=1`` (CLEAN_INV)
-     - 689,459
-     - 2,177,584
-     - 34 s
-     - 55 s
+     - 689,471
+     - 2,177,608
+     - 121 s
+     - 50 s
      - No error
    * - ``host MAINT_OP=1 NIC_OPS=false``
      - 2,093,256
      - 8,363,973
-     - 135 s
-     - 115 s
+     - 443 s
+     - 99 s
      - No error
    * - ``host MAINT_OP=1 MAX_OUT=1 WALK_LOCK=false``
      - 495
      - 1,330
-     - 0 s
-     - 28 s
+     - 1 s
+     - 25 s
      - Must stop: stopped on the walker wait
    * - ``host AT_MAX=true``
-     - 703,434
-     - 3,114,210
-     - 35 s
-     - 55 s
+     - 706,122
+     - 3,108,858
+     - 223 s
+     - 54 s
      - No error
    * - ``pipe``
      - 1,520,818
