@@ -852,6 +852,13 @@ way, so it takes another way or writes through. Client read hits wait too,
 although they hold no lock, because the claim is kept per way and not per
 kind of access.
 
+``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,923 flops in the
+slice with the hit claim against 19,919 without it in the same kind of
+run, and estimated +24.5 ps of setup slack on a path from the quota flags
+to ``hwb_ready_o``, against +47.8 ps on the same kind of path before. That
+run places the quota flags at the slice ports. ``make synth`` of the whole
+block was not run again.
+
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,
 owner, dirty), the client lock from the tracker CAM and the older-pass
