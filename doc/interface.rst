@@ -786,9 +786,10 @@ requester, whatever the directory records for it.
   one replay, however many other requesters want the line.
 - A host request whose line is resident or pending, and which cannot be
   granted at a pass, claims the line's way from that pass until its grant.
-  This is the case when the line is locked by a client transaction (its
+  This happens when the line is locked by a client transaction (its
   fill, a write that merges into it or its back-invalidates), by a host
-  hold or by the walker. Client accesses and stashes that hit a claimed
+  hold or by the walker, or when the pass finds no room for its grant or
+  its back-invalidates. Client accesses and stashes that hit a claimed
   way wait and are replayed, as for a line locked by a transaction, and
   client misses in the set do not choose it as their victim. No client
   transaction therefore starts on the line between the request's first
