@@ -812,31 +812,30 @@ a slot within 16 cycles, which the assertion ``HostRequestSlotWithin16`` in
 slots without this share. It is there because the bounds of the
 interface specification count on the slot.
 
-The slot alone does not get a host request its line. A request whose line
-a client write holds naps, and the release that ends the write wakes it
+The slot alone does not get a host request its line. A request whose line a
+client write holds naps, and the release that ends the write wakes it
 together with every client write that waits for the line. The woken writes
 replay ahead of the request, and the first of them takes the line again
-before the request's next pass. A traced run of host_case_hit_wait at
-shift 1 on the design before the claim shows it. In the request's first
-1,000 cycles the line was released 63 times, each release was followed
-three cycles later by a client write that started on the line, and all 95
-passes of the request came after such a start and found the line locked.
-The request reached the decision stage two cycles behind the write,
-because replays rank above host requests in S0 and the set gate holds the
-request back for a cycle more. The decision
-stage therefore gives the request the slice's claim register at every pass
-that does not grant it and finds its line resident or pending, with the
-line's way: the hit way, or the pending way that the lookup stage records
-beside it (four flops). Client passes that hit the claimed way wait on a
-row write of the set, as for the walker lock, and client misses leave the
-way out of the victim choice. Only the transactions in flight at the
-request's first pass then hold the line, and the request is granted by
-its first replay after their last release. The granting pass drops the
-claim, and its directory write of the row wakes the waiting passes, which
-then find the grant hold and wait for the GOAck. The host port keeps the
-request at the head of HREQ until its grant, so a claim never outlives its
-request, which the assertion ``ClaimHasRequest`` checks, and reset clears
-it.
+before the request's next pass. A traced run of host_case_hit_wait at shift
+1 on the design before the claim shows it. In the request's first 1,000
+cycles the line was released 63 times, each release was followed three
+cycles later by a client write that started on the line, and all 95 passes
+of the request came after such a start and found the line locked. The
+request reached the decision stage two cycles behind the write, because
+replays rank above host requests in S0 and the set gate holds the request
+back for a cycle more. The decision stage therefore gives the request the
+slice's claim register at every pass that does not grant it and finds its
+line resident or pending, with the line's way: the hit way, or the pending
+way that the lookup stage records beside it (four flops). Client passes that
+hit the claimed way wait on a row write of the set, as for the walker lock,
+and client misses leave the way out of the victim choice. Only the
+transactions in flight at the request's first pass then hold the line, and
+the request is granted by its first replay after their last release. The
+granting pass drops the claim, and its directory write of the row wakes the
+waiting passes, which then find the grant hold and wait for the GOAck. The
+host port keeps the request at the head of HREQ until its grant, so a claim
+never outlives its request, which the assertion ``ClaimHasRequest`` checks,
+and reset clears it.
 
 The claim holds back client passes only. Fills, installs, host writebacks
 and answers, which finish the transactions in flight, pass it, and so do
