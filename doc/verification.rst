@@ -325,6 +325,9 @@ takes its settings from the environment:
      - 1 adds line and user coverage (Verilator only)
    * - ``TESTS``, ``STAGE``
      - Another test list, and build, run or all
+   * - ``RESUME``
+     - 1 keeps the logs of an earlier run in the output folder and runs only
+       the tests that have no result there
    * - ``TEST_TIMEOUT``
      - Wall-clock limit of one test in seconds (default 900)
 
@@ -2991,7 +2994,11 @@ time. ``make coverage-full`` adds the full-build tests and runs outside CI.
 The script leaves the annotated sources, the points not hit
 (``uncovered.txt``) and the excluded points (``excluded.txt``) in
 ``build/coverage``. ``COVERAGE_STAGE=report`` reads the data of the last run
-again, for example after a change to the exclusions.
+again, for example after a change to the exclusions. ``COVERAGE_STAGE=resume``
+keeps the models and the finished runs in the folder, runs only the tests
+that have no result there and then reports, so that a run that was stopped
+can be finished, or runs made in another folder on the same model can be
+added.
 
 Test set
 ~~~~~~~~

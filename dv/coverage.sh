@@ -63,15 +63,22 @@ echo "coverage: $(wc -l < "$tests") tests of the builds '$builds' from $list, $(
 run_phase() {
   local phase=$1
   TIMEFORMAT="coverage: $phase took %0R s wall, %0U s user and %0S s system processor time"
-  { time COVERAGE=1 STAGE=$phase SIM_VERILATE="$verilate" BUILD_DIR="$out/top" TESTS="$tests" \
+  { time COVERAGE=1 STAGE=$phase RESUME=$resume SIM_VERILATE="$verilate" BUILD_DIR="$out/top" TESTS="$tests" \
       bash "$root/dv/top/run.sh" 2>&1 | tee "$out/$phase.out" |
       sed 's/^\([0-9]*\) passed, \([0-9]*\) failed$/tests under coverage: \1 passed and \2 failed/'; } 2>&1
 }
 # COVERAGE_STAGE=report reads the runs of the last call again, after a change to the exclusions.
+# COVERAGE_STAGE=resume keeps the builds and the finished runs of the last call and runs only the rest.
+stage=${COVERAGE_STAGE:-all}
+case $stage in all|report|resume) ;; *) fail "COVERAGE_STAGE must be all, resume or report, not $stage" ;; esac
+resume=0
+[ "$stage" = resume ] && resume=1
 start=$(date +%s)
-if [ "${COVERAGE_STAGE:-all}" != report ]; then
+if [ "$stage" = all ]; then
   run_phase build
   grep -q '^build .* failed' "$out/build.out" && fail "a build failed"
+fi
+if [ "$stage" != report ]; then
   run_phase run
 fi
 grep -qE '^[0-9]+ passed, [0-9]+ failed$' "$out/run.out" || fail "the test run did not close with its summary"

@@ -12,6 +12,8 @@ COVERAGE=${COVERAGE:-0}
 TESTS=${TESTS:-$ROOT/dv/top/tests.list}
 KNOWN=$ROOT/dv/top/known_issues.list
 STAGE=${STAGE:-all}
+# RESUME=1 keeps the logs of an earlier run and runs only the tests that have no result there.
+RESUME=${RESUME:-0}
 # Wall-clock guard against a hung run. make ci shares the cores between targets, so a run can take twice its
 # time alone, and the longest run (host_at_max_excess, 132,712 cycles) passed 900 s in a two-core run.
 TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
@@ -105,6 +107,10 @@ run_one() {
   local log=$BUILD_DIR/logs/$build.$test.$seed.log
   local bin=$BUILD_DIR/$build/tb_top
   local start=$SECONDS
+  if [ "$RESUME" = 1 ] && [ -f "$BUILD_DIR/logs/$build.$test.$seed.seconds" ] && grep -q '^TEST ' "$log" 2>/dev/null &&
+    { [ "$COVERAGE" != 1 ] || [ -s "$BUILD_DIR/logs/$build.$test.$seed.dat" ]; }; then
+    return
+  fi
   if [ ! -x "$bin" ]; then
     echo "TEST $test seed $seed build $build: FAIL no binary" > "$log"
     return
@@ -122,7 +128,7 @@ run_one() {
   echo $((SECONDS - start)) > "$BUILD_DIR/logs/$build.$test.$seed.seconds"
 }
 export -f run_one
-export BUILD_DIR TEST_TIMEOUT ROOT
+export BUILD_DIR TEST_TIMEOUT ROOT RESUME COVERAGE
 
 timed() {
   local what=$1 start=$SECONDS
@@ -156,7 +162,9 @@ run_order() {
 
 if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   mkdir -p "$BUILD_DIR/logs"
-  rm -f "$BUILD_DIR"/logs/*.log "$BUILD_DIR"/logs/*.dat "$BUILD_DIR"/logs/*.seconds
+  if [ "$RESUME" != 1 ]; then
+    rm -f "$BUILD_DIR"/logs/*.log "$BUILD_DIR"/logs/*.dat "$BUILD_DIR"/logs/*.seconds
+  fi
   run_start=$SECONDS
   run_order | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2"'
   echo "time: $(grep -cvE '^\s*(#|$)' "$TESTS") runs took $((SECONDS - run_start)) s wall"
