@@ -361,6 +361,63 @@ void test_cov_tag_lost_snooped(Tb& tb) {
   }
 }
 
+// REQUEST WHOSE SNOOPED LINE IS LOST
+// Agent 1 asks for a line that agent 0 owns, clean in round 0 and dirty in round 1, so the block snoops agent 0 for
+// the request. The answer waits in the link while the line's tag entry takes a double-bit error. The request must
+// still be granted, with the poisoned data of a miss in a listed set, and only the tag error may be logged.
+void test_cov_request_lost_snooped(Tb& tb) {
+  for (int round = 0; round < 2 && !tb.stop; round++) {
+    if (!gap_host_up(tb)) return;
+    clear_error_log(tb);
+    const uint64_t line = la_of(0x1270 + static_cast<uint64_t>(round), 54, 1, tb.build.set_bits());
+    auto [slice, set] = slice_set(tb, line);
+    uint64_t neighbour = set_lines(tb, slice, set, 1, 0x1340)[0];
+    read_line(tb, 2, neighbour);
+    tb.host.read_own(0, line);
+    gap_drain(tb);
+    if (round == 1) tb.host.store_line(0, line);
+    int way = tb.find_way(line);
+    if (way < 0) {
+      Log::get().error("line %09llx owned by agent 0 is not resident", ull(line));
+      return;
+    }
+    tb.host.hold_delivery[0] = true;
+    tb.host.read_shared(1, line);
+    tb.steps(100);
+    if (!tb.host.bi_outstanding(0, line)) Log::get().error("the request of agent 1 sent agent 0 no back-invalidate");
+
+    // destroy the entry while the snoop is outstanding, found by a hit in the set
+    host_checks_forget(line);
+    tb.tag_flip(slice, set, way, 22);
+    tb.tag_flip(slice, set, way, 30);
+    tb.client[2]->push(tb.traffic.full_line(false, neighbour, 2));
+    tb.steps(200);
+    if (err_count(tb, IA_LLC_ERR_TAG_UNCORR) != 1) Log::get().error("no ErrTagUncorr for the damaged entry");
+
+    // The set is now listed, so the request allocates the line again filled with poison, and the line stays
+    // poisoned after the table is cleared.
+    tb.golden.poison_half(line << 6, 0, true, tb.cycle);
+    tb.golden.poison_half(line << 6, 1, true, tb.cycle);
+    tb.host.hold_delivery[0] = false;
+    gap_drain(tb);
+    gap_errors(tb, "cov_request_lost_snooped", 0, 0);
+    if (tb.host.state(1, line) == HostState::kI) {
+      Log::get().error("round %d: agent 1 was not granted line %09llx", round, ull(line));
+    }
+    if (tb.host.state(0, line) == HostState::kM || tb.host.state(0, line) == HostState::kE) {
+      Log::get().error("round %d: agent 0 still owns line %09llx", round, ull(line));
+    }
+
+    // Forwarded data goes to memory and leaves the poisoned copy in the cache as it is.
+    tb.golden.poison_half(line << 6, 0, true, tb.cycle);
+    tb.golden.poison_half(line << 6, 1, true, tb.cycle);
+    tb.apb_write(IA_LLC_ERRSET_CLEAR_OFFSET, 1);
+    tb.steps(10);
+    read_line(tb, 3, line);
+    gap_quiet(tb, "cov_request_lost_snooped");
+  }
+}
+
 // ERROR LOG CLEARS UNDER A STREAM OF EVENTS
 // Every memory write answers SLVERR, and write misses over more lines than the cache holds evict a dirty line with
 // nearly every write. Software clears the status bit, the capture and the count of ErrMemWrite over and over while
@@ -451,6 +508,7 @@ const TestTable kTests = {
     {"cov_locked_line", test_cov_locked_line},
     {"cov_victims_no_credit", test_cov_victims_no_credit},
     {"cov_tag_lost_snooped", test_cov_tag_lost_snooped},
+    {"cov_request_lost_snooped", test_cov_request_lost_snooped},
     {"cov_errlog_clears", test_cov_errlog_clears},
 };
 
