@@ -499,7 +499,11 @@ module tb_ia_data_array;
   int unsigned read_waits_seen;
   int unsigned write_waits_seen;
 
+  // A port A read accepted without the hint, which the random tests offer.
+  int unsigned unhinted_reads_seen;
+
   always @(posedge clk) begin
+    if (rst_n && dut.a_accept && !a_hint) unhinted_reads_seen++;
     if (rst_n && dut.a_push && dut.a_new_wait != '0) read_waits_seen++;
     if (rst_n && dut.w_accept && (dut.w_new_wait_a != '0 || dut.w_new_wait_b != '0)) write_waits_seen++;
   end
@@ -564,6 +568,9 @@ module tb_ia_data_array;
   endtask
 
   task automatic test_random(int unsigned ticks, int unsigned pool);
+    int unsigned unhinted_start;
+
+    unhinted_start    = unhinted_reads_seen;
     b_ready_percent   = 70;
     hint_drop_percent = 10;
     hint_spur_percent = 20;
@@ -573,6 +580,8 @@ module tb_ia_data_array;
     hint_spur_percent = 0;
     drain();
     if (errors_seen.size() != 0) fail("error event without an error");
+    if (unhinted_reads_seen == unhinted_start) fail("no port A read was accepted without the hint");
+    $display("random: %0d port A reads accepted without the hint", unhinted_reads_seen - unhinted_start);
   endtask
 
   // Reset lands in the middle of a cycle under traffic. Open reads are
