@@ -2003,8 +2003,9 @@ The victim partition target takes the full build and streams 524,288 write
 misses, far past the time a CI test may take, so ``make victim-partition``
 runs it outside CI from its own list, ``dv/top/tests_victim.list``. Seed 60
 kept 1.0000 of the standalone hit share (1.0000 over 40,063 reads alone and
-over 515,986 reads under 524,288 aggressor write misses) in 510,023 cycles,
-about 56 minutes on a loaded machine.
+over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles)
+in 510,356 cycles, with partition 1 holding 8,192 lines at the end. The run
+took 6,715 s of wall time on a machine with a load average of 10 to 29.
 
 More figures are printed by their tests. The first two are not targets of
 the interface specification and were measured before these changes, and the
@@ -3071,56 +3072,192 @@ rows cover:
   only after its own victim read, so a read and a write of one set and way
   do not meet at the data array. That is an argument from the tracker and
   the pipeline, not a proof.
+- The data array's cover of a port A read accepted without the hint
+  (``ReadWithoutHint``). Since the bank of a hit is read on a hint from the
+  S2 registers, the CI set has not reached it: the row stage hints every
+  read it may issue, so a read comes without the hint only if the late
+  decision reads where S2 did not foresee it. That is an observation of one
+  run and the architecture, not a proof. ``tb_ia_data_array`` offers reads
+  without the hint in its two random tests, counts them (828 to 892 a test
+  with seeds 1 and 2) and fails without them.
+- The locked and the no-sharer arms of the directory engine's eviction
+  decision. Only the engine's eviction instance gets the DirEvict pass. Its
+  input carries no hold and no client lock, so ``locked`` is false, and it
+  is valid only for a victim whose tag entry has sharers, the entry that
+  also drives its sharers input, with ``resident`` tied high. The test plan
+  had listed both as reachable. They are dead arms, which we report to the
+  designers rather than change here.
 
 Figures
 ~~~~~~~
 
-The last complete run of the CI set by ``make coverage`` was made on the
-tree before the four tests of ``dv/env/tests/cov_props.cpp`` and the last
-six exclusion rows. It gave the first row below.
+The whole CI set takes about an hour of wall time under coverage with two
+jobs, and the machine was shared with a load average of 20 to 29 on its
+eight cores, so this tree was measured in parts, all on the same reduced
+coverage model:
 
-We then built this tree for coverage with the build phase of
-``make coverage`` and ran the four new tests on that build. Their data
-alone was merged and reported by ``dv/coverage.sh`` with
-``COVERAGE_STAGE=report``, which gave the second row. The four tests hit
-the six cover properties they aim at: ``CounterReadWaits`` and
-``ReadWaits`` 57 times, ``ClearDuringFlush`` 11, ``DoneAndClearMeet`` 2,
-``QueueAtSlotLimit`` 418 and ``CoverClaimWait`` 17. Every one of the 15
-exclusion rows names points, and together they remove 66 line points, 50
-branch points and 4 cover properties.
+- The CI set by ``make coverage``, run in a clean clone of the commit this
+  work starts from, on the same machine beside this work. We read its
+  results and did not run it ourselves. Its build took 991 s and its 63 runs
+  2,915 s of wall time. 61 passed, and host_case_hit_wait and
+  host_case_tracker_owed failed as known issues.
+- The thirteen ``cov_*`` tests of the list, cov_request_lost_snooped
+  included, on the reduced model built by the build phase of
+  ``make coverage-full``, run by ``dv/coverage.sh`` with a test list of
+  their own and ``COVERAGE_SKIP=none``. All passed.
+- The runs of both merged and reported by ``dv/coverage.sh`` with
+  ``COVERAGE_STAGE=resume`` on one folder that holds them, which is the
+  figure of the CI set with the new test and the two new exclusion rows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 34 16 16 17 17
 
    * - Run
      - Line points
      - Branch points
      - SV cover properties
-   * - CI set, tree before these changes, 10 exclusion rows
-     - 786 of 787 (99.9%)
-     - 1,360 of 1,366 (99.6%)
-     - 60 of 70
-   * - The four new tests alone, this tree, 15 exclusion rows
-     - 731 of 787 (92.9%)
-     - 1,171 of 1,360 (86.1%)
-     - 23 of 66
+     - Plan cover points
+   * - CI set, commit before this work, 15 exclusion rows
+     - 789 of 790 (99.9%)
+     - 1,373 of 1,376 (99.8%)
+     - 70 of 71
+     - 132 of 132
+   * - The thirteen ``cov_*`` tests alone, 17 rows
+     - 774 of 789 (98.1%)
+     - 1,294 of 1,372 (94.3%)
+     - 38 of 70
+     - 31 of 132
+   * - Both merged, 17 rows
+     - 789 of 789 (100.0%)
+     - 1,372 of 1,372 (100.0%)
+     - 70 of 70
+     - 132 of 132
 
-The test phase of the whole CI set on this tree was stopped after six
-minutes with one of its 84 tests done. The build had taken 33 minutes of
-wall time for 22 minutes of processor time on a shared machine with a load
-average of 24 to 32, and at that rate the tests would not have ended in
-the time we had. The figures of the whole set on this tree were therefore
-not measured. If the other tests hit what they hit before, the set would
-reach 786 of 787 line points, 1,357 of 1,360 branch points and 66 of 66
-cover properties, and miss one line and three branches of the directory
-engine, which this run could not name. The build phase was timed with
-taskset on cores 2 to 7 and two jobs.
+The 17 rows remove 67 line points, 54 branch points and 5 of the 75 cover
+properties, and no point is left unhit in the merged figure.
 
-``make coverage-full`` was started on this tree as well and did not end in
-the time we had. Its reduced build was made again in 7 minutes, mostly from
-the compiler cache, and its full build had compiled 183 of its 537 files
-after 14 minutes, so none of its tests ran and it has no figures.
+The README's earlier figure of 60 of 70 cover properties came from a tree
+before the ``cov_props`` tests and the last exclusions. Its ten misses
+stand as follows on this tree:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover property
+     - Status
+   * - ``CounterReadWaits``, ``ReadWaits``, ``ClearDuringFlush``
+     - Hit, aimed at by cov_counter_busy
+   * - ``DoneAndClearMeet``
+     - Hit, aimed at by cov_maint_done_clear
+   * - ``QueueAtSlotLimit``
+     - Hit, aimed at by cov_read_queue_full
+   * - ``CoverClaimWait``
+     - Hit, aimed at by cov_claim_wait
+   * - ``ParityStarved``
+     - Excluded as unreachable (see Exclusions)
+   * - ``AccumulatorHalfFull``
+     - Excluded, reached by ``ia_cfg_tb`` (largest accumulator 24 with
+       seed 1 in the simulator)
+   * - ``ReadWaitsForWrite``, ``WriteWaitsForRead``
+     - Excluded, reached by ``tb_ia_data_array`` (150 of each with seed 1)
+
+The six that are hit were hit in the run of the thirteen tests, which
+printed the counts of their own checks as before (57 reads with two wait
+states, 2 operations meeting a clear, 65 of 80 reads taken, and six
+requests at the maximum granted within 106 cycles). The CI set missed one
+more, ``ReadWithoutHint``, which is now excluded.
+
+Cost of the full-build model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make coverage-full`` with two jobs under ``taskset -c 2-7`` and
+measured what its build costs. Verilator's step and each compile unit were
+sampled every two to five seconds, so the peaks below are sampled values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Reduced build
+     - Full build
+   * - Verilator, processor time on 2 threads
+     - 188 s
+     - 276 s
+   * - Verilator, wall time on the loaded machine
+     - 423 s
+     - 1,352 s
+   * - Verilator, memory
+     - 4.74 GB
+     - 4.86 GB
+   * - Generated C++ files
+     - 520
+     - 538
+   * - Largest compile unit at ``-O1``
+     - 7.5 MB of C++, 0.46 GB
+     - 57 MB of C++, 1.9 GB, 782 s of processor time
+   * - Whole build, wall time with two jobs on the loaded machine
+     - 2,239 s
+     - 4,416 s
+   * - A small compile unit with the precompiled header
+     - 0.4 to 0.5 s, 0.15 GB
+     - the same
+
+Memory does not limit the build. Verilator exits before make compiles, and
+two compile units at ``-O1`` take at most about 3 GB together. Most of the full
+build's files cost what they cost in the reduced build. Three do not: the
+data backdoor tasks of the testbench (``tb_data_read``, ``tb_data_write``
+and ``tb_data_flip``) unroll every call of the RAM wrapper's backdoor over
+the data array's macro tiles, which grow with the sets, so their files are
+33, 21 and 57 MB against 4.4, 2.7 and 7.5 MB in the reduced build. At
+``-O1`` they took 152, 115 and 782 s of processor time and 1.2, 0.8 and
+1.9 GB, and the last was the build's final unit by 40 minutes of wall time.
+Compiled by hand with the build's own flags at ``-O0``, the second took
+23 s and 1.6 GB and the third 72 s and 4.1 GB. So ``-O0`` for these three
+files would save about 15 processor-minutes, at the price of more memory
+per unit. We did not make that change in ``dv/coverage.sh``, because the
+build fits in memory and ends without it, and the change needs the three
+files compiled apart from the generated makefile's precompiled header.
+
+What makes the run long on this machine is the share of processor time:
+with a load average of 20 to 29 the compile units and the tests got 20 to
+25% of a core each. We therefore stopped the script after its build phase
+had started, let the builds finish, and put the runs of the merged set
+above (the CI set and cov_request_lost_snooped) into its folder. Then
+``COVERAGE_BUILDS="reduced full" COVERAGE_STAGE=resume dv/coverage.sh``
+ran the six full-build tests, which all passed in 181 s with two jobs, and
+made the report of all 70 runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 17 17
+
+   * - Run, 17 exclusion rows
+     - Line points
+     - Branch points
+     - SV cover properties
+     - Plan cover points
+   * - ``make coverage-full``: merged set and the six full-build tests
+     - 789 of 789 (100.0%)
+     - 1,372 of 1,372 (100.0%)
+     - 70 of 70
+     - 132 of 132
+   * - The six full-build tests alone
+     - 752 of 787 (95.6%)
+     - 1,288 of 1,372 (93.9%)
+     - 40 of 70
+     - 61 of 132
+
+68 of the 70 runs passed, and the two known issues failed as in the CI
+set. Counted by source position, the full-build tests add no point to
+``make coverage``, whose set already hits every point left after the
+exclusions. What they add is the full build's parameter variants of the
+same lines. Counted per module variant before exclusions, as
+``verilator_coverage`` does, the 70 runs hit 2,527 of 3,000 line points,
+4,977 of 5,398 branch points and 272 of 381 cover points. Two line points
+of ``rtl/top`` exist only in the reduced build.
 
 Tests written for coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3179,9 +3316,9 @@ against the golden model, run the host inclusion and directory checks of
 the other host tests every cycle, and end with the agents' copies, the tag
 recount and every host credit back. cov_errlog_clears checks the error log
 registers as given below.
-The points have no harness cover counter, and no coverage build was run
-with these tests, so whether each point is now hit has not been measured.
-The last column gives what each test does to reach its points.
+The points have no harness cover counter. The last column gives what each
+test does to reach its points. How they stand in the coverage runs of this
+tree (see Figures) is given after the table.
 
 .. list-table::
    :header-rows: 1
@@ -3256,10 +3393,48 @@ The last column gives what each test does to reach its points.
 All six pass with their seeds and with seeds 203 to 208. They simulate
 1,732, 70,430, 17,202, 8,947, 2,537 and 21,421 cycles. The first five took
 about two minutes of wall time together with two jobs, and cov_errlog_clears
-took 11 seconds. No test was written for the eviction of a line with no
-sharers as a separate case. cov_clean_wb_evicted may reach it when the
-CleanEvict clears the only sharer before the eviction is set up, but that
-was not measured.
+took 11 seconds.
+
+In the coverage runs of this tree the CI set hits every listed point of the
+host port and of the slice decision stage, and every listed point of the
+directory engine but four. Run alone under coverage, cov_locked_line
+reaches neither the client read that finds its line locked nor the
+eviction of a locked line, and the first is hit by other tests of the set.
+cov_tag_lost_snooped reaches the response for a line lost while snooped
+only with data, and not the request, because its snoop serves a client
+write, so the other agent's RdShared is not the request the snoop is for.
+The four missed points and what now covers them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Point of the directory engine
+     - Status
+   * - A host request whose snooped line was lost to a tag error before
+       its grant
+     - Hit by cov_request_lost_snooped (below)
+   * - The response without data for a line lost while snooped
+     - Hit by cov_request_lost_snooped, round 0
+   * - An eviction of a locked line
+     - Excluded as unreachable (see Exclusions). cov_locked_line aims at
+       it and does not reach it
+   * - An eviction of a line with no sharers
+     - Excluded as unreachable (see Exclusions)
+
+cov_request_lost_snooped (seed 116) has agent 1 send RdShared for a line
+that agent 0 owns, clean in round 0 and modified in round 1, so the block
+snoops agent 0 for the request. The link holds agent 0's answer while a
+double-bit error is put into the line's tag entry and found by a hit in
+the set. The request must then be granted, with poisoned data, because
+the set is listed in the error-set table and a host read of a miss there
+gets poison (Tag errors in the interface specification). The test requires
+one ErrTagUncorr and no ErrHostProto or ErrOrphanWb, agent 1 holding the
+line and agent 0 no longer owning it, and after ERRSET_CLEAR a client read
+of the line with SLVERR, because the line filled with poison stays
+poisoned. It ends with the agents' copies, the tag recount and every host
+credit back. It passes with seeds 116 and 216 in the simulator (2,410
+cycles) and under the coverage build.
 
 Four more tests, in ``dv/env/tests/cov_props.cpp``, reach six of the ten
 SV cover properties outside the error log. Each was checked to reach its
