@@ -3093,8 +3093,8 @@ Figures
 
 The whole CI set takes about an hour of wall time under coverage with two
 jobs, and the machine was shared with a load average of 20 to 29 on its
-eight cores, so this tree was measured in parts, all on the same reduced
-coverage model:
+eight cores, so this tree was measured in parts, on reduced coverage
+models built from the same sources with the options of ``make coverage``:
 
 - The CI set by ``make coverage``, run in a clean clone of the commit this
   work starts from, on the same machine beside this work. We read its
