@@ -29,8 +29,13 @@ mkdir -p "$BUILD_DIR"
 STAGE=${STAGE:-all}
 bin=${PREBUILT:-$BUILD_DIR/reduced}/tb_top
 newer() { find "$@" -type f -newer "$bin" -print -quit 2>/dev/null; }
+# A binary that another simulator built is built again. make host-seeds gives the simulator of record, and the
+# script run alone takes plain Verilator as run.sh does.
+SIM_VERILATE=${SIM_VERILATE:-verilator}
+export SIM_VERILATE
 rebuild=full
-if [ -x "$bin" ] && [ -z "$(newer "$ROOT/rtl" "$ROOT/dv/top/tb_top.sv")" ]; then
+if [ -x "$bin" ] && [ -z "$(newer "$ROOT/rtl" "$ROOT/dv/top/tb_top.sv")" ] &&
+  [ "$(cat "$BUILD_DIR/simulator" 2>/dev/null)" = "$SIM_VERILATE" ]; then
   rebuild=none
   [ -n "$(newer "$ROOT/dv/env" "$ROOT/sw")" ] && rebuild=harness
   for file in "$ROOT"/dv/env/tests/*.cpp; do
@@ -41,6 +46,7 @@ if [ -z "${PREBUILT:-}" ] && [ "$STAGE" = all ]; then
   if [ $rebuild = full ]; then
     printf 'reduced smoke 1\n' > "$BUILD_DIR/build.list"
     BUILD_DIR=$BUILD_DIR JOBS=$JOBS TESTS=$BUILD_DIR/build.list STAGE=build bash "$ROOT/dv/top/run.sh" || exit 1
+    echo "$SIM_VERILATE" > "$BUILD_DIR/simulator"
   elif [ $rebuild = harness ]; then
     command -v ccache >/dev/null && export OBJCACHE=${OBJCACHE-ccache}
     make -C "$BUILD_DIR/reduced" -f Vtb_top.mk -j "$JOBS" > "$BUILD_DIR/reduced/relink.log" 2>&1 || {
