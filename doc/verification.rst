@@ -1237,6 +1237,34 @@ compiles those again with the generated makefile and links the binary,
 which took seconds. Each run stays in the process group of the sweep, so
 stopping the sweep stops its runs.
 
+``make host-seeds`` builds the sweep with plain Verilator
+(HOST_SEEDS_VERILATE), not with the simulator, because the runs cost far
+less that way. On host_reset_mid with seed 23 the simulator's binary used
+31.5 s of processor time and the Verilator binary 6.4 s, for the same 8,571
+cycles and the same result. Six runs of seed 24 had the same cycle count
+and result on both. The Verilator build is the slower one (40.5 minutes on
+the loaded machine against 1.2 to 3.9 minutes for the simulator), which the
+sweep earns back within its first seed. The script records in the build
+folder which command built the binary, and builds again when that changes.
+A failing seed is run again with the simulator.
+
+Neither binary carries tracing or coverage. A profile of a run shows where
+the rest of the time goes:
+
+- With the simulator (host_rand_evict, seed 23, 40 s sampled), 60% of the
+  samples are in the simulator's engine, and the named harness functions
+  take about 5%.
+- With Verilator (host_rand_bp, seed 24, 30 s sampled), the model takes
+  about three quarters. The bit-by-bit pin copies of the harness
+  (``get_words`` and ``set_words`` through ``read_pins`` and
+  ``write_pins``, mostly the 256-bit data buses) take about 10%, and the
+  host model's line lookups, map walks and the golden memory's version
+  search about 5%.
+
+The pin copies could move whole bytes, since every data field starts on a
+byte. We left the harness unchanged here, so the runs below use the
+harness of the test list.
+
 The first sweep ran on the merged design at a reduced scale, 20 seeds of
 each test with two jobs, on a machine loaded by other work (a load of 15
 to 30 on eight cores). The 280 runs took about 85 minutes, 252 passed and
@@ -1301,8 +1329,70 @@ not finish in the time there was, so no seed ran on it.
    * - host_victims, host_victims_poison
      - 50 to 95
 
-One seed of all fourteen tests takes about 700 s of run time, so 200 seeds
-need about 39 hours, 13 hours with three jobs and six and a half with six.
+A third sweep ran on the design of the tracker changes with two jobs, on
+a machine with a load of 5 to 27 on eight cores. Seed 23 of every test ran
+on the simulator's binary, and seeds 24 to 49 of every test ran on the
+Verilator binary until a deadline stopped the sweep. Of the 378 runs 377
+passed. The one failure, host_victims_tight with seed 37, is a fault of
+the block's read order (see Known failures) and was run again with the
+simulator, with the same result at the same cycle.
+
+.. list-table:: Third sweep, seeds 23 to 49 of each test
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Failing seeds
+     - Seed 23 on the simulator, s
+     - Seeds 24 to 49, mean and longest, s
+   * - host_rand_mix, host_rand_bp
+     - none
+     - 90, 96
+     - 19 to 22, 48
+   * - host_rand_hot, host_rand_evict
+     - none
+     - 165, 139
+     - 22 to 24, 42
+   * - host_rand_mix_counters, host_rand_bp_counters
+     - none
+     - 163, 176
+     - 22 to 24, 43
+   * - host_rand_hot_counters, host_rand_evict_counters
+     - none
+     - 216, 234
+     - 24 to 26, 43
+   * - host_reset_mid
+     - none
+     - 133
+     - 10, 21
+   * - host_part_map
+     - none
+     - 253
+     - 18, 33
+   * - host_victims
+     - none
+     - 398
+     - 35, 55
+   * - host_victims_tight
+     - 37
+     - 281
+     - 20, 34
+   * - host_victims_poison
+     - none
+     - 403
+     - 37, 81
+   * - maint_host
+     - none
+     - 424
+     - 32, 73
+
+One seed of all fourteen tests took 3,070 s of wall time on the
+simulator's binary at a load of about 20 to 27, and 335 s on the Verilator
+binary on average over the sweep. At the Verilator figure 200 seeds need
+about 19 hours of run time, 9 to 10 hours with two jobs. The longest wait
+of a host request was 11,721 to 14,894 cycles in host_victims, 13,587 to
+16,445 in host_victims_poison and 1,437 to 2,024 in host_victims_tight
+(seeds 24 to 49), against the 20,000 cycles of the host request watchdog.
 
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
@@ -3517,6 +3607,16 @@ These tests fail against the merged design and are listed in
   against a floor of 1.969). Seeds 41 and 42 miss their bounds by 43 and 16
   cycles. The sum of the port rates, 1.957 lines per cycle, meets the 1.8
   of the specification.
+- host_victims_tight with seed 37 (found by the seed sweep) fails its
+  same-ID read order check. A FIXED read burst of port 3 (ID 77, AR at
+  cycle 17033) returned in its fourth beat the byte that agent 3 had
+  stored and given back to the block at cycle 17159 (b4), and in its fifth
+  beat, at cycle 17194, the older value of client write 2683 (fb). The
+  beats after it return the agent's value again. The beats of a FIXED burst
+  are separate accesses performed in beat order, so the fifth beat may not
+  return older data than the fourth. With keep_going the run finishes with
+  no other error, and its memory comparisons pass. The run is the same on
+  the simulator and on Verilator, cycle for cycle.
 
 host_victims_tight with seeds 93 and 101 stopped on its host request
 watchdog before, and its cause, a rate bound of the test rather than a
