@@ -121,9 +121,9 @@ victim-partition: | $(BUILD)
 
 # HOST SEED SWEEP (outside CI, reduced build)
 # The random host tests over SEEDS seeds each (200 unless given) from one build, failures grouped by first error
-# The sweep is built with plain Verilator, because the same run took five times the processor time on the
-# simulator (host_reset_mid, seed 23). HOST_SEEDS_VERILATE="$(SIM_VERILATE)" builds it with the simulator.
-HOST_SEEDS_VERILATE ?= verilator
+# The sweep is built with the simulator. HOST_SEEDS_VERILATE=verilator builds it with plain Verilator
+# instead, whose run of host_reset_mid seed 23 took a fifth of the simulator's processor time.
+HOST_SEEDS_VERILATE ?= $(SIM_VERILATE)
 host-seeds: | $(BUILD)
 	@SIM_VERILATE="$(HOST_SEEDS_VERILATE)" JOBS=$(JOBS) BUILD_DIR=$(CURDIR)/$(BUILD)/host-seeds bash dv/top/host_seeds.sh
 

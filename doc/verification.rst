@@ -1282,9 +1282,10 @@ compiles those again with the generated makefile and links the binary,
 which took seconds. Each run stays in the process group of the sweep, so
 stopping the sweep stops its runs.
 
-``make host-seeds`` builds the sweep with plain Verilator
-(HOST_SEEDS_VERILATE), not with the simulator, because the runs cost far
-less that way. On host_reset_mid with seed 23 the simulator's binary used
+``make host-seeds`` builds the sweep with the simulator, and
+HOST_SEEDS_VERILATE=verilator builds it with plain Verilator, whose runs
+cost far less. Seed 23 of the last sweep ran on the simulator and seeds 24
+to 49 on plain Verilator. On host_reset_mid with seed 23 the simulator's binary used
 31.5 s of processor time and the Verilator binary 6.4 s, for the same 8,571
 cycles and the same result. Six runs of seed 24 had the same cycle count
 and result on both. The Verilator build is the slower one (40.5 minutes on
