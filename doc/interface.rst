@@ -1273,14 +1273,24 @@ to a line in the scope keeps the ordering rules of Ordering and outcomes. A
 line that is invalidated is simply read again from memory by a later
 access.
 
-Each slice walks its own sets in order through its request pipeline. A
-walker pass waiting for a slot gets one at least once every 64 cycles,
-whatever the client and host load. On an idle block an operation that finds
-nothing to write back and no host-held line completes within
-2 x SetsPerSlice + 64 cycles of its start. A slice reports its part done
-only after its walk has ended and every tracker entry and write-back that
-was in flight when the walk ended has drained, so a line evicted just ahead
-of the walker is in memory before DONE.
+Each slice walks its own sets in order through its request pipeline, one
+pass per set. While a walk runs, the walker has a share of one pipeline slot
+in WalkShare = 4. A walker pass that has waited WalkShare - 1 = 3 cycles for
+a slot takes the next one ahead of every other source but a due scrub read.
+A due scrub read and a pass to the same set one stage ahead can each delay
+it, so a walker pass enters the pipeline within WalkShare + 3 = 7 cycles of
+being offered, whatever the client and host load. Cycles in which the
+pipeline is held for a tag error are not counted. Under a saturating load,
+client and host requests lose at most one slot in four while a walk runs,
+and none when no operation runs. The walker takes the same number of slots
+at any load, one for each set and one for each revisit.
+
+On an idle block an operation that finds nothing to write back and no
+host-held line completes within 2 x SetsPerSlice + 64 cycles of its start.
+A slice reports its part done only after its walk has ended and every
+tracker entry and write-back that was in flight when the walk ended has
+drained, so a line evicted just ahead of the walker is in memory before
+DONE.
 
 A pass starts at most one piece of work: an invalidate of the clean lines of
 one partition, one write-back, or the back-invalidates or downgrade of one
@@ -1314,13 +1324,17 @@ work, and a set at most 2 x NumWays + 1 = 33 passes besides those that find
 a recorded way pending or held, or find no tracker entry or buffer for a
 write-back.
 
-Under a saturating load a revisit waits at most 64 cycles for its slot and
-takes at most 8 more cycles through the pipeline and back to the walker.
-An operation therefore completes within 2 x SetsPerSlice + 64 cycles, plus
-72 cycles for every revisit that starts work, plus, for every set with work
-left, the longest transaction in flight on its recorded ways when the
-walker found the work there and one host round trip for the walker's own
-back-invalidates, and then the drain. Further client writes and host
+Under a saturating load every pass of the walker waits for its slot, and a
+revisit takes at most 8 more cycles through the pipeline and back to the
+walker. At any load an operation therefore completes within
+
+  (WalkShare + 3) x SetsPerSlice + 64 cycles
+
+(1,856 cycles in the reduced build and 14,400 in the full build), plus
+WalkShare + 11 = 15 cycles for every revisit that starts work, plus, for
+every set with work left, the longest transaction in flight on its
+recorded ways when the walker found the work there and one host round trip
+for the walker's own back-invalidates, and then the drain. Further client writes and host
 requests to the line cannot extend it, because they wait for the lock. A
 client access or host request that waits for the lock waits no longer than
 the walker's work on that set.
@@ -1332,7 +1346,7 @@ use only the entry reserved for them. The slice's host request is the one
 requester that can go first, when it began to wait before the write-back
 (see Slice actions under Host coherence port). A write-back therefore starts
 within the longest transaction that holds a tracker entry or buffer of its
-slice when it first waits, plus 111 cycles: one revisit of 72 cycles, and 39
+slice when it first waits, plus 54 cycles: one revisit of 15 cycles, and 39
 cycles for the pass of a host request that goes first (its nap of 15 cycles,
 at most 16 cycles for its slot and its trip of 8 cycles). The bound of an
 operation above grows by this wait for each write-back that found no entry
