@@ -77,7 +77,9 @@ module ia_slice_pipe_arb
   localparam la_t         LineMask      = la_t'((64'(1) << LineBitsUsed) - 1);
   localparam int unsigned ScrubWaitMax  = 63;
   localparam int unsigned ClientWaitMax = 3;
-  localparam int unsigned MaintWaitMax  = 60;
+  localparam int unsigned MaintWaitBits = 2;
+  localparam int unsigned MaintWaitMax  = 3;
+  localparam int unsigned MaintSlotMax  = MaintWaitMax + 4;
   localparam int unsigned HreqWaitMax   = 12;
   localparam int unsigned HostNapCycles = 15;
 
@@ -92,7 +94,7 @@ module ia_slice_pipe_arb
   slice_req_t          req_masked;
 
   logic [5:0] scrub_wait_q;
-  logic [5:0] maint_wait_q;
+  logic [MaintWaitBits-1:0] maint_wait_q;
   logic [1:0] client_wait_q;
   logic [3:0] hreq_wait_q;
 
@@ -179,12 +181,14 @@ module ia_slice_pipe_arb
   assign want_higher  = want_hrsp || want_hwb || want_inst || want_retry || want_hreq;
   assign scrub_boost  = (scrub_wait_q == 6'(ScrubWaitMax));
   assign client_boost = (client_wait_q == 2'(ClientWaitMax));
-  assign maint_boost  = (maint_wait_q == 6'(MaintWaitMax));
+  assign maint_boost  = (maint_wait_q == MaintWaitBits'(MaintWaitMax));
   assign hreq_boost   = (hreq_wait_q == 4'(HreqWaitMax));
 
-  // The walker's share triggers four cycles early. A scrubber share due in
-  // the same cycle and the set gate can each cost it a cycle, and it still
-  // gets its slot within 64 cycles.
+  // The walker's share is one slot in four while a walk runs. A scrubber
+  // share can take the boosted slot, and the set gate can cost a cycle
+  // before and after it, so a walker pass gets its slot within 7 cycles.
+  // A share of one slot in three would let the walker take two of the four
+  // slots that a boosted host request has before its 16 cycles run out.
   assign scrub_first  = scrub_boost && want_scrub;
   assign maint_first  = maint_boost && want_maint && !scrub_first;
   assign boost_first  = scrub_first || maint_first;
@@ -396,21 +400,21 @@ module ia_slice_pipe_arb
   // ASSERTIONS
   // ===========================================================================
   `IA_ASSERT(OneSource, $onehot0({sel_client, sel_retry, sel_inst, sel_scrub, sel_maint, sel_host}))
-  `IA_ASSERT(MaintShare, maint_wait_q <= 6'(MaintWaitMax))
 `ifndef SYNTHESIS
   int unsigned maint_waited;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_waited <= 0;
-    end else if (!maint_want_i || sel_maint || !s0_ok) begin
+    end else if (!maint_want_i || sel_maint) begin
       maint_waited <= 0;
-    end else begin
+    end else if (s0_ok) begin
       maint_waited <= maint_waited + 1;
     end
   end
 
-  `IA_ASSERT(MaintSlotWithin64, maint_waited < 64)
+  // cycles held for a tag error are not counted
+  `IA_ASSERT(MaintSlotWithin7, maint_waited < MaintSlotMax)
 
   int unsigned hreq_waited;
 
@@ -427,6 +431,7 @@ module ia_slice_pipe_arb
   `IA_ASSERT(HostRequestSlotWithin16, hreq_waited < 16)
 `endif
   `IA_ASSERT(MaintTakenWhenBoosted, maint_boost && want_maint && !scrub_first |-> sel_maint)
+  `IA_ASSERT(MaintShareOneInFour, maint_first |=> !maint_first [* MaintWaitMax])
   `IA_ASSERT(NoReadBeforeInit, tag_rd_valid_o |-> tag_init_done_i && !tag_rd_stall_i)
   `IA_ASSERT(NoAdjacentSameSet, tag_rd_valid_o && p1_valid_q |-> tag_rd_set_o != p1_set_q)
   `IA_ASSERT(RequestInSlice, req_valid_i && req_ready_o |-> slice_of(req_masked.line) == slice_t'(SliceId))
