@@ -14,8 +14,10 @@ namespace {
 
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
+// Share of the walker in S0 while a walk runs, one slot in kWalkShare
+constexpr uint64_t kWalkShare = 4;
 // Slot wait and pipeline trip of one walker revisit under a saturating load
-constexpr uint64_t kRevisit = 72;
+constexpr uint64_t kRevisit = kWalkShare + 11;
 // Cycles a host request naps after a pass that had to wait
 constexpr uint64_t kHostNap = 15;
 
@@ -175,7 +177,7 @@ void test_maint_write_stream_bound(Tb& tb) {
 
   const uint64_t sets = static_cast<uint64_t>(tb.build.sets_per_slice);
   const uint64_t mem_latency = static_cast<uint64_t>(tb.mem[0]->latency);
-  const uint64_t bound = 2 * sets + 64 + 2 * kRevisit + 2 * hold + 2 * mem_latency;
+  const uint64_t bound = (kWalkShare + 3) * sets + 64 + 2 * kRevisit + 2 * hold + 2 * mem_latency;
 
   uint64_t begin = start_range(tb, IA_LLC_MAINT_OP_CLEAN_INV, base, base + kLines - 1);
   uint64_t writes_at_start = 0;
@@ -242,7 +244,7 @@ void test_maint_agents_bound(Tb& tb) {
 
   const uint64_t sets = static_cast<uint64_t>(tb.build.sets_per_slice);
   const uint64_t mem_latency = static_cast<uint64_t>(tb.mem[0]->latency);
-  const uint64_t bound = 2 * sets + 64 + 2 * kRevisit + 3 * round_trip + 2 * mem_latency;
+  const uint64_t bound = (kWalkShare + 3) * sets + 64 + 2 * kRevisit + 3 * round_trip + 2 * mem_latency;
 
   uint64_t begin = start_range(tb, IA_LLC_MAINT_OP_CLEAN_INV, base, base + kLines - 1);
   uint64_t asked_at_start = grants[0] + grants[1];

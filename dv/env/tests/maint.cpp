@@ -61,6 +61,12 @@ const char* op_name(int op) {
   }
 }
 
+// Share of the walker in S0 while a walk runs, one slot in kWalkShare
+constexpr uint64_t kWalkShare = 4;
+
+// Walk of an operation at any load, with nothing to revisit (Maintenance operations)
+uint64_t walk_bound(const Tb& tb) { return (kWalkShare + 3) * static_cast<uint64_t>(tb.build.sets_per_slice) + 64; }
+
 // Partitions of the traffic regions
 constexpr int kPartA = 5;
 constexpr int kPartB = 6;
@@ -1290,13 +1296,13 @@ void test_maint_idle_bound(Tb& tb) {
   compare_recount(tb, name);
 }
 
-// All eight ports read resident lines at full rate while CLEAN walks the whole cache. Each walker pass waits at most
-// 64 cycles for a slot, so with nothing to write back the walk takes at most 64 cycles a set more than when idle.
+// All eight ports read resident lines at full rate while CLEAN walks the whole cache. With nothing to write back
+// every set takes one pass, so DONE must come within the walk of the specification at any load.
 void test_maint_saturated(Tb& tb) {
   const char* name = "maint_saturated";
   if (!bring_up(tb)) return;
   const uint64_t sets = static_cast<uint64_t>(tb.build.sets_per_slice);
-  const uint64_t bound = 64 * sets + 2 * sets + 64;
+  const uint64_t bound = walk_bound(tb);
   const uint64_t base = 0x2000000 >> 6;
   const uint64_t kLines = 4096;
   for (uint64_t i = 0; i < kLines; i++) {
@@ -1329,8 +1335,124 @@ void test_maint_saturated(Tb& tb) {
   if (took > 0) {
     std::printf("%s: %.2f lines per cycle read while the walk ran\n", name,
                 static_cast<double>(lines_after - lines_before) / 2.0 / static_cast<double>(tb.cycle - cycle_before));
+    std::printf("MEASURED %s cycles_per_set %.2f operation_cycles %llu bound %llu\n", name,
+                static_cast<double>(took) / static_cast<double>(sets), ull(took), ull(bound));
   }
   tb.drain(50000);
+}
+
+// All eight ports write and read resident lines of every set of slice 0, half of the bursts each, as fast as the
+// ports take them, while CLEAN_INV walks a range that holds no line. Writes alone do not fill the pipeline of a
+// slice (about 0.5 whole-line or 0.4 half-line writes a cycle reached it), so the reads take the slots they leave.
+// Slice 0 gets more passes than its pipeline can take, so each of its walker
+// passes waits for the walker's share and finds nothing to do. DONE must come within the walk of the specification
+// and the drain of the writes in flight, taken as the mean AW-to-B time of a write under the same load. Under this
+// load the walker can take no more than its share, so the walk of slice 0 must take at least kWalkShare - 1 cycles
+// a set. A faster walk means that the walker took more slots than its share or that the load did not saturate
+// the slice, and the test then shows nothing of the walker's worst case.
+void test_maint_saturated_writes(Tb& tb) {
+  const char* name = "maint_saturated_writes";
+  if (!bring_up(tb)) return;
+  const uint64_t sets = static_cast<uint64_t>(tb.build.sets_per_slice);
+  const int bits = tb.build.set_bits();
+  const uint64_t base = 0x2000000 >> 6;
+  const uint64_t kPerSet = 4;
+
+  // four lines in every set of slice 0
+  std::vector<uint64_t> lines;
+  std::vector<uint64_t> per_set(sets, 0);
+  for (uint64_t la = base; lines.size() < kPerSet * sets; la++) {
+    if (slice_of(la) != 0 || per_set[set_of(la, bits)] >= kPerSet) continue;
+    per_set[set_of(la, bits)]++;
+    lines.push_back(la);
+  }
+  for (size_t i = 0; i < lines.size(); i++) {
+    int port = static_cast<int>(i % kNumPorts);
+    while (tb.client[port]->pending() >= 8 && !tb.stop) tb.step();
+    tb.client[port]->push(tb.traffic.full_line(false, lines[i], port));
+  }
+  tb.drain(50000);
+  for (uint64_t la : lines) {
+    if (tb.find_way(la) < 0) Log::get().error("%s: line %09llx not resident after the fill", name, ull(la));
+  }
+
+  for (auto& c : tb.client) c->max_writes = 32;
+  for (auto& c : tb.client) c->max_reads = 32;
+  auto load = [&]() {
+    for (int p = 0; p < kNumPorts; p++) {
+      if (tb.client[p]->pending() < 24) {
+        uint64_t la = lines[tb.rng.below(lines.size())];
+        int id = static_cast<int>(tb.rng.below(16));
+        if (tb.rng.chance(0.5)) {
+          tb.client[p]->push(tb.traffic.full_line(false, la, id));
+          continue;
+        }
+        AxiBurst b;
+        b.write = true;
+        b.id = id;
+        b.addr = (la << 6) + kBeatBytes * tb.rng.below(2);
+        b.len = 0;
+        b.size = 5;
+        tb.traffic.fill_write(b, 0.0);
+        tb.client[p]->push(b);
+      }
+    }
+  };
+  auto writes = [&]() {
+    uint64_t done = 0;
+    for (auto& c : tb.client) done += c->writes_done;
+    return done;
+  };
+  auto reads = [&]() {
+    uint64_t done = 0;
+    for (auto& c : tb.client) done += c->reads_done;
+    return done;
+  };
+  auto waited = [&]() {
+    uint64_t sum = 0;
+    for (auto& c : tb.client) sum += c->b_wait_sum;
+    return sum;
+  };
+  for (int i = 0; i < 1000 && !tb.stop; i++) {
+    load();
+    tb.step();
+  }
+  uint64_t writes_warm = writes();
+  uint64_t waited_warm = waited();
+  for (int i = 0; i < 2000 && !tb.stop; i++) {
+    load();
+    tb.step();
+  }
+  uint64_t writes_before = writes();
+  uint64_t reads_before = reads();
+  if (writes_before == writes_warm) {
+    Log::get().error("%s: no write completed under the load", name);
+    return;
+  }
+  const uint64_t drain = (waited() - waited_warm + (writes_before - writes_warm) - 1) / (writes_before - writes_warm);
+  const uint64_t bound = walk_bound(tb) + drain;
+  uint64_t cycle_before = tb.cycle;
+
+  Scope empty;
+  empty.first = 0x7000000 >> 6;
+  empty.last = empty.first + 4096;
+  uint64_t took = timed_op(tb, kOpCleanInv, empty, bound, load, name,
+                           "CLEAN_INV of a range not in the cache under writes and reads of every set of slice 0");
+  if (took > 0) {
+    double per_set_cycles = static_cast<double>(took) / static_cast<double>(sets);
+    double cycles = static_cast<double>(tb.cycle - cycle_before);
+    std::printf("%s: %.2f half-line writes and %.2f line reads per cycle while the walk ran, mean write time %llu "
+                "cycles\n", name, static_cast<double>(writes() - writes_before) / cycles,
+                static_cast<double>(reads() - reads_before) / cycles, ull(drain));
+    std::printf("MEASURED %s cycles_per_set %.2f operation_cycles %llu bound %llu\n", name, per_set_cycles, ull(took),
+                ull(bound));
+    if (per_set_cycles < static_cast<double>(kWalkShare - 1)) {
+      Log::get().error("%s: the walk took %.2f cycles a set, under %llu, so either the walker took more than its share "
+                       "or the writes did not saturate slice 0", name, per_set_cycles, ull(kWalkShare - 1));
+    }
+  }
+  tb.drain(50000);
+  compare_recount(tb, name);
 }
 
 // RESET
@@ -1549,10 +1671,11 @@ void test_maint_rerequest_bound(Tb& tb) {
   std::array<int, kNumSlices> per_slice{};
   for (int i = 0; i < kLines; i++) per_slice[static_cast<size_t>(slice_of(lines[static_cast<size_t>(i)]))]++;
   const int busiest = *std::max_element(per_slice.begin(), per_slice.end());
-  const uint64_t sets = static_cast<uint64_t>(tb.build.sets_per_slice);
   const uint64_t mem_latency = static_cast<uint64_t>(tb.mem[0]->latency);
-  // two revisits of 72 cycles a line, waits for the snoop, the grant and its GOAck, and the drain of a write-back
-  const uint64_t bound = 2 * sets + 64 + static_cast<uint64_t>(busiest) * (2 * 72 + 3 * round_trip) + 2 * mem_latency;
+  // two revisits a line, waits for the snoop, the grant and its GOAck, and the drain of a write-back
+  const uint64_t revisit = kWalkShare + 11;
+  const uint64_t bound =
+      walk_bound(tb) + static_cast<uint64_t>(busiest) * (2 * revisit + 3 * round_trip) + 2 * mem_latency;
 
   MaintCheck check(tb, kOpCleanInv, name);
   check.before_start(lines);
@@ -1617,6 +1740,7 @@ const TestTable kMaintTests = {
     {"maint_status_irq", test_maint_status_irq},
     {"maint_idle_bound", test_maint_idle_bound},
     {"maint_saturated", test_maint_saturated},
+    {"maint_saturated_writes", test_maint_saturated_writes},
     {"maint_reset_mid", test_maint_reset_mid},
     {"maint_reset_start", test_maint_reset_start},
     {"maint_range_edges", test_maint_range_edges},

@@ -14,7 +14,9 @@ unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(
 
 // Tracker entries of a slice
 constexpr uint64_t kTrackerEntries = 32;
-// Slot wait and pipeline trip of one walker revisit under a saturating load
+// Share of the walker in S0 while a walk runs, one slot in kWalkShare
+constexpr uint64_t kWalkShare = 4;
+// Revisit of the walker that Host coherence port counts in the wait of a host request
 constexpr uint64_t kRevisit = 72;
 // Cycles a host request naps after a pass that had to wait, waits for its slot at most, and takes through the
 // pipeline
@@ -210,7 +212,9 @@ void test_progress_full_tracker(Tb& tb) {
   // a write-back or the host request waits at most for the longest transaction, one revisit of the walker and
   // the nap, slot and trip of a host pass
   const uint64_t owed_wait = longest + kRevisit + kHostNap + kHostSlot + kPipeTrip;
-  const uint64_t op_bound = 2 * sets + 64 + kDirty * owed_wait + longest;
+  const uint64_t walk_revisit = kWalkShare + 3 + kPipeTrip;
+  const uint64_t owed_write_back = longest + walk_revisit + kHostNap + kHostSlot + kPipeTrip;
+  const uint64_t op_bound = (kWalkShare + 3) * sets + 64 + kDirty * owed_write_back + longest;
   const uint64_t grant_bound = quiet_grant + 3 * kTrackerEntries + owed_wait;
 
   std::vector<uint64_t> writes_before;
