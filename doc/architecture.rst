@@ -377,13 +377,15 @@ When the walker or the host request first waits, every common tracker entry,
 or every pipe buffer it needs, belongs to a transaction in flight. At most
 two of them must release, one for the requester that goes first and one for
 itself, so the entry is free no later than the end of the longest of those
-transactions. The walker comes back within 72 cycles. The host request naps
-at most 15 cycles and wakes at a release or a freed buffer, gets its slot
-within 16 cycles (see Host passes) and takes 8 cycles through the
-pipeline. Each wait
-therefore ends within that longest transaction plus 111 cycles, the figure
-the interface specification gives, and client misses that arrive meanwhile
-do not extend it. Before these rules the walker took an entry only when one
+transactions. The walker comes back within 15 cycles (its slot within 7
+and the trip of 8). The host request naps at most 15 cycles and wakes at a
+release or a freed buffer, gets its slot within 16 cycles (see Host passes)
+and takes 8 cycles through the pipeline. Each wait therefore ends within
+that longest transaction plus 54 cycles, the figure that Maintenance
+operations in the interface specification gives for a write-back. The Host
+coherence port section gives the host request 111 cycles, which counted a
+revisit of 72 cycles and still holds. Client misses that arrive meanwhile
+do not extend either wait. Before these rules the walker took an entry only when one
 was free at its pass and no client withheld it, so misses that kept every
 entry busy delayed a CLEAN for as long as they went on.
 
@@ -415,12 +417,31 @@ Each slice has its own walker (``ia_maint_walk``). The start pulse from the
 configuration unit sends it through the sets of the slice in order, one pass
 per set, and the operation's scope stays on the configuration inputs until
 the slice reports done. Walker passes enter S0 below client requests and
-above the patrol scrubber. A walker pass that has waited 60 cycles takes the
-next slot it can enter, ahead of everything but a scrubber share due in the
-same cycle. A scrubber share and the set gate (no pass to the set of the pass
-in S1) can each delay it by a cycle, so it gets a slot at least once every 64
-cycles, which the assertion ``MaintSlotWithin64`` in ``ia_slice_pipe_arb``
-checks.
+above the patrol scrubber. While a walk runs the walker has a share of one
+slot in four (WalkShare in the interface specification). A walker pass that
+has waited 3 cycles takes the next slot it can enter, ahead of everything
+but a scrubber share due in the same cycle. A scrubber share can take that
+slot, and the set gate (no pass to the set of the pass in S1) can cost a
+cycle both before and after it, when the pass ahead and the scrub read are
+of the walker's set. A walker pass therefore gets a slot within 7 cycles,
+which the assertion ``MaintSlotWithin7`` in ``ia_slice_pipe_arb`` checks,
+and under a saturating load the walk of a slice takes about 4 cycles a set.
+
+The share costs nothing when no operation runs, because the walker only
+asks for slots while it has sets to offer. During a walk under a saturating
+load, client and host passes lose one slot in four. The walker takes the
+same number of slots at any load (one a set and one a revisit), so the
+share changes only how soon it gets them. An earlier share of one slot in
+64 made a walk of the reduced build's 256 sets take about 15,700 cycles
+under read misses of all eight ports.
+
+One slot in four is the largest share that keeps the host request's
+guarantee. A boosted host request has four slots before its 16 cycles run
+out and can lose three of them, one each to the scrubber's share, the
+walker's share and the set gate. With one slot in three the walker could
+take two of the four, so the assertion ``MaintShareOneInFour`` checks that
+two walker boosts are at least four cycles apart. The share counter is 2
+flops a slice, 4 fewer than before.
 
 A walker pass carries no line address. In S1 the line address of every way is
 rebuilt from its tag, the set and the slice number and compared with FIRST and

@@ -408,3 +408,22 @@ specification left unbounded, and was not part of the reviews.
        of the line out in between, so memory ends with the agent's data.
      - Top-level test ``checks_victim_forward``, which fails if more than
        one write of the line lands before the forwarded data.
+   * - D6
+     - medium
+     - Read misses of all eight ports keep every pipeline slot of slice 0
+       taken by client passes and installs, so each walker pass waits for
+       the walker's share of one slot in 64. A CLEAN of one line reported
+       DONE 15,677 cycles after its start (about 61 cycles a set), while
+       Maintenance operations bounded an operation under a saturating load
+       by 2 x SetsPerSlice + 64 cycles and the slot wait by 64 cycles, two
+       statements that cannot both hold.
+     - While a walk runs the walker has one slot in four. A pass that has
+       waited 3 cycles goes ahead of every source but a due scrub read, so
+       it gets a slot within 7 cycles. The specification states this share
+       once and bounds an operation at any load by (WalkShare + 3) x
+       SetsPerSlice + 64 cycles with revisits of 15 cycles. Clients and
+       host requests lose at most one slot in four during a walk and
+       nothing when no operation runs.
+     - Top-level tests ``host_case_tracker_owed``, ``maint_saturated`` and
+       ``maint_saturated_writes``. Assertions ``MaintSlotWithin7`` and
+       ``MaintShareOneInFour`` in ``ia_slice_pipe_arb``.

@@ -882,18 +882,25 @@ model wrote them, each test took about 500,000 cycles over its sweep.
 
 The bounds in the case files were checked against the specification for
 the reduced build. For ``model_walker_lock`` Maintenance operations gives
-2 x 256 + 64 = 576 cycles, one revisit of 72 cycles, the client write in
-flight on the line and the drain of one write-back, well under the 2,500 of
-the file. For ``model_host_claim`` Replacement bounds the wait of the
-claiming miss by the write in flight on the claimed way, a nap of 15
-cycles and one pass, and the fill and grant follow, well under 1,000. The
-other two bounds are not the specification's. ``model_host_hit_wait`` is
-the case that Slice actions leaves without a bound, and its 1,000 cycles
-come from the wait check of ``host.m``. In ``model_tracker_owed`` the grant
-bound rests on the oldest waiting request getting the next freed tracker
-entry (Ordering and outcomes), but Maintenance operations leaves the wait of
-a walker write-back for a tracker entry out of its bound, so the DONE bound
-of 2,500 cycles comes from the owed entry of ``trk.m`` alone.
+(4 + 3) x 256 + 64 = 1,856 cycles for the walk, one revisit of 15 cycles,
+the client write in flight on the line and the drain of one write-back,
+under the 2,500 of the file. For ``model_host_claim`` Replacement bounds the
+wait of the claiming miss by the write in flight on the claimed way, a nap
+of 15 cycles and one pass, and the fill and grant follow, well under 1,000.
+``model_host_hit_wait`` is the case that Slice actions leaves without a
+bound, and its 1,000 cycles come from the wait check of ``host.m``. In
+``model_tracker_owed`` the grant bound rests on the oldest waiting request
+getting the next freed tracker entry (Ordering and outcomes), and the DONE
+bound of 2,500 cycles comes from the owed entry of ``trk.m``. Maintenance
+operations bounds that DONE by the walk of 1,856 cycles, one revisit of 15
+cycles for the write-back, the owed wait of the longest transaction in
+flight plus 54 cycles, and the drain of one more such transaction. The
+2,500 cycles of the file therefore hold while the longest read miss in
+flight stays within 287 cycles. We did not measure it in the case. Taken as
+in progress_full_tracker, a quiet miss plus three cycles for each of the 32
+tracker entries, it is about 160 cycles with the memory model's latency of
+45 cycles (a quiet miss took 19 cycles over the memory latency in
+progress_full_tracker).
 
 .. list-table::
    :header-rows: 1
@@ -1307,12 +1314,12 @@ need about 39 hours, 13 hours with three jobs and six and a half with six.
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
-The 18 maintenance tests below from maint_clean_range to maint_rerequest_bound,
+The 19 maintenance tests below from maint_clean_range to maint_rerequest_bound,
 with maint_drain_multi and maint_clean_rdown_after_walk (see Stash
 hand-over, victims and occupancy under traffic), are in their own file of
 the test folder, and maint_smoke is in a file of
 its own. The slice unit test has maintenance cases of its own as well,
-among them ``maint_drain`` for DR8. The 18 tests drive
+among them ``maint_drain`` for DR8. The 19 tests drive
 the MAINT registers over APB and poll MAINT_STATUS with back-to-back reads,
 so DONE is located to within two cycles.
 
@@ -1418,8 +1425,17 @@ or if every line of it was touched during the operation.
    * - maint_saturated
      - 83
      - CLEAN of the whole address space while all eight ports read resident
-       lines at full rate. The bound used is 64 cycles a set over the idle
-       bound, 64 x SetsPerSlice + 2 x SetsPerSlice + 64 cycles
+       lines at full rate, within the walk of Maintenance operations,
+       (WalkShare + 3) x SetsPerSlice + 64 cycles. Prints the cycles a set
+   * - maint_saturated_writes
+     - 210
+     - All eight ports write half lines of, and read, four resident lines
+       of every set of slice 0, as fast as the ports take them, so slice 0
+       gets more passes than its pipeline can take, while CLEAN_INV walks a
+       range that holds no line. DONE within the same walk plus the mean
+       write time under the load for the drain, and at least WalkShare - 1
+       cycles a set, without which the load did not saturate the slice or
+       the walker took more than its share. Prints the cycles a set
    * - maint_reset_mid
      - 84
      - A reset while a CLEAN_INV by partition is held busy by memory. Every
@@ -1439,9 +1455,10 @@ or if every line of it was touched during the operation.
    * - maint_rerequest_bound
      - 87
      - CLEAN_INV by range over 16 host-held lines, 12 of which agent 0 asks
-       for again after every back-invalidate. DONE within 2 x SetsPerSlice
-       + 64 cycles plus, per line of the busiest slice, two revisits of 72
-       cycles and three host round trips (measured in the test), plus two
+       for again after every back-invalidate. DONE within (WalkShare + 3) x
+       SetsPerSlice + 64 cycles plus, per line of the busiest slice, two
+       revisits of 15 cycles and three host round trips (measured in the
+       test), plus two
        memory latencies. Memory holds the data from before the start, and
        the four lines that are not asked for again leave the cache. The
        test also passed on the design before the walker record (511 to 514
@@ -1456,10 +1473,9 @@ Expecting CLEAN_INV memory after an INVAL passes, because this block writes
 dirty data back on INVAL, so the INVAL allowance for dropped data has not
 met a block that drops it.
 
-The saturated bound assumes that a slice needs one walker pass per set when
-nothing is written back. The specification states the 64-cycle slot
-guarantee but not the number of passes, so a failure of this test alone
-needs that number from the design before it is taken as a fault.
+The two saturated tests rely on one walker pass per set when nothing is
+written back, which Maintenance operations states (one pass per set, and
+revisits only for sets with work).
 
 Bounded waits
 ~~~~~~~~~~~~~
@@ -1469,9 +1485,10 @@ specification bounds and fail when the bound is missed. Each computes its
 bound from the specification's rule with the figures it measures in the
 same run (the spacing of a write stream, a host round trip, the grant time
 of a plain host miss), and prints a ``MEASURED`` line. The bound of a
-maintenance operation counts 2 x SetsPerSlice + 64 cycles, two revisits of
-72 cycles, the transactions that can hold the way (see Maintenance
-operations in the specification) and two memory latencies for the drain.
+maintenance operation counts the walk of (WalkShare + 3) x SetsPerSlice +
+64 cycles, two revisits of 15 cycles, the transactions that can hold the
+way (see Maintenance operations in the specification) and two memory
+latencies for the drain.
 
 .. list-table::
    :header-rows: 1
@@ -1587,10 +1604,10 @@ fills were outstanding on average and a quiet read miss of the slice took
 
 The test takes the longest transaction in flight as a quiet read miss of the
 slice plus three cycles per tracker entry, for the AR and the two R beats of
-every other fill that can go first. DONE must come within the walk of 2 x
-SetsPerSlice + 64 cycles that the specification gives, plus, for each of
-the eight write-backs, that transaction and 111 cycles, plus one more
-transaction for the drain. The grant must come within
+every other fill that can go first. DONE must come within the walk of
+(WalkShare + 3) x SetsPerSlice + 64 cycles that Maintenance operations
+gives, plus, for each of the eight write-backs, that transaction and 54
+cycles, plus one more transaction for the drain. The grant must come within
 a quiet grant of the same slice, three cycles per entry for its own fill
 under load, that transaction and 111 cycles. At DONE each line must have
 been written to memory. After the stream has drained the lines must be
