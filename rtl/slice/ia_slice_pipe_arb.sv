@@ -77,9 +77,9 @@ module ia_slice_pipe_arb
   localparam la_t         LineMask      = la_t'((64'(1) << LineBitsUsed) - 1);
   localparam int unsigned ScrubWaitMax  = 63;
   localparam int unsigned ClientWaitMax = 3;
+  localparam int unsigned WalkShare     = 4;  // walker slots while a walk runs, one in WalkShare
   localparam int unsigned MaintWaitBits = 2;
-  localparam int unsigned MaintWaitMax  = 3;
-  localparam int unsigned MaintSlotMax  = MaintWaitMax + 4;
+  localparam int unsigned MaintWaitMax  = WalkShare - 1;
   localparam int unsigned HreqWaitMax   = 12;
   localparam int unsigned HostNapCycles = 15;
 
@@ -414,7 +414,7 @@ module ia_slice_pipe_arb
   end
 
   // cycles held for a tag error are not counted
-  `IA_ASSERT(MaintSlotWithin7, maint_waited < MaintSlotMax)
+  `IA_ASSERT(MaintSlotWithin7, maint_waited < WalkShare + 3)
 
   int unsigned hreq_waited;
 
@@ -431,7 +431,7 @@ module ia_slice_pipe_arb
   `IA_ASSERT(HostRequestSlotWithin16, hreq_waited < 16)
 `endif
   `IA_ASSERT(MaintTakenWhenBoosted, maint_boost && want_maint && !scrub_first |-> sel_maint)
-  `IA_ASSERT(MaintShareOneInFour, maint_first |=> !maint_first [* MaintWaitMax])
+  `IA_ASSERT(MaintShareOneInFour, maint_first |=> !maint_first [* WalkShare - 1])
   `IA_ASSERT(NoReadBeforeInit, tag_rd_valid_o |-> tag_init_done_i && !tag_rd_stall_i)
   `IA_ASSERT(NoAdjacentSameSet, tag_rd_valid_o && p1_valid_q |-> tag_rd_set_o != p1_set_q)
   `IA_ASSERT(RequestInSlice, req_valid_i && req_ready_o |-> slice_of(req_masked.line) == slice_t'(SliceId))
