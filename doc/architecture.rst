@@ -435,13 +435,23 @@ share changes only how soon it gets them. An earlier share of one slot in
 64 made a walk of the reduced build's 256 sets take about 15,700 cycles
 under read misses of all eight ports.
 
-One slot in four is the largest share that keeps the host request's
-guarantee. A boosted host request has four slots before its 16 cycles run
-out and can lose three of them, one each to the scrubber's share, the
-walker's share and the set gate. With one slot in three the walker could
-take two of the four, so the assertion ``MaintShareOneInFour`` checks that
-two walker boosts are at least four cycles apart. The share counter is 2
-flops a slice, 4 fewer than before.
+One slot in four is the largest share that leaves the host request's
+guarantee as it was. A boosted host request has four slots before its 16
+cycles run out. With one slot in three the walker alone could take two of
+them, so the assertion ``MaintShareOneInFour`` checks that two walker
+boosts are at least four cycles apart. The share counter is 2 flops a
+slice, 4 fewer than before.
+
+The host request loses at most three of its four slots, one to each share
+and one to the set gate, as long as the set gate costs it only one cycle.
+It can cost two when a boosted share takes a pass to the host request's set
+after a gated cycle. A pass to that set, the scrubber's share for that set
+and the walker's share (or the two shares, both on that set) within the
+four cycles then take all four slots, and ``HostRequestSlotWithin16``
+fails. The sequence needed a walker boost in those four cycles, which came
+once in 61 cycles with the earlier share and comes once in four now. No run
+has shown it. A host request boosted after 10 cycles instead of 12 would
+close it, and is not made here.
 
 A walker pass carries no line address. In S1 the line address of every way is
 rebuilt from its tag, the set and the slice number and compared with FIRST and

@@ -1477,6 +1477,17 @@ The two saturated tests rely on one walker pass per set when nothing is
 written back, which Maintenance operations states (one pass per set, and
 revisits only for sets with work).
 
+With the walker's share of one slot in four, maint_saturated took 898
+cycles against its bound of 1,856 (3.51 cycles a set), while the ports read
+2.72 lines a cycle. maint_saturated_writes took 1,021 cycles against 1,936
+(3.99 cycles a set), with 0.35 half-line writes and 0.36 line reads a cycle
+completing and a mean write time of 80 cycles. Both were run on the reduced
+build with the simulator of record. In maint_saturated_writes the walk of
+slice 0 took one slot in four almost exactly, so its load saturated that
+slice. Whole-line writes alone reached 0.5 lines a cycle and half-line
+writes alone 0.39, and the walk then took 2.36 and 1.94 cycles a set, so
+writes alone do not saturate a slice and the test adds reads.
+
 Bounded waits
 ~~~~~~~~~~~~~
 
@@ -1557,12 +1568,13 @@ not depend on the seed.
      - Design before the lock and the claim
    * - maint_write_stream_bound
      - DONE after 409 cycles, one write of the stream every 14 cycles
-     - 838 cycles
+     - 2,004 cycles (838 with the walk of the idle bound and revisits of
+       72 cycles, which the earlier runs used)
      - No DONE within 16,760 cycles while 1,197 writes of the stream
        completed, so the test fails
    * - maint_agents_bound
      - DONE after 343 cycles, host round trip 12 cycles
-     - 846 cycles
+     - 2,012 cycles (846 before, as above)
      - 427 cycles, passes
    * - host_at_max_wait_bound
      - Granted after 84 cycles, 74 for the control request
@@ -1623,8 +1635,10 @@ return the data written before the operation, so memory held it.
      - Bound
      - Design before the progress rules
    * - CLEAN of eight dirty lines
-     - DONE after 1,840 cycles
-     - 7,899 cycles
+     - DONE after 1,252 cycles with the walker's share of one slot in
+       four (1,840 with one slot in 64)
+     - 8,723 cycles (7,899 with the walk of the idle bound and 111 cycles
+       for each owed write-back)
      - DONE after 13,675 cycles, so the test fails
    * - RdShared of a line that is not resident
      - Granted after 1,161 cycles, 629 for the quiet request
