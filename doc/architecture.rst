@@ -435,23 +435,21 @@ share changes only how soon it gets them. An earlier share of one slot in
 64 made a walk of the reduced build's 256 sets take about 15,700 cycles
 under read misses of all eight ports.
 
-One slot in four is the largest share that leaves the host request's
-guarantee as it was. A boosted host request has four slots before its 16
-cycles run out. With one slot in three the walker alone could take two of
-them, so the assertion ``MaintShareOneInFour`` checks that two walker
-boosts are at least four cycles apart. The share counter is 2 flops a
-slice, 4 fewer than before.
+The assertion ``MaintShareOneInFour`` checks that two walker boosts are at
+least four cycles apart. The share counter is 2 flops a slice, 4 fewer than
+before.
 
-The host request loses at most three of its four slots, one to each share
-and one to the set gate, as long as the set gate costs it only one cycle.
-It can cost two when a boosted share takes a pass to the host request's set
-after a gated cycle. A pass to that set, the scrubber's share for that set
-and the walker's share (or the two shares, both on that set) within the
-four cycles then take all four slots, and ``HostRequestSlotWithin16``
-fails. The sequence needed a walker boost in those four cycles, which came
-once in 61 cycles with the earlier share and comes once in four now. No run
-has shown it. A host request boosted after 10 cycles instead of 12 would
-close it, and is not made here.
+The walker's share changes the host request's share (see Host passes). The
+set gate costs a boosted host request a cycle after every boosted share that
+took a pass to the request's set, and not only once. With boosts of the
+walker every four cycles, a pass to the request's set, two walker boosts
+and one scrubber boost can take seven slots in a row: gate, walker, gate,
+scrubber, gate, walker, gate. A stress of the arbiter alone (all sources
+always valid, passes to four sets only) showed this, with 21 to 28 failures
+of ``HostRequestSlotWithin16`` in each run of 200,000 cycles with the host
+request boosted after 12 cycles, and 1 or 2 with the walker's earlier share
+of one slot in 64. The host request is therefore boosted after 8 cycles, and
+the same stress then ran 12 times without a failure.
 
 A walker pass carries no line address. In S1 the line address of every way is
 rebuilt from its tag, the set and the slice number and compared with FIRST and
@@ -833,11 +831,13 @@ Host passes take the S0 set gate like every other pass.
 
 A host request ranks below replays of the retry queue in S0, and every
 release wakes the replays that wait for it, so under a stream of releases
-the replays could take every slot. A host request that has waited 12
+the replays could take every slot. A host request that has waited 8
 cycles for a slot therefore goes ahead of everything but a due share of
-the scrubber or the walker. With those two shares and the set gate it gets
-a slot within 16 cycles, which the assertion ``HostRequestSlotWithin16`` in
-``ia_slice_pipe_arb`` checks. No test has shown a host request starved of
+the scrubber or the walker. In the next eight cycles those shares can take
+three slots (two of the walker and one of the scrubber) and the set gate
+four more, one before the first and one after each share that took the
+request's set, so it gets a slot within 16 cycles, which the assertion
+``HostRequestSlotWithin16`` in ``ia_slice_pipe_arb`` checks. No test has shown a host request starved of
 slots without this share. It is there because the bounds of the
 interface specification count on the slot.
 

@@ -423,7 +423,11 @@ specification left unbounded, and was not part of the reviews.
        once and bounds an operation at any load by (WalkShare + 3) x
        SetsPerSlice + 64 cycles with revisits of 15 cycles. Clients and
        host requests lose at most one slot in four during a walk and
-       nothing when no operation runs.
+       nothing when no operation runs. With walker boosts every four
+       cycles the set gate could cost a boosted host request more slots
+       than its 16 cycles allowed, so the host request is now boosted after
+       8 cycles instead of 12 (D1).
      - Top-level tests ``host_case_tracker_owed``, ``maint_saturated`` and
-       ``maint_saturated_writes``. Assertions ``MaintSlotWithin7`` and
-       ``MaintShareOneInFour`` in ``ia_slice_pipe_arb``.
+       ``maint_saturated_writes``. Assertions ``MaintSlotWithin7``,
+       ``MaintShareOneInFour`` and ``HostRequestSlotWithin16`` in
+       ``ia_slice_pipe_arb``.

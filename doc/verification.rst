@@ -1488,6 +1488,19 @@ slice. Whole-line writes alone reached 0.5 lines a cycle and half-line
 writes alone 0.39, and the walk then took 2.36 and 1.94 cycles a set, so
 writes alone do not saturate a slice and the test adds reads.
 
+The shares of S0 are also checked on the arbiter alone, by the unit
+testbench ``slice_arb`` (and ``slice_arb_sets16``). Every source offers a
+pass in every cycle, to 4 sets (16 in the second entry), so the set gate
+meets the shares far more often than in the block. The run of 100,000
+cycles fails on any assertion of the arbiter, when the walker gets more
+than one slot in four or fewer than one in seven, or waits 7 cycles or
+more. The walker got one slot in 4.22 with 4 sets and one in 4.08 with 16,
+and waited at most 6 cycles. We applied three deliberate test bugs to
+copies of the arbiter, outside the tree. The earlier share of one slot in
+64 fails ``MaintSlotWithin7``, a share of one in three fails
+``MaintShareOneInFour``, and the host request boosted after 12 cycles
+instead of 8 fails ``HostRequestSlotWithin16`` 28 times.
+
 Bounded waits
 ~~~~~~~~~~~~~
 

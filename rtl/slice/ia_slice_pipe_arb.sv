@@ -80,7 +80,7 @@ module ia_slice_pipe_arb
   localparam int unsigned WalkShare     = 4;  // walker slots while a walk runs, one in WalkShare
   localparam int unsigned MaintWaitBits = 2;
   localparam int unsigned MaintWaitMax  = WalkShare - 1;
-  localparam int unsigned HreqWaitMax   = 12;
+  localparam int unsigned HreqWaitMax   = 8;
   localparam int unsigned HostNapCycles = 15;
 
   logic                p1_valid_q;
@@ -187,14 +187,15 @@ module ia_slice_pipe_arb
   // The walker's share is one slot in four while a walk runs. A scrubber
   // share can take the boosted slot, and the set gate can cost a cycle
   // before and after it, so a walker pass gets its slot within 7 cycles.
-  // A share of one slot in three would let the walker take two of the four
-  // slots that a boosted host request has before its 16 cycles run out.
   assign scrub_first  = scrub_boost && want_scrub;
   assign maint_first  = maint_boost && want_maint && !scrub_first;
   assign boost_first  = scrub_first || maint_first;
   // Woken replays can take every slot for as long as releases keep coming,
-  // so a host request that has waited 12 cycles goes ahead of them. The
-  // set gate and the two shares above can each cost it a cycle more.
+  // so a host request that has waited 8 cycles goes ahead of them. In its
+  // last eight cycles the walker's share can take two slots and the
+  // scrubber's one, and the set gate can cost a cycle before the first
+  // and after each share that took the request's set, so it still gets
+  // its slot within 16 cycles.
   assign hreq_first   = hreq_boost && want_hreq && !boost_first;
   assign client_first = client_boost && can_client && req_valid_i && !boost_first && !hreq_first;
   // host responses, host writebacks, installs, retries, host requests,
