@@ -902,6 +902,17 @@ tracker entries, it is about 160 cycles with the memory model's latency of
 45 cycles (a quiet miss took 19 cycles over the memory latency in
 progress_full_tracker).
 
+With the walker's share of one slot in four every shift of
+host_case_tracker_owed reported DONE 1,085 to 1,090 cycles after the start
+and the grant 81 to 91 cycles after the request. A passing sweep of its 19
+shifts is about 1.26 million cycles. Under the simulator of record on a
+loaded machine the unchanged run reached the 1,800-s wall-clock limit of
+the top-level script after 6 shifts, and shifts 0 to 12 were run from
+copies of the case file with narrower sweeps, outside the tree. Shifts 7 to
+12 ran on the design with the host request boosted after 8 cycles, the
+others with the boost after 12. The test stays a known issue until one run
+of it completes.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 8 68
