@@ -1334,10 +1334,10 @@ walker. At any load an operation therefore completes within
 WalkShare + 11 = 15 cycles for every revisit that starts work, plus, for
 every set with work left, the longest transaction in flight on its
 recorded ways when the walker found the work there and one host round trip
-for the walker's own back-invalidates, and then the drain. Further client writes and host
-requests to the line cannot extend it, because they wait for the lock. A
-client access or host request that waits for the lock waits no longer than
-the walker's work on that set.
+for the walker's own back-invalidates, and then the drain. Further client
+writes and host requests to the line cannot extend it, because they wait
+for the lock. A client access or host request that waits for the lock waits
+no longer than the walker's work on that set.
 
 A write-back that finds no tracker entry or no buffer at its pass is owed
 the next ones that free in its slice. Until it has started, client accesses
