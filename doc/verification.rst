@@ -903,15 +903,14 @@ model wrote them, each test took about 500,000 cycles over its sweep.
 
 The bounds in the case files were checked against the specification for
 the reduced build. For ``model_walker_lock`` Maintenance operations gives
-2 x 256 + 64 = 576 cycles, one revisit of 72 cycles, the client write in
-flight on the line and the drain of one write-back, well under the 2,500 of
-the file. For ``model_host_claim`` Replacement bounds the wait of the
-claiming miss by the write in flight on the claimed way, a nap of 15
-cycles and one pass, and the fill and grant follow, well under 1,000. The
-other two bounds are not the specification's. ``model_host_hit_wait``
-keeps the 1,000 cycles that the wait check of ``host.m`` gave it, from
-before Slice actions bounded this wait. That bound is checked by the two
-claim tests below.
+(4 + 3) x 256 + 64 = 1,856 cycles for the walk, one revisit of 15 cycles,
+the client write in flight on the line and the drain of one write-back,
+under the 2,500 of the file. For ``model_host_claim`` Replacement bounds the
+wait of the claiming miss by the write in flight on the claimed way, a nap
+of 15 cycles and one pass, and the fill and grant follow, well under 1,000.
+``model_host_hit_wait`` keeps the 1,000 cycles that the wait check of
+``host.m`` gave it, from before Slice actions bounded this wait. That bound
+is checked by the two claim tests below.
 
 On the reduced build under Verilator, with the seeds of the table,
 host_case_hit_wait passed with every request granted within 30 cycles of
@@ -923,11 +922,31 @@ a snoop, the longest 36 cycles after the request reached its slice against
 59 (T was 7), and no grant closer than 22 cycles to its bound. From
 sending to GO the longest waits were 33 and 72 cycles, the second for a
 request queued behind the other agent's. These runs were not repeated on
-the simulator of record. In ``model_tracker_owed`` the grant
-bound rests on the oldest waiting request getting the next freed tracker
-entry (Ordering and outcomes), but Maintenance operations leaves the wait of
-a walker write-back for a tracker entry out of its bound, so the DONE bound
-of 2,500 cycles comes from the owed entry of ``trk.m`` alone.
+the simulator of record.
+
+In ``model_tracker_owed`` the grant bound rests on the oldest waiting request
+getting the next freed tracker entry (Ordering and outcomes), and the DONE
+bound of 2,500 cycles comes from the owed entry of ``trk.m``. Maintenance
+operations bounds that DONE by the walk of 1,856 cycles, one revisit of 15
+cycles for the write-back, the owed wait of the longest transaction in
+flight plus 54 cycles, and the drain of one more such transaction. The
+2,500 cycles of the file therefore hold while the longest read miss in
+flight stays within 287 cycles. We did not measure it in the case. Taken as
+in progress_full_tracker, a quiet miss plus three cycles for each of the 32
+tracker entries, it is about 160 cycles with the memory model's latency of
+45 cycles (a quiet miss took 19 cycles over the memory latency in
+progress_full_tracker).
+
+With the walker's share of one slot in four every shift of
+host_case_tracker_owed reported DONE 1,085 to 1,090 cycles after the start
+and the grant 81 to 91 cycles after the request. A passing sweep of its 19
+shifts is about 1.26 million cycles. Under the simulator of record on a
+loaded machine the unchanged run reached the 1,800-s wall-clock limit of
+the top-level script after 6 shifts, and shifts 0 to 12 were run from
+copies of the case file with narrower sweeps, outside the tree. Shifts 7 to
+12 ran on the design with the host request boosted after 8 cycles, the
+others with the boost after 12. The test stays a known issue until one run
+of it completes.
 
 .. list-table::
    :header-rows: 1
@@ -1443,12 +1462,12 @@ of a host request was 11,721 to 14,894 cycles in host_victims, 13,587 to
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
-The 18 maintenance tests below from maint_clean_range to maint_rerequest_bound,
+The 19 maintenance tests below from maint_clean_range to maint_rerequest_bound,
 with maint_drain_multi and maint_clean_rdown_after_walk (see Stash
 hand-over, victims and occupancy under traffic), are in their own file of
 the test folder, and maint_smoke is in a file of
 its own. The slice unit test has maintenance cases of its own as well,
-among them ``maint_drain`` for DR8. The 18 tests drive
+among them ``maint_drain`` for DR8. The 19 tests drive
 the MAINT registers over APB and poll MAINT_STATUS with back-to-back reads,
 so DONE is located to within two cycles.
 
@@ -1554,8 +1573,17 @@ or if every line of it was touched during the operation.
    * - maint_saturated
      - 83
      - CLEAN of the whole address space while all eight ports read resident
-       lines at full rate. The bound used is 64 cycles a set over the idle
-       bound, 64 x SetsPerSlice + 2 x SetsPerSlice + 64 cycles
+       lines at full rate, within the walk of Maintenance operations,
+       (WalkShare + 3) x SetsPerSlice + 64 cycles. Prints the cycles a set
+   * - maint_saturated_writes
+     - 210
+     - All eight ports write half lines of, and read, four resident lines
+       of every set of slice 0, as fast as the ports take them, so slice 0
+       gets more passes than its pipeline can take, while CLEAN_INV walks a
+       range that holds no line. DONE within the same walk plus the mean
+       write time under the load for the drain, and at least WalkShare - 1
+       cycles a set, without which the load did not saturate the slice or
+       the walker took more than its share. Prints the cycles a set
    * - maint_reset_mid
      - 84
      - A reset while a CLEAN_INV by partition is held busy by memory. Every
@@ -1575,9 +1603,10 @@ or if every line of it was touched during the operation.
    * - maint_rerequest_bound
      - 87
      - CLEAN_INV by range over 16 host-held lines, 12 of which agent 0 asks
-       for again after every back-invalidate. DONE within 2 x SetsPerSlice
-       + 64 cycles plus, per line of the busiest slice, two revisits of 72
-       cycles and three host round trips (measured in the test), plus two
+       for again after every back-invalidate. DONE within (WalkShare + 3) x
+       SetsPerSlice + 64 cycles plus, per line of the busiest slice, two
+       revisits of 15 cycles and three host round trips (measured in the
+       test), plus two
        memory latencies. Memory holds the data from before the start, and
        the four lines that are not asked for again leave the cache. The
        test also passed on the design before the walker record (511 to 514
@@ -1592,10 +1621,33 @@ Expecting CLEAN_INV memory after an INVAL passes, because this block writes
 dirty data back on INVAL, so the INVAL allowance for dropped data has not
 met a block that drops it.
 
-The saturated bound assumes that a slice needs one walker pass per set when
-nothing is written back. The specification states the 64-cycle slot
-guarantee but not the number of passes, so a failure of this test alone
-needs that number from the design before it is taken as a fault.
+The two saturated tests rely on one walker pass per set when nothing is
+written back, which Maintenance operations states (one pass per set, and
+revisits only for sets with work).
+
+With the walker's share of one slot in four, maint_saturated took 898
+cycles against its bound of 1,856 (3.51 cycles a set), while the ports read
+2.72 lines a cycle. maint_saturated_writes took 1,021 cycles against 1,936
+(3.99 cycles a set), with 0.35 half-line writes and 0.36 line reads a cycle
+completing and a mean write time of 80 cycles. Both were run on the reduced
+build with the simulator of record. In maint_saturated_writes the walk of
+slice 0 took one slot in four almost exactly, so its load saturated that
+slice. Whole-line writes alone reached 0.5 lines a cycle and half-line
+writes alone 0.39, and the walk then took 2.36 and 1.94 cycles a set, so
+writes alone do not saturate a slice and the test adds reads.
+
+The shares of S0 are also checked on the arbiter alone, by the unit
+testbench ``slice_arb`` (and ``slice_arb_sets16``). Every source offers a
+pass in every cycle, to 4 sets (16 in the second entry), so the set gate
+meets the shares far more often than in the block. The run of 100,000
+cycles fails on any assertion of the arbiter, when the walker gets more
+than one slot in four or fewer than one in seven, or waits 7 cycles or
+more. The walker got one slot in 4.22 with 4 sets and one in 4.08 with 16,
+and waited at most 6 cycles. We applied three deliberate test bugs to
+copies of the arbiter, outside the tree. The earlier share of one slot in
+64 fails ``MaintSlotWithin7``, a share of one in three fails
+``MaintShareOneInFour``, and the host request boosted after 12 cycles
+instead of 8 fails ``HostRequestSlotWithin16`` 28 times.
 
 Bounded waits
 ~~~~~~~~~~~~~
@@ -1605,9 +1657,10 @@ specification bounds and fail when the bound is missed. Each computes its
 bound from the specification's rule with the figures it measures in the
 same run (the spacing of a write stream, a host round trip, the grant time
 of a plain host miss), and prints a ``MEASURED`` line. The bound of a
-maintenance operation counts 2 x SetsPerSlice + 64 cycles, two revisits of
-72 cycles, the transactions that can hold the way (see Maintenance
-operations in the specification) and two memory latencies for the drain.
+maintenance operation counts the walk of (WalkShare + 3) x SetsPerSlice +
+64 cycles, two revisits of 15 cycles, the transactions that can hold the
+way (see Maintenance operations in the specification) and two memory
+latencies for the drain.
 
 .. list-table::
    :header-rows: 1
@@ -1676,12 +1729,13 @@ not depend on the seed.
      - Design before the lock and the claim
    * - maint_write_stream_bound
      - DONE after 409 cycles, one write of the stream every 14 cycles
-     - 838 cycles
+     - 2,004 cycles (838 with the walk of the idle bound and revisits of
+       72 cycles, which the earlier runs used)
      - No DONE within 16,760 cycles while 1,197 writes of the stream
        completed, so the test fails
    * - maint_agents_bound
      - DONE after 343 cycles, host round trip 12 cycles
-     - 846 cycles
+     - 2,012 cycles (846 before, as above)
      - 427 cycles, passes
    * - host_at_max_wait_bound
      - Granted after 84 cycles, 74 for the control request
@@ -1723,10 +1777,10 @@ fills were outstanding on average and a quiet read miss of the slice took
 
 The test takes the longest transaction in flight as a quiet read miss of the
 slice plus three cycles per tracker entry, for the AR and the two R beats of
-every other fill that can go first. DONE must come within the walk of 2 x
-SetsPerSlice + 64 cycles that the specification gives, plus, for each of
-the eight write-backs, that transaction and 111 cycles, plus one more
-transaction for the drain. The grant must come within
+every other fill that can go first. DONE must come within the walk of
+(WalkShare + 3) x SetsPerSlice + 64 cycles that Maintenance operations
+gives, plus, for each of the eight write-backs, that transaction and 54
+cycles, plus one more transaction for the drain. The grant must come within
 a quiet grant of the same slice, three cycles per entry for its own fill
 under load, that transaction and 111 cycles. At DONE each line must have
 been written to memory. After the stream has drained the lines must be
@@ -1742,8 +1796,10 @@ return the data written before the operation, so memory held it.
      - Bound
      - Design before the progress rules
    * - CLEAN of eight dirty lines
-     - DONE after 1,840 cycles
-     - 7,899 cycles
+     - DONE after 1,252 cycles with the walker's share of one slot in
+       four (1,840 with one slot in 64)
+     - 8,723 cycles (7,899 with the walk of the idle bound and 111 cycles
+       for each owed write-back)
      - DONE after 13,675 cycles, so the test fails
    * - RdShared of a line that is not resident
      - Granted after 1,161 cycles, 629 for the quiet request

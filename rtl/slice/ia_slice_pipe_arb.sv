@@ -77,8 +77,10 @@ module ia_slice_pipe_arb
   localparam la_t         LineMask      = la_t'((64'(1) << LineBitsUsed) - 1);
   localparam int unsigned ScrubWaitMax  = 63;
   localparam int unsigned ClientWaitMax = 3;
-  localparam int unsigned MaintWaitMax  = 60;
-  localparam int unsigned HreqWaitMax   = 12;
+  localparam int unsigned WalkShare     = 4;  // walker slots while a walk runs, one in WalkShare
+  localparam int unsigned MaintWaitBits = 2;
+  localparam int unsigned MaintWaitMax  = WalkShare - 1;
+  localparam int unsigned HreqWaitMax   = 8;
   localparam int unsigned HostNapCycles = 15;
 
   logic                p1_valid_q;
@@ -92,7 +94,7 @@ module ia_slice_pipe_arb
   slice_req_t          req_masked;
 
   logic [5:0] scrub_wait_q;
-  logic [5:0] maint_wait_q;
+  logic [MaintWaitBits-1:0] maint_wait_q;
   logic [1:0] client_wait_q;
   logic [3:0] hreq_wait_q;
 
@@ -179,18 +181,21 @@ module ia_slice_pipe_arb
   assign want_higher  = want_hrsp || want_hwb || want_inst || want_retry || want_hreq;
   assign scrub_boost  = (scrub_wait_q == 6'(ScrubWaitMax));
   assign client_boost = (client_wait_q == 2'(ClientWaitMax));
-  assign maint_boost  = (maint_wait_q == 6'(MaintWaitMax));
+  assign maint_boost  = (maint_wait_q == MaintWaitBits'(MaintWaitMax));
   assign hreq_boost   = (hreq_wait_q == 4'(HreqWaitMax));
 
-  // The walker's share triggers four cycles early. A scrubber share due in
-  // the same cycle and the set gate can each cost it a cycle, and it still
-  // gets its slot within 64 cycles.
+  // The walker's share is one slot in four while a walk runs. A scrubber
+  // share can take the boosted slot, and the set gate can cost a cycle
+  // before and after it, so a walker pass gets its slot within 7 cycles.
   assign scrub_first  = scrub_boost && want_scrub;
   assign maint_first  = maint_boost && want_maint && !scrub_first;
   assign boost_first  = scrub_first || maint_first;
   // Woken replays can take every slot for as long as releases keep coming,
-  // so a host request that has waited 12 cycles goes ahead of them. The
-  // set gate and the two shares above can each cost it a cycle more.
+  // so a host request that has waited 8 cycles goes ahead of them. In its
+  // last eight cycles the walker's share can take two slots and the
+  // scrubber's one, and the set gate can cost a cycle before the first
+  // and after each share that took the request's set, so it still gets
+  // its slot within 16 cycles.
   assign hreq_first   = hreq_boost && want_hreq && !boost_first;
   assign client_first = client_boost && can_client && req_valid_i && !boost_first && !hreq_first;
   // host responses, host writebacks, installs, retries, host requests,
@@ -396,21 +401,21 @@ module ia_slice_pipe_arb
   // ASSERTIONS
   // ===========================================================================
   `IA_ASSERT(OneSource, $onehot0({sel_client, sel_retry, sel_inst, sel_scrub, sel_maint, sel_host}))
-  `IA_ASSERT(MaintShare, maint_wait_q <= 6'(MaintWaitMax))
 `ifndef SYNTHESIS
   int unsigned maint_waited;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_waited <= 0;
-    end else if (!maint_want_i || sel_maint || !s0_ok) begin
+    end else if (!maint_want_i || sel_maint) begin
       maint_waited <= 0;
-    end else begin
+    end else if (s0_ok) begin
       maint_waited <= maint_waited + 1;
     end
   end
 
-  `IA_ASSERT(MaintSlotWithin64, maint_waited < 64)
+  // cycles held for a tag error are not counted
+  `IA_ASSERT(MaintSlotWithin7, maint_waited < WalkShare + 3)
 
   int unsigned hreq_waited;
 
@@ -427,6 +432,7 @@ module ia_slice_pipe_arb
   `IA_ASSERT(HostRequestSlotWithin16, hreq_waited < 16)
 `endif
   `IA_ASSERT(MaintTakenWhenBoosted, maint_boost && want_maint && !scrub_first |-> sel_maint)
+  `IA_ASSERT(MaintShareOneInFour, maint_first |=> !maint_first [* WalkShare - 1])
   `IA_ASSERT(NoReadBeforeInit, tag_rd_valid_o |-> tag_init_done_i && !tag_rd_stall_i)
   `IA_ASSERT(NoAdjacentSameSet, tag_rd_valid_o && p1_valid_q |-> tag_rd_set_o != p1_set_q)
   `IA_ASSERT(RequestInSlice, req_valid_i && req_ready_o |-> slice_of(req_masked.line) == slice_t'(SliceId))
