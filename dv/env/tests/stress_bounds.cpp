@@ -109,6 +109,12 @@ uint64_t count_writes(Tb& tb) {
   return n;
 }
 
+uint64_t count_accesses(Tb& tb) {
+  uint64_t n = count_writes(tb);
+  for (auto& c : tb.client) n += c->reads_done;
+  return n;
+}
+
 // An 8-byte write at a random place in the line, which the slice merges into the line.
 AxiBurst partial_write(Tb& tb, uint64_t line, int id, int user) {
   AxiBurst b;
@@ -209,6 +215,7 @@ Quiet quiet_figures(Tb& tb, uint64_t line_hit, uint64_t line_snoop, const char* 
 // longest is reported.
 struct TurnResult {
   uint64_t grants = 0;
+  uint64_t snooped = 0;  // requests sent while another agent held the line in a state they must snoop
   uint64_t longest = 0;
   uint64_t longest_bound = 0;
   bool failed = false;
@@ -219,12 +226,12 @@ struct TurnPlan {
   uint64_t turns = 0;
   uint64_t line = 0;
   bool rd_own_only = false;
-  // client writes that must complete after a grant before the next request, so that each request finds the line
+  // client accesses that must complete after a grant before the next request, so that each request finds the line
   // busy with them
-  uint64_t writes_between = 0;
+  uint64_t accesses_between = 0;
 };
 
-// Cycles allowed for the client writes between two requests
+// Cycles allowed for the client accesses between two requests
 constexpr uint64_t kResumeLimit = 3000;
 
 TurnResult run_turns(Tb& tb, const TurnPlan& plan, const Quiet& quiet,
@@ -248,8 +255,13 @@ TurnResult run_turns(Tb& tb, const TurnPlan& plan, const Quiet& quiet,
       s = tb.host.state(agent, plan.line);
     }
     bool own = plan.rd_own_only || (t & 1) || s == HostState::kS;
+    // RdOwn snoops every other holder, RdShared only an owner
     bool snoops = false;
-    for (int a = 0; a < kNumAgents; a++) snoops = snoops || (a != agent && tb.host.state(a, plan.line) != HostState::kI);
+    for (int a = 0; a < kNumAgents; a++) {
+      HostState other = tb.host.state(a, plan.line);
+      if (a == agent || other == HostState::kI) continue;
+      snoops = snoops || own || other == HostState::kE || other == HostState::kM;
+    }
     granted = false;
     waiting_agent = agent;
     uint64_t sent = tb.cycle;
@@ -277,6 +289,7 @@ TurnResult run_turns(Tb& tb, const TurnPlan& plan, const Quiet& quiet,
       break;
     }
     result.grants++;
+    result.snooped += snoops;
     if (wait > result.longest) {
       result.longest = wait;
       result.longest_bound = bound;
@@ -290,13 +303,15 @@ TurnResult run_turns(Tb& tb, const TurnPlan& plan, const Quiet& quiet,
       tb.host.store(agent, (plan.line << 6) + tb.rng.below(64), static_cast<uint8_t>(tb.rng.below(256)));
     }
     uint64_t resumed = tb.cycle;
-    uint64_t writes = count_writes(tb);
-    while (!tb.stop && count_writes(tb) < writes + plan.writes_between) {
+    uint64_t accesses = count_accesses(tb);
+    while (!tb.stop && count_accesses(tb) < accesses + plan.accesses_between) {
       if (each_cycle) each_cycle();
       tb.step();
       if (tb.cycle - resumed > kResumeLimit) {
-        Log::get().error("%s: invalid load, %llu of %llu client writes completed in the %llu cycles after grant %llu",
-                         name, ull(count_writes(tb) - writes), ull(plan.writes_between), ull(kResumeLimit), ull(t));
+        Log::get().error("%s: invalid load, %llu of %llu client accesses completed in the %llu cycles after grant "
+                         "%llu",
+                         name, ull(count_accesses(tb) - accesses), ull(plan.accesses_between), ull(kResumeLimit),
+                         ull(t));
         tb.stop = true;
       }
     }
@@ -310,8 +325,9 @@ TurnResult run_turns(Tb& tb, const TurnPlan& plan, const Quiet& quiet,
 }
 
 void report_turns(const char* name, const char* what, const TurnResult& r) {
-  std::printf("%s: %s, %llu grants, longest wait %llu cycles against its bound of %llu\n", name, what, ull(r.grants),
-              ull(r.longest), ull(r.longest_bound));
+  std::printf("%s: %s, %llu grants (%llu that must snoop another agent), longest wait %llu cycles against "
+              "its bound of %llu\n",
+              name, what, ull(r.grants), ull(r.snooped), ull(r.longest), ull(r.longest_bound));
   std::printf("MEASURED %s grant_cycles %llu bound %llu\n", name, ull(r.longest), ull(r.longest_bound));
 }
 
@@ -340,10 +356,14 @@ struct HitWaitCase {
   double p_read = 0.0;
   std::vector<int> agents;
   uint64_t turns = 24;
+  uint64_t min_snooped = 0;  // requests that must find another agent holding the line
+  bool own_only = false;
+  bool keep_shared = false;  // an owner downgraded by a client read always keeps a shared copy
 };
 
 // All eight ports access one dirty line while agents take turns asking for it.
 void run_hit_wait(Tb& tb, const HitWaitCase& hc, const char* name) {
+  if (hc.keep_shared) tb.host.cfg.p_keep = 1.0;
   if (!bring_up(tb) || !link_up(tb)) return;
   attach_host_checks(tb);
   for (int a = 0; a < kNumAgents; a++) tb.apb_write(static_cast<uint16_t>(IA_LLC_AGENT_PART_OFFSET(a)), kAgentPart);
@@ -358,7 +378,7 @@ void run_hit_wait(Tb& tb, const HitWaitCase& hc, const char* name) {
   hammer.p_partial = hc.p_partial;
   hammer.p_read = hc.p_read;
   const uint64_t hold = write_hold(tb, hammer, name);
-  if (tb.stop) return;
+  if (!settle(tb, 20000, name)) return;
   // a write to a line an agent holds first back-invalidates it
   const uint64_t longest = hold + quiet.round_trip();
   auto each_cycle = [&]() { hammer.step(tb); };
@@ -366,7 +386,8 @@ void run_hit_wait(Tb& tb, const HitWaitCase& hc, const char* name) {
   plan.agents = hc.agents;
   plan.turns = hc.turns;
   plan.line = line;
-  plan.writes_between = 2;
+  plan.accesses_between = 2;
+  plan.rd_own_only = hc.own_only;
   uint64_t writes_before = count_writes(tb);
   TurnResult r = run_turns(
       tb, plan, quiet, [&](bool snoops, uint64_t) { return hit_wait_bound(quiet, snoops, longest); },
@@ -376,8 +397,12 @@ void run_hit_wait(Tb& tb, const HitWaitCase& hc, const char* name) {
               "requests\n",
               name, ull(hold), ull(quiet.hit), ull(quiet.snoop), ull(writes));
   report_turns(name, "requests hitting a line that eight ports access", r);
-  if (!r.failed && writes < r.grants) {
-    Log::get().error("%s: invalid load, only %llu client writes during %llu grants", name, ull(writes), ull(r.grants));
+  if (!r.failed && writes == 0 && hc.p_read < 1.0) {
+    Log::get().error("%s: invalid load, no client write during %llu grants", name, ull(r.grants));
+  }
+  if (!r.failed && r.snooped < hc.min_snooped) {
+    Log::get().error("%s: invalid load, %llu requests had to snoop another agent, at least %llu needed", name,
+                     ull(r.snooped), ull(hc.min_snooped));
   }
   hammer.on = false;
   close_checks(tb, {line}, name);
@@ -399,9 +424,23 @@ void test_host_hit_wait_partial(Tb& tb) {
 void test_host_hit_wait_mixed(Tb& tb) {
   HitWaitCase hc;
   hc.p_partial = 0.3;
-  hc.p_read = 0.4;
+  hc.p_read = 0.5;
+  hc.turns = 30;
   hc.agents = {3, 4, 5};
   run_hit_wait(tb, hc, "host_hit_wait_mixed");
+}
+
+// Reads only and RdOwn only, so the agent granted last still holds the line when the next one asks and most requests
+// must snoop it, while each read of an owned line downgrades the owner first.
+void test_host_hit_wait_snoop(Tb& tb) {
+  HitWaitCase hc;
+  hc.p_read = 1.0;
+  hc.turns = 30;
+  hc.agents = {0, 1, 2};
+  hc.own_only = true;
+  hc.keep_shared = true;
+  hc.min_snooped = 20;
+  run_hit_wait(tb, hc, "host_hit_wait_snoop");
 }
 
 // Each round starts a client read of a line that is not resident, and seven ports start writing the line, so writes
@@ -462,6 +501,7 @@ void test_host_hit_wait_fill(Tb& tb) {
         tb, plan, quiet, [&](bool snoops, uint64_t) { return hit_wait_bound(quiet, snoops, longest); },
         [&]() { hammer.step(tb); }, name);
     all.grants += r.grants;
+    all.snooped += r.snooped;
     all.failed = all.failed || r.failed;
     if (r.longest > all.longest) {
       all.longest = r.longest;
@@ -590,7 +630,7 @@ void test_host_hit_wait_walk(Tb& tb) {
   hammer.lines = {hot};
   hammer.p_partial = 0.5;
   const uint64_t hold = write_hold(tb, hammer, name);
-  if (tb.stop) return;
+  if (!settle(tb, 20000, name)) return;
   const uint64_t mem_latency = static_cast<uint64_t>(tb.mem[slice]->latency);
   const uint64_t longest = hold + quiet.round_trip();
   const uint64_t walker_work = (kWalkShare + 3) + 2 * kRevisit + longest + quiet.round_trip() + mem_latency;
@@ -637,7 +677,7 @@ void test_host_hit_wait_walk(Tb& tb) {
   plan.agents = {0, 1, 2};
   plan.turns = 6;
   plan.line = hot;
-  plan.writes_between = 1;
+  plan.accesses_between = 1;
   TurnResult all;
   while (ops < kOps && !tb.stop) {
     // the writes stop for the register writes of the start, which take a few cycles
@@ -649,6 +689,7 @@ void test_host_hit_wait_walk(Tb& tb) {
     op_spans.push_back({op_first, UINT64_MAX});
     TurnResult r = run_turns(tb, plan, quiet, bound_of, each_cycle, name);
     all.grants += r.grants;
+    all.snooped += r.snooped;
     all.failed = all.failed || r.failed;
     if (r.longest > all.longest) {
       all.longest = r.longest;
@@ -1256,6 +1297,7 @@ const TestTable kTests = {
     {"host_hit_wait_writes", test_host_hit_wait_writes},
     {"host_hit_wait_partial", test_host_hit_wait_partial},
     {"host_hit_wait_mixed", test_host_hit_wait_mixed},
+    {"host_hit_wait_snoop", test_host_hit_wait_snoop},
     {"host_hit_wait_fill", test_host_hit_wait_fill},
     {"host_hit_wait_walk", test_host_hit_wait_walk},
     {"maint_load_read_miss", test_maint_load_read_miss},
