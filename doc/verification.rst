@@ -1614,6 +1614,193 @@ return the data written before the operation, so memory held it.
      - 1,551 cycles
      - Granted after 10,485 cycles
 
+Stress of the progress bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ten tests in a file of their own drive the worst cases of two waits: a host
+request whose line is locked by client transactions, which claims the line
+(see Slice actions under Host coherence port in the specification), and a
+maintenance operation under a saturating load, for which the walker has a
+share of one pipeline slot in WalkShare = 4 (see Maintenance operations).
+Each test computes its bound from the specification's rule with figures it
+measures in the same run, prints a ``MEASURED`` line and stops at a wait of
+ten times its bound, so a design without the bound fails in a short run.
+
+In the hit-wait tests three agents take turns asking for one line while the
+client ports keep it busy. Each request is sent once the one before it has
+been granted and at least two client accesses have completed since, so it
+finds the line busy. We time it from the request handed to its agent to the
+GO with both data beats. The specification bounds the wait from the request
+reaching its slice to the decision of its granting pass by T + 52 cycles, or
+T + R + 86 when the request must snoop. To that we add the quiet grant of
+the same kind (a RdShared that hits, or a RdOwn that snoops an owner), which
+holds the link, the GO and, for a snoop, the quiet R. T is taken as the
+longest client transaction that can be in flight at the first pass: a write
+(the spacing of a write-only stream on the line) with a host round trip for
+its back-invalidate, or a fill with one write merged into it. A snooping
+request gets 16 cycles more, for the slot of the pass that takes the answer
+under load. A request that overlaps a CLEAN of its line also gets the
+walker's work on the set: 7 cycles for the walker's slot, two revisits of 15
+cycles, the transaction in flight, a host round trip and the memory latency
+of the write-back's response.
+
+In the walker tests the range is sixteen lines of one tag in sets 8 to 11 of
+every slice, and the scope partition adds sixteen lines of the next tag in
+the same sets. Before each operation the even lines are written and the odd
+ones read, three agents take lines of the loaded slice (in M, or in S of
+clean lines before INVAL), and then all eight ports load one slice, a
+different one for each operation. The agents keep asking for half of the
+scope meanwhile, so the other half of the other slices stays untouched, with RdShared and RdOwn, stores and evictions, and only
+RdShared of clean lines while INVAL runs, because INVAL may drop dirty data.
+The bound of each operation is (WalkShare + 3) x SetsPerSlice + 64 cycles,
+plus two revisits of 15 cycles for each way with work in the loaded slice,
+the longest transaction and a host round trip for each set with work, the
+owed wait (the longest transaction and 54 cycles) for each dirty or
+host-held line, and the drain (the longest transaction and a memory
+latency). The longest transaction is the largest of a read miss under load
+(a quiet miss and 3 cycles per tracker entry, as in progress_full_tracker),
+a write with its back-invalidate and a quiet snooping grant. Memory is read
+by backdoor at DONE and checked as in the maintenance tests, and once the
+block is quiet the untouched lines of the scope must be clean or absent
+after CLEAN and absent after INVAL and CLEAN_INV, with no agent holding them
+as owner, or at all. After INVAL the untouched lines are rebased to memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - What it drives and checks
+   * - host_hit_wait_writes
+     - 231
+     - All eight ports write a dirty line with full-line writes while agents
+       0, 1 and 2 ask for it in turn with RdShared and RdOwn, 24 grants
+   * - host_hit_wait_partial
+     - 232
+     - The same with 60% partial writes of 8 bytes, which the slice merges,
+       and two agents
+   * - host_hit_wait_mixed
+     - 233
+     - Half reads and half writes (30% of them partial), agents 3, 4 and 5,
+       30 grants
+   * - host_hit_wait_snoop
+     - 240
+     - Reads only and RdOwn only, with owners keeping a shared copy when a
+       read downgrades them, so that at least 20 of the 30 requests must
+       snoop the agent granted before
+   * - host_hit_wait_fill
+     - 234
+     - Eight rounds on lines that are not resident. A client read starts the
+       fill from a memory of 300 cycles, seven ports start writing the line
+       and a request follows 4 to 23 cycles later
+   * - host_hit_wait_walk
+     - 235
+     - Three CLEANs of sixteen dirty lines, one after the other, while eight
+       ports write one of them and agents take turns asking for it. DONE
+       must also meet the operation's bound
+   * - maint_load_read_miss
+     - 236
+     - CLEAN by range, CLEAN_INV by partition, INVAL by range, CLEAN by
+       partition, CLEAN_INV by range and INVAL by partition, while all eight
+       ports stream read misses of new lines into one slice
+   * - maint_load_write_hit
+     - 237
+     - The same six operations while all eight ports write resident lines
+       of the slice (60% partial), a quarter of them lines of the scope in
+       that slice except during INVAL
+   * - maint_load_stash
+     - 238
+     - The same while ports 0 and 1 stash new lines into the slice and
+       ports 2 to 7 write resident lines
+   * - host_at_max_claim_busy
+     - 239
+     - Three rounds, each in a set where the agent's partition is at its
+       maximum with four lines: two dirty lines and two whose fills from a
+       memory of 250 cycles are in flight, all of them written by the eight
+       ports. The grant must come within the time of a request that replaces
+       its partition's one dirty line in a quiet set, a fill with a write
+       merged into it, the nap, the slot and one pass. OCC must not grow, no
+       override is counted and the line is allocated to the partition
+
+We ran the ten tests on the design of this tree, on the design with the
+walker's slot share alone, on the design with the claim on hits alone, and
+on both changes together (the four slice files of the two changes do not
+overlap, so they were combined file by file). Each figure is the longest
+of its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 20 20 18
+
+   * - Test
+     - This tree
+     - Walker share
+     - Claim on hits
+     - Both
+   * - host_hit_wait_writes
+     - Not granted in 911 cycles, bound 91
+     - The same
+     - 43, bound 91
+     - 43
+   * - host_hit_wait_partial
+     - Not granted in 921 cycles, bound 92
+     - The same
+     - 43, bound 92
+     - 43
+   * - host_hit_wait_mixed
+     - 170, bound 91
+     - The same
+     - 46, bound 91
+     - 46
+   * - host_hit_wait_snoop
+     - 49, bound 180, passes
+     - The same
+     - 49
+     - 49
+   * - host_hit_wait_fill
+     - 321, bound 398, passes
+     - The same
+     - 321
+     - 321
+   * - host_hit_wait_walk
+     - Not granted in 2,121 cycles, bound 212
+     - The same
+     - 43, bound 212, CLEAN 430 of 2,222
+     - 39, CLEAN 439
+   * - maint_load_read_miss
+     - CLEAN 15,928, bound 3,725
+     - 1,171 at most, bound 3,725 to 4,273
+     - As this tree
+     - 1,171 at most
+   * - maint_load_write_hit
+     - CLEAN 4,303, bound 3,725
+     - 1,093 at most, bound 3,309 to 4,701
+     - CLEAN_INV 5,737, bound 4,701
+     - 1,087 at most
+   * - maint_load_stash
+     - CLEAN 6,691, bound 3,725
+     - 1,111 at most, bound 3,309 to 4,701
+     - CLEAN 11,110, bound 3,725
+     - 1,072 at most
+   * - host_at_max_claim_busy
+     - 569, bound 619, passes
+     - The same
+     - 295
+     - 295
+
+On this tree the reads of host_hit_wait_snoop and the fill of
+host_hit_wait_fill do not keep the line locked long enough to hold the
+request past its bound, so those two tests pass there, and
+host_at_max_claim_busy passes because the claim of a request at its
+maximum was already in place. Seeds 301 to 303 of the hit-wait and
+at-maximum tests passed on the design with the claim as it stood just
+before its commit, and those of the walker tests on the design with the
+walker share. The walker runs of those seeds came before the last change to
+the write-hit load, which raised its partial writes from 30% to 60% and let
+it hit every line of the scope in its slice, because with the earlier load
+the walker of this tree met its bound (1,729 cycles for the first CLEAN).
+
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -739,7 +739,7 @@ class SliceLoad {
       } else {
         uint64_t line = pick_hit();
         if (touched) touched->insert(line);
-        if (tb_.rng.chance(0.3)) {
+        if (tb_.rng.chance(0.6)) {
           c.push(partial_write(tb_, line, id, direct(kLoadPart)));
         } else {
           c.push(tb_.traffic.full_line(true, line, id, direct(kLoadPart)));
@@ -1003,13 +1003,14 @@ void run_walker_load(Tb& tb, LoadKind kind, const std::vector<OpPlan>& plans, co
     SliceLoad load(tb, kind);
     load.slice = slice;
     load.hit_lines = hits[static_cast<size_t>(slice)];
-    // the load and the agents use half of the scope, so that the other half is left untouched for the checks
+    // The writes of the load hit every line of the scope in the loaded slice, the agents half of the scope, so
+    // that the other half in the other slices is left untouched for the checks.
     std::vector<uint64_t> busy_half;
     for (uint64_t line : scope) {
       if (((line - first) & 2) == 0) busy_half.push_back(line);
     }
     if (!inval) {
-      for (uint64_t line : busy_half) {
+      for (uint64_t line : scope) {
         if (slice_of(line) == slice) load.scope_lines.push_back(line);
       }
     }
