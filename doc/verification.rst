@@ -1801,6 +1801,16 @@ the write-hit load, which raised its partial writes from 30% to 60% and let
 it hit every line of the scope in its slice, because with the earlier load
 the walker of this tree met its bound (1,729 cycles for the first CLEAN).
 
+The claim turns the old wait around. In a probe outside the suite, on the
+design with the claim, three agents asked for a line one after another, each
+0 to 7 cycles after the grant before it, while eight ports wrote the line.
+The 24 grants took 750 cycles, in which 3 client writes completed, the
+longest gap between two of them being 250 cycles. The specification gives a
+client access behind claims no bound, so host agents that keep asking for a
+line can hold its client writes back for as long as they go on. The suite's
+hit-wait tests wait for two client accesses after every grant and do not
+measure this.
+
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
