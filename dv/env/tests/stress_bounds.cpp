@@ -1194,7 +1194,8 @@ void test_host_at_max_claim_busy(Tb& tb) {
   write_line(tb, 0, hammer.lines[0]);
   const uint64_t hold = write_hold(tb, hammer, name);
   if (!settle(tb, 20000, name)) return;
-  const uint64_t longest = std::max(quiet_miss + hold, hold);
+  // a fill in flight with a write merged into it
+  const uint64_t longest = quiet_miss + hold;
   const uint64_t bound = control_time + longest + kHostNap + kHostSlot + kPipeTrip;
 
   const uint64_t kRounds = 3;
