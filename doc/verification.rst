@@ -1723,11 +1723,11 @@ as owner, or at all. After INVAL the untouched lines are rebased to memory.
        merged into it, the nap, the slot and one pass. OCC must not grow, no
        override is counted and the line is allocated to the partition
 
-We ran the ten tests on the design of this tree, on the design with the
-walker's slot share alone, on the design with the claim on hits alone, and
-on both changes together (the four slice files of the two changes do not
-overlap, so they were combined file by file). Each figure is the longest
-of its test.
+We ran the ten tests on the design of this tree, on the latest design with
+the walker's slot share alone, on the latest design with the claim on hits
+alone, and on both changes together (the four slice files of the two
+changes do not overlap, so they were combined file by file). Each figure is
+the longest of its test, in cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1739,55 +1739,55 @@ of its test.
      - Claim on hits
      - Both
    * - host_hit_wait_writes
-     - Not granted in 911 cycles, bound 91
+     - Not granted in 911, bound 91
      - The same
      - 43, bound 91
-     - 43
+     - 38
    * - host_hit_wait_partial
-     - Not granted in 921 cycles, bound 92
-     - The same
+     - Not granted in 921, bound 92
+     - 138, bound 92
      - 43, bound 92
-     - 43
+     - 36
    * - host_hit_wait_mixed
      - 170, bound 91
-     - The same
+     - 154, bound 91
      - 46, bound 91
-     - 46
+     - 41
    * - host_hit_wait_snoop
      - 49, bound 180, passes
-     - The same
+     - 41
      - 49
-     - 49
+     - 41
    * - host_hit_wait_fill
      - 321, bound 398, passes
      - The same
      - 321
      - 321
    * - host_hit_wait_walk
-     - Not granted in 2,121 cycles, bound 212
-     - The same
+     - Not granted in 2,121, bound 212
+     - 320, bound 212
      - 43, bound 212, CLEAN 430 of 2,222
-     - 39, CLEAN 439
+     - 49, CLEAN 439
    * - maint_load_read_miss
      - CLEAN 15,928, bound 3,725
-     - 1,171 at most, bound 3,725 to 4,273
+     - 1,207 at most, bound 3,725 to 4,457
      - As this tree
-     - 1,171 at most
+     - 1,207 at most
    * - maint_load_write_hit
      - CLEAN 4,303, bound 3,725
-     - 1,093 at most, bound 3,309 to 4,701
+     - 1,132 at most, bound 3,309 to 4,701
      - CLEAN_INV 5,737, bound 4,701
-     - 1,087 at most
+     - 1,063 at most
    * - maint_load_stash
      - CLEAN 6,691, bound 3,725
-     - 1,111 at most, bound 3,309 to 4,701
+     - 1,102 at most, bound 3,309 to 4,701
      - CLEAN 11,110, bound 3,725
-     - 1,072 at most
+     - 1,111 at most
    * - host_at_max_claim_busy
      - 569, bound 619, passes
-     - The same
+     - 577
      - 295
-     - 295
+     - 305
 
 On this tree the reads of host_hit_wait_snoop and the fill of
 host_hit_wait_fill do not keep the line locked long enough to hold the
