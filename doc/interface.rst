@@ -872,10 +872,10 @@ requester, whatever the directory records for it.
   no buffer is owed the next ones that free in its slice, in the same way as
   a write-back of a maintenance operation, and the one of the two that began
   to wait first goes first. It allocates within the longest transaction that
-  holds a tracker entry or buffer of its slice when it first waits, plus 111
+  holds a tracker entry or buffer of its slice when it first waits, plus 54
   cycles: its nap of 15 cycles, at most 16 cycles for a slot in the
-  pipeline, its trip of 8 cycles, and one revisit of the walker of 72 cycles
-  when a write-back began to wait first. A host request that waits for its
+  pipeline, its trip of 8 cycles, and one revisit of the walker of
+  WalkShare + 11 = 15 cycles when a write-back began to wait first. A host request that waits for its
   slot gets one within 16 cycles, whatever the client load. From then on it
   is granted as any miss is, so client misses that keep every entry busy
   cannot delay its grant beyond that.

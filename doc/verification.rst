@@ -937,16 +937,15 @@ tracker entries, it is about 160 cycles with the memory model's latency of
 45 cycles (a quiet miss took 19 cycles over the memory latency in
 progress_full_tracker).
 
-With the walker's share of one slot in four every shift of
-host_case_tracker_owed reported DONE 1,085 to 1,090 cycles after the start
-and the grant 81 to 91 cycles after the request. A passing sweep of its 19
-shifts is about 1.26 million cycles. Under the simulator of record on a
-loaded machine the unchanged run reached the 1,800-s wall-clock limit of
-the top-level script after 6 shifts, and shifts 0 to 12 were run from
-copies of the case file with narrower sweeps, outside the tree. Shifts 7 to
-12 ran on the design with the host request boosted after 8 cycles, the
-others with the boost after 12. The test stays a known issue until one run
-of it completes.
+The read stream of ``model_tracker_owed`` is cut from the model's 4,000
+reads a port to 250, which keep slice 0 saturated for about 4,000 cycles
+of each shift, past both bounds of the file, at a sixteenth of the run
+time (1.26 million cycles over the sweep with 4,000). With the walker's
+share of one slot in four, host_case_tracker_owed passed under the
+simulator in 87,201 cycles, every shift reporting DONE 1,085 to 1,090
+cycles after the start (2,500 allowed) and the grant 72 to 96 cycles
+after the request (1,000 allowed). With 4,000 reads a port the shifts
+that ran gave the same DONE figures.
 
 .. list-table::
    :header-rows: 1
@@ -1782,7 +1781,7 @@ every other fill that can go first. DONE must come within the walk of
 gives, plus, for each of the eight write-backs, that transaction and 54
 cycles, plus one more transaction for the drain. The grant must come within
 a quiet grant of the same slice, three cycles per entry for its own fill
-under load, that transaction and 111 cycles. At DONE each line must have
+under load, that transaction and 54 cycles. At DONE each line must have
 been written to memory. After the stream has drained the lines must be
 resident and clean, and after an INVAL of the range reads of them must
 return the data written before the operation, so memory held it.
@@ -1803,7 +1802,7 @@ return the data written before the operation, so memory held it.
      - DONE after 13,675 cycles, so the test fails
    * - RdShared of a line that is not resident
      - Granted after 1,161 cycles, 629 for the quiet request
-     - 1,551 cycles
+     - 1,494 cycles (1,551 with a walker revisit of 72 cycles)
      - Granted after 10,485 cycles
 
 Stress of the progress bounds

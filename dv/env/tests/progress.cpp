@@ -16,8 +16,8 @@ unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(
 constexpr uint64_t kTrackerEntries = 32;
 // Share of the walker in S0 while a walk runs, one slot in kWalkShare
 constexpr uint64_t kWalkShare = 4;
-// Revisit of the walker that Host coherence port counts in the wait of a host request
-constexpr uint64_t kRevisit = 72;
+// Revisit of the walker that starts work, as Maintenance operations counts it
+constexpr uint64_t kRevisit = kWalkShare + 11;
 // Cycles a host request naps after a pass that had to wait, waits for its slot at most, and takes through the
 // pipeline
 constexpr uint64_t kHostNap = 15;
@@ -212,8 +212,7 @@ void test_progress_full_tracker(Tb& tb) {
   // a write-back or the host request waits at most for the longest transaction, one revisit of the walker and
   // the nap, slot and trip of a host pass
   const uint64_t owed_wait = longest + kRevisit + kHostNap + kHostSlot + kPipeTrip;
-  const uint64_t walk_revisit = kWalkShare + 3 + kPipeTrip;
-  const uint64_t owed_write_back = longest + walk_revisit + kHostNap + kHostSlot + kPipeTrip;
+  const uint64_t owed_write_back = owed_wait;
   const uint64_t op_bound = (kWalkShare + 3) * sets + 64 + kDirty * owed_write_back + longest;
   const uint64_t grant_bound = quiet_grant + 3 * kTrackerEntries + owed_wait;
 
