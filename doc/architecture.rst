@@ -324,12 +324,24 @@ A new request takes its retry-queue slot when it enters S0 and keeps it
 until its pass succeeds, so the full condition counts passes in flight and
 the age of the slots is arrival order. The queue replays its oldest woken
 entry. The order check compares a pass in S1 with every older slot of its
-line, and a pass that involves a write waits behind all of them (reads of
-one line may pass each other). A slot counts for the check while its own
+line. A pass that involves a write waits behind all of them, and a read
+waits behind the older reads of its own port. Reads of one line from
+different ports may pass each other. The port of the pass is taken from its
+own slot, which it holds in S1. A slot counts for the check while its own
 pass is in flight, including the cycle in which the arbiter picks it for
 replay, because it stays valid until the pass succeeds. Marking it as
 replaying first would let a younger request to its line complete ahead of
 it, which the pipeline model showed.
+
+Reads of one port must not pass each other, because the beats of a FIXED
+burst and same-ID bursts of one line are separate line accesses. In
+host_victims_tight with seed 37, on the design before this rule, the fourth
+beat of a FIXED burst came after the fill data and waited for the install.
+The fifth beat arrived as a new request after the install, hit and read the
+line at once. A RdOwn that had also waited for the install was granted
+next, and its agent stored to the line and gave it back with DirtyEvict
+before the fourth beat's replay, so the fourth beat returned the agent's
+data and the fifth the older data.
 
 When the oldest waiting entry fails for lack of a tracker or pool entry,
 freed entries of that kind are held for it (see Progress rules).

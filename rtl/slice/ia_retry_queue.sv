@@ -156,15 +156,21 @@ module ia_retry_queue
   end
 
   // ORDER CHECK
-  // Reads of one line may pass each other; anything involving a write waits
-  // behind every older entry of its line.
+  // A pass waits behind every older entry of its line, except that reads from
+  // different ports may pass each other. Reads of one port stay in order
+  // because the beats of a FIXED burst and same-ID bursts are separate line
+  // accesses, and a younger one that passed a waiting older one could return
+  // older data. The pass in S1 holds its slot, so its port is read from there.
   logic [Entries-1:0] query_hits;
+  port_t              query_port;
+
+  assign query_port = req_q[query_slot_i].port;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       query_hits[e] = query_valid_i && valid_q[e] && (SlotBits'(e) != query_slot_i)
                       && older_q[e][query_slot_i] && (req_q[e].line == query_line_i)
-                      && (query_write_i || write_q[e]);
+                      && (query_write_i || write_q[e] || (req_q[e].port == query_port));
     end
   end
 
@@ -329,7 +335,8 @@ module ia_retry_queue
     for (int unsigned e = 0; e < Entries; e++) begin
       done_older_same[e] = valid_q[e] && older_q[e][done_slot_i] && (SlotBits'(e) != done_slot_i)
                            && (req_q[e].line == req_q[done_slot_i].line)
-                           && (write_q[e] || write_q[done_slot_i]);
+                           && (write_q[e] || write_q[done_slot_i]
+                               || (req_q[e].port == req_q[done_slot_i].port));
     end
   end
 

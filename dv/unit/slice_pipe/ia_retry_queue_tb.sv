@@ -165,7 +165,8 @@ module ia_retry_queue_tb;
   function automatic bit model_order_match(int slot, int k);
     return (k != slot) && (m_state[k] != SlotFree) && (m_seq[k] < m_seq[slot])
            && (m_req[k].line == m_req[slot].line)
-           && ((m_req[slot].op != OpRead) || (m_req[k].op != OpRead));
+           && ((m_req[slot].op != OpRead) || (m_req[k].op != OpRead)
+               || (m_req[k].port == m_req[slot].port));
   endfunction
 
   // CHECKS BEFORE THE EDGE
@@ -367,6 +368,7 @@ module ia_retry_queue_tb;
       alloc_req.op   = client_op_e'($urandom_range(2));
       alloc_req.line = lines[$urandom_range(NumLines - 1)];
       alloc_req.full = (alloc_req.op == OpStash);
+      alloc_req.port = port_t'($urandom_range(1));
       alloc_req.tid  = tid_t'(next_id % 64);
       alloc_req.pool = pool_idx_t'(next_id / 64);
       next_id        = (next_id + 1) % 4096;
