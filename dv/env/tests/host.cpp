@@ -1184,6 +1184,92 @@ void test_host_stash_modified(Tb& tb) {
   expect_host_errors(tb, "host_stash_modified", 0, 0);
 }
 
+// Four same-ID FIXED read bursts of 16 beats on port 3 read a line that is not resident, and a RdOwn of the line
+// is started at an offset that sweeps across them. The agent stores the whole line as soon as it is granted and
+// gives it back with DirtyEvict. Beats that come after the fill data wait for the install, and the host request
+// waits for it too, so replays, new beats and the request meet at the install. Same-ID reads of one line are placed
+// in issue order, so once a beat returns the agent's data no later beat may return the data from before it.
+void test_host_fixed_read_own(Tb& tb) {
+  if (!host_up(tb)) return;
+  constexpr int kBursts = 4;
+  constexpr int kBeats = 16;
+  const uint64_t base = 0x2c00000 >> 6;
+  std::vector<std::pair<int, uint64_t>> granted;
+  tb.host.on_grant = [&granted](int agent, uint64_t line) { granted.push_back({agent, line}); };
+  AxiClient& reader = *tb.client[3];
+  reader.record_beats = true;
+  int trials = 0;
+  int crossed = 0;
+  int went_back = 0;
+  for (int offset = 0; offset <= 120 && !tb.stop; offset += 3) {
+    uint64_t line = base + static_cast<uint64_t>(offset) * 7;
+    int agent = (offset / 3) % kNumAgents;
+    reader.beats.clear();
+    granted.clear();
+    for (int b = 0; b < kBursts; b++) {
+      AxiBurst read;
+      read.write = false;
+      read.id = 77;
+      read.addr = line << 6;
+      read.len = kBeats - 1;
+      read.size = 5;
+      read.burst = kFixed;
+      reader.push(read);
+    }
+    std::array<uint8_t, kLineBytes> stored{};
+    bool have_store = false;
+    for (int t = 0; t < 400 && !tb.stop; t++) {
+      if (t == offset) tb.host.read_own(agent, line);
+      for (auto it = granted.begin(); it != granted.end();) {
+        if (!have_store && it->first == agent && it->second == line && tb.host.store_line(agent, line)) {
+          tb.host.copy_of(agent, line, &stored);
+          have_store = true;
+          tb.host.evict(agent, line);
+        }
+        it = granted.erase(it);
+      }
+      tb.step();
+    }
+    host_drain(tb);
+    if (tb.stop) break;
+    trials++;
+    if (!have_store) {
+      Log::get().error("host_fixed_read_own: offset %d: agent %d was not granted line %09llx", offset, agent, ull(line));
+      continue;
+    }
+    if (reader.beats.size() != static_cast<size_t>(kBursts * kBeats)) {
+      Log::get().error("host_fixed_read_own: offset %d: %zu beats returned, %d expected", offset, reader.beats.size(),
+                       kBursts * kBeats);
+      continue;
+    }
+    // every beat is the lower half of the line
+    auto is_new = [&](const AxiClient::BeatRecord& beat) {
+      return std::equal(beat.data.begin(), beat.data.end(), stored.begin());
+    };
+    int first_new = -1;
+    for (int n = 0; n < kBursts * kBeats; n++) {
+      bool fresh = is_new(reader.beats[static_cast<size_t>(n)]);
+      if (fresh && first_new < 0) first_new = n;
+      if (!fresh && first_new >= 0) {
+        went_back++;
+        Log::get().error("host_fixed_read_own: offset %d: beat %d of line %09llx returned the data from before the "
+                         "agent's store, after beat %d had returned the agent's data",
+                         offset, n, ull(line), first_new);
+        break;
+      }
+    }
+    if (first_new > 0) crossed++;
+  }
+  tb.host.on_grant = nullptr;
+  reader.record_beats = false;
+  std::printf("MEASURED host_fixed_read_own: %d trials, %d with the store between the first and the last beat, %d "
+              "with a beat back to older data\n",
+              trials, crossed, went_back);
+  if (crossed == 0) Log::get().error("host_fixed_read_own: the sweep never placed the agent's store inside the reads");
+  check_host_quiet(tb, "host_fixed_read_own");
+  expect_host_errors(tb, "host_fixed_read_own", 0, 0);
+}
+
 // A dirty line that agents hold in S takes an uncorrectable data error in half 0 and is then evicted. The
 // back-invalidates are answered, the victim goes to memory with that half poisoned, and reads get SLVERR there.
 void test_host_dirty_victim_uncorr(Tb& tb) {
@@ -2115,6 +2201,7 @@ const TestTable kTests = {
     {"host_case_clean_rdown", test_host_case_clean_rdown},
     {"host_bi_cross_wb", test_host_bi_cross_wb},
     {"host_stash_modified", test_host_stash_modified},
+    {"host_fixed_read_own", test_host_fixed_read_own},
     {"host_dirty_victim_uncorr", test_host_dirty_victim_uncorr},
     {"host_set_all_bi", test_host_set_all_bi},
     {"host_link_order", test_host_link_order},
