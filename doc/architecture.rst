@@ -341,7 +341,10 @@ The fifth beat arrived as a new request after the install, hit and read the
 line at once. A RdOwn that had also waited for the install was granted
 next, and its agent stored to the line and gave it back with DirtyEvict
 before the fourth beat's replay, so the fourth beat returned the agent's
-data and the fifth the older data.
+data and the fifth the older data. The rule holds a read back only while an
+older read of its port and line still has a slot, which a stream of hits
+never has, so the hit_latency and throughput tests of ``make test`` still
+measure 10 cycles and 3.13 lines per cycle.
 
 When the oldest waiting entry fails for lack of a tracker or pool entry,
 freed entries of that kind are held for it (see Progress rules).

@@ -422,3 +422,25 @@ specification left unbounded, and was not part of the reviews.
        of the line out in between, so memory ends with the agent's data.
      - Top-level test ``checks_victim_forward``, which fails if more than
        one write of the line lands before the forwarded data.
+   * - D6
+     - high
+     - A FIXED read burst reads a line whose fill data has arrived. A beat
+       that comes before the install waits for it, the next beat arrives
+       after the install and hits, and a RdOwn of the line is granted
+       before the waiting beat's replay. The agent stores and gives the
+       line back, so the waiting beat returns the agent's data and the
+       beat after it the older data. Found by the host seed sweep
+       (host_victims_tight, seed 37).
+     - The retry queue's order check makes a read wait behind every older
+       read of its own port and line, as a write already waits behind every
+       older access of its line. Reads of one line from different ports
+       still pass each other.
+     - Top-level test ``host_fixed_read_own``, which sweeps the RdOwn across
+       four same-ID FIXED bursts of one line. On the design before the fix
+       the golden model stopped it in its 29th trial, and with
+       ``+keep_going`` 9 of its 41 trials returned a beat of older data
+       after a beat of the agent's data. It passes with the fix, and so does
+       host_victims_tight with seed 37. Unit test ``retry_queue``, whose
+       model now orders the reads of one port and line, fails on the design
+       before the fix. The assertion ``SameLineAgeOrder`` of the retry queue
+       covers reads of one port as well.

@@ -1009,6 +1009,14 @@ of 2,500 cycles comes from the owed entry of ``trk.m`` alone.
    * - host_stash_modified
      - 50
      - Stashes from ports 0 and 1 to lines an agent holds modified
+   * - host_fixed_read_own
+     - 207
+     - Four same-ID FIXED read bursts of 16 beats on port 3 to a line that
+       is not resident, with a RdOwn of the line started 0 to 120 cycles
+       after them. The agent stores the whole line at its grant and gives
+       it back with DirtyEvict. No beat may return the data from before the
+       store after a beat that returned the store, and the sweep must place
+       the store between the first and the last beat at least once
    * - host_dirty_victim_uncorr
      - 51
      - A dirty line held in S by two agents takes a double-bit data error
@@ -1378,9 +1386,19 @@ A third sweep ran on the design of the tracker changes with two jobs, on
 a machine with a load of 5 to 27 on eight cores. Seed 23 of every test ran
 on the simulator's binary, and seeds 24 to 49 of every test ran on the
 Verilator binary until a deadline stopped the sweep. Of the 378 runs 377
-passed. The one failure, host_victims_tight with seed 37, is a fault of
-the block's read order (see Known failures) and was run again with the
-simulator, with the same result at the same cycle.
+passed. The one failure, host_victims_tight with seed 37, was a fault of
+the block's read order and was run again with the simulator, with the same
+result at the same cycle. A FIXED read burst of port 3 (ID 77, AR at cycle
+17033) returned in its fourth beat the byte that agent 3 had stored and
+given back to the block at cycle 17159, and in its fifth beat, at cycle
+17194, the older value of client write 2683. A probe of the slice pipeline
+showed that the fifth beat had passed the waiting fourth beat in the retry
+queue (see Retry queue in the microarchitecture note). Reads of one port and
+line now keep their order there, and host_fixed_read_own reproduces the
+case. Seed 37 passes on the sweep's design with the fix, although its
+traffic no longer forms the same burst, and on the current design, where
+it had already stopped failing before the fix because the changes merged
+since the sweep changed its timing.
 
 .. list-table:: Third sweep, seeds 23 to 49 of each test
    :header-rows: 1
@@ -3943,16 +3961,6 @@ These tests fail against the merged design and are listed in
   against a floor of 1.969). Seeds 41 and 42 miss their bounds by 43 and 16
   cycles. The sum of the port rates, 1.957 lines per cycle, meets the 1.8
   of the specification.
-- host_victims_tight with seed 37 (found by the seed sweep) fails its
-  same-ID read order check. A FIXED read burst of port 3 (ID 77, AR at
-  cycle 17033) returned in its fourth beat the byte that agent 3 had
-  stored and given back to the block at cycle 17159 (b4), and in its fifth
-  beat, at cycle 17194, the older value of client write 2683 (fb). The
-  beats after it return the agent's value again. The beats of a FIXED burst
-  are separate accesses performed in beat order, so the fifth beat may not
-  return older data than the fourth. With keep_going the run finishes with
-  no other error, and its memory comparisons pass. The run is the same on
-  the simulator and on Verilator, cycle for cycle.
 
 host_victims_tight with seeds 93 and 101 stopped on its host request
 watchdog before, and its cause, a rate bound of the test rather than a
