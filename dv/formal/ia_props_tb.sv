@@ -503,11 +503,12 @@ module ia_props_tb;
     rq_done_retry   = ($urandom_range(2) != 0);
     rq_wake         = 6'(1 << $urandom_range(5));
     rq_wake_behind  = RqSlotBits'($urandom);
-    // A pass behind an older one of its line, one of them a write, waits for it.
+    // A pass behind an older one of its line, one of them a write or both reads of one port, waits for it.
     for (int unsigned e = 0; e < RqEntries; e++) begin
       if (u_rq.live[e] && (u_rq.rank_q[e] < u_rq.rank_q[rq_done_slot]) &&
           (u_rq.req_q[e].line == u_rq.req_q[rq_done_slot].line) &&
-          (u_rq.req_q[e].op != OpRead || u_rq.req_q[rq_done_slot].op != OpRead)) begin
+          (u_rq.req_q[e].op != OpRead || u_rq.req_q[rq_done_slot].op != OpRead ||
+           u_rq.req_q[e].port == u_rq.req_q[rq_done_slot].port)) begin
         rq_done_retry  = 1'b1;
         rq_wake        = 6'b100000;
         rq_wake_behind = RqSlotBits'(e);
