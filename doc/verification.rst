@@ -895,11 +895,18 @@ The checks added for the wait counterexamples work as follows.
 The run of each shift has its own cycle watchdog of 400,000 cycles plus
 eight cycles per streamed access.
 
-The write streams of ``model_walker_lock`` and ``model_host_claim`` run 100
-accesses a port. Writes to one line are taken one at a time, about 15
-cycles apart, so the streams keep the line busy for about 4,500 cycles of
-each shift, past the bounds of both files. With 600 accesses a port, as the
-model wrote them, each test took about 500,000 cycles over its sweep.
+The write streams of ``model_walker_lock``, ``model_host_claim`` and
+``model_host_hit_wait`` run 100 accesses a port. Writes to one line are
+taken one at a time, about 15 cycles apart, so the streams keep the line
+busy for about 4,500 cycles of each shift, past the bounds of the files.
+With 600 accesses a port, as the model wrote them, each test took about
+500,000 cycles over its sweep, and host_case_hit_wait, once it passed,
+went past the 1,800-s limit of the top-level script. The two claim cases
+``hit_claim_eight`` and ``hit_claim_turns`` stream 25 writes a port from
+all eight ports, 200 writes that keep the line busy for about 3,000 cycles
+of each shift, past their last request (at cycle 400) plus its bound of
+1,000 cycles. With 100 writes a port each took about 235,000 cycles and
+700 s in the simulator.
 
 The bounds in the case files were checked against the specification for
 the reduced build. For ``model_walker_lock`` Maintenance operations gives
@@ -4178,7 +4185,7 @@ What we left as it was
   shifts (about 29,000 cycles a shift) and runs 204,024 cycles before it
   fails as a known issue, 341 s in the simulator and 871 s under coverage.
   The claim and walker-lock cases were cut to 100 writes a port for the
-  same reason. Its stimulus is the test's own, so we did not change it.
+  same reason, and later host_case_hit_wait too (see the model cases).
 - No row was moved from the full build to the reduced one. The six rows are
   the only runs of the full configuration (2,048 sets a slice and 40-bit
   addresses) in ``make ci``, and four of their tests also run on the reduced
