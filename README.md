@@ -65,7 +65,9 @@ most tests use.
 
 - Eight AXI4 client ports: INCR, WRAP and FIXED bursts, narrow and unaligned
   transfers, lengths up to 256 beats, exclusive accesses answered OKAY,
-  same-ID ordering, no interleaving of read bursts, B only after every line
+  same-ID ordering (reads of one port and line are performed in issue
+  order in the slice, so the beats of a FIXED burst never go back to older
+  data), no interleaving of read bursts, B only after every line
   of the burst is ordered in its slice, SLVERR on beats of poisoned halves.
   Each port serves its reads in AR order, keeps up to 65 read bursts (the
   burst queue sits in a RAM macro) and 16 write bursts awaiting B, and every
@@ -85,7 +87,7 @@ most tests use.
   write-back or the slice's host request that finds no tracker entry or
   buffer is owed the next ones that free, ahead of client misses, so a
   slice whose tracker client misses keep full still completes maintenance
-  and grants host requests, and a host request that has waited 12 cycles
+  and grants host requests, and a host request that has waited 8 cycles
   for a pipeline slot goes ahead of replays.
 - Host coherence: the host port with link-ready bring-up, credits both ways
   and per-slice routing, and in every slice the directory engine. RdShared
@@ -99,7 +101,10 @@ most tests use.
   messages are logged and dropped. Sixteen pool entries per slice hold host
   data. Each HDAT credit returns when its beat arrives, and the HWB or HRSP
   credit of a data-carrying message returns once its data is used. A host
-  request that must snoop keeps its line locked from the snoop to its grant.
+  request that must snoop keeps its line locked from the snoop to its grant,
+  and a host request that finds its line resident or pending but cannot be
+  granted claims the line's way until its grant, so client writes that keep
+  the line busy cannot hold it back.
   Each slice can send a message on every outbound channel in every cycle
   (DBI and DRSP; a GO's two DDAT beats go out back to back), and a message
   that waits for a link credit goes out in the cycle after the credit
@@ -120,7 +125,8 @@ most tests use.
 - Maintenance: clean, invalidate and clean-and-invalidate by line address
   range or by partition, under traffic. The sequencer in the configuration
   unit checks and refuses requests with a stated reason, and a walker in
-  every slice visits its sets at a guaranteed share of pipeline slots,
+  every slice visits its sets with one pipeline slot in four while an
+  operation runs,
   writes dirty lines back, snoops host-held lines through the directory
   engine, and reports done only after every entry that was busy at the end
   of its walk has drained (DR8). A set that the walker must visit again is
@@ -142,8 +148,8 @@ most tests use.
   oldest event, and the front end logs a damaged reorder-buffer beat within
   six cycles on every port at once.
 - Murphi models of the host protocol (with maintenance operations, the
-  partition maximum, the host port's hold of HREQ, the walker lock and the
-  host claim), of the slice pipeline and of the sharing of tracker entries
+  partition maximum, the host port's hold of HREQ, the walker lock, the
+  host claim at the maximum and the claim of a hit line), of the slice pipeline and of the sharing of tracker entries
   (`make model`), whose counterexamples are replayed by top-level tests, SymbiYosys proofs of the FIFO, the round-robin
   arbiter, the host credit counters, the maintenance sequencer, the pool
   allocator, exclusive ownership in the directory engine's decisions and
@@ -162,33 +168,43 @@ most tests use.
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.991 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.968 | at least 0.939 | `make test` (stash_rate_steady) |
 | Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.968; 100.0% of 21,313 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
-| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 515,986 reads under 524,288 aggressor write misses in 473,337 cycles), measured on the design before the host override at the maximum and the other changes of the last merge | at least 98% | `make victim-partition` |
+| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles), measured on the tree before the hit claim, the walker share and the retry queue's read order | at least 98% | `make victim-partition` |
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.482 to 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.871 in all (0.220 to 0.244 per port), 1,728 cycles against a bound of 1,711 from the busiest slice's 849 writes at 0.5 a cycle (seed 40) | 0.5 each; the busiest slice's bound (see Known issues) | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
-| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 325 to 328 | at most 1,386 (the bound of Maintenance operations with the test's measured host round trip of 12 cycles) | `make test` (maint_rerequest_bound) |
-| CLEAN_INV of 16 lines while all eight ports write one of them, cycles | 406 to 409 | at most 838 (the bound of Maintenance operations with the measured write spacing of 14 cycles) | `make test` (maint_write_stream_bound) |
-| CLEAN_INV of 8 lines while two agents take one of them from each other with RdOwn, cycles | 340 to 343 | at most 846 (host round trip 12 cycles) | `make test` (maint_agents_bound) |
+| CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 325 to 328 | at most 2,210 (the bound of Maintenance operations with the test's measured host round trip of 12 cycles) | `make test` (maint_rerequest_bound) |
+| CLEAN_INV of 16 lines while all eight ports write one of them, cycles | 409 | at most 2,004 (the bound of Maintenance operations with the measured write spacing) | `make test` (maint_write_stream_bound) |
+| CLEAN_INV of 8 lines while two agents take one of them from each other with RdOwn, cycles | 343 | at most 2,012 (host round trip 12 cycles) | `make test` (maint_agents_bound) |
+| CLEAN of every line while all eight ports read at full rate, reduced build, cycles | 898 (3.51 a set) | at most (WalkShare + 3) x SetsPerSlice + 64 = 1,856 | `make test` (maint_saturated) |
+| CLEAN_INV with nothing to write back while all eight ports write half lines of, and read, every set of slice 0, cycles | 1,021 (3.99 a set) | at most 1,936 | `make test` (maint_saturated_writes) |
+| Nine maintenance operations (CLEAN, INVAL and CLEAN_INV by range and by partition) while all eight ports load one slice with read misses, write hits or stashes, cycles | at most 1,207, 1,063 and 1,111 | at most 3,309 to 4,701 each (the walk of 1,856 plus the work terms of Maintenance operations) | `make test` (maint_load_read_miss, maint_load_write_hit, maint_load_stash) |
 | Grant of a host request whose partition is at its maximum, no other traffic, cycles | 74 | no later than a host miss below its maximum in the same kind of set (74) | `make test` (host_at_max_bound) |
 | Grant of a host request at its maximum whose one line in the set eight ports keep writing, cycles | 84 | at most 111 | `make test` (host_at_max_wait_bound) |
+| Grant of a host request at its maximum whose four lines in the set are pending or written by eight ports, cycles | 305 | at most 619 | `make test` (host_at_max_claim_busy) |
+| Host RdShared hitting a line that three ports write every 6 cycles each, cycles from sending to grant | at most 30 (not granted within 1,000 before the claim) | at most 1,000 (the case's bound) | `make test` (host_case_hit_wait) |
+| Granting pass of a host request hitting a line that eight ports write, cycles after the request reaches its slice; two agents in turn | 25 over 57 grants; 37 over 76 grants | at most T + 52 = 52; at most T + R + 86 = 115 | `make test` (host_hit_claim_eight, host_hit_claim_turns) |
+| Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 38, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
+| Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 321; 49 and 439 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
+| FIXED read bursts of one line while an agent stores it with RdOwn and gives it back, trials returning a beat of older data after a newer one | 0 of 41 (9 of 41 before the retry queue's read order) | none | `make test` (host_fixed_read_own) |
 | Occupancy of a partition with a maximum of zero after a host request into every set, two rounds | 1,024 and 1,024 | exactly 4 x SetsPerSlice, at most 1,031 | `make test` (host_at_max_excess) |
 | GO spacing of one slice; of four slices together, cycles | 5.00; 2.00 | 5; 2 (one DDAT beat a cycle) | `make test` (host_go_stream) |
 | Grant spacing with one credit per outbound channel returned the cycle after delivery, cycles | 4.00 | 4 | `make test` (host_stall_one_credit) |
 | Reorder buffer errors of all eight ports in the same cycles, cycles from a damaged beat to its count in ERR_COUNT | at most 4 (336 beats in 6 rounds) | at most 6 | `make test` (fe_err_all_ports) |
-| CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,843 and the grant after 1,161 (13,675 and 10,485 before the owed entries) | at most 7,899 and 1,551 (the longest transaction in flight, 715 cycles, plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
-| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,594 to 2,366 cycles over seeds 1 to 20, 93 and 101 before the owed entries; 1,579 to 1,839 over seeds 8, 93 and 101 after them | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
+| CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
+| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,571 to 1,771 cycles over seeds 8, 37, 93 and 101; 1,437 to 2,024 over seeds 24 to 49 before the hit claim (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
-| Flops outside macros per slice, full build | 19,892 to 19,893 | at most 20,000 | `make synth` |
+| Flops outside macros per slice, full build | 19,892 to 19,893 before the hit claim and the walker share; 19,923 for the slice alone after the hit claim (19,919 before it) | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
 | Flops of front end, host port and configuration unit, full build | 19,925, measured with a one-hot read bank select of 16 flops in the reorder buffer that was then taken back | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +0.6 ps (reorder buffer to client R data), with the one-hot read bank select above; +7.6 ps without it and before the last occupancy counter change | 0 or more | `make synth` |
 | Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 870,158 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
 | Equivalence of the trial block's synthesized netlist to its RTL, unit by unit, mode `replace` | reorder buffer (26 s), read side, write side and port engine of each of the eight ports (14 to 83 s each), crossbar (45 s), front end with those boxed (8 s) and glue (8 s) proved, on a synthesis that keeps those units; slice undecided after 1,200 s (a failure); routed netlists not checked | every unit proved | `make pnr` (equivalence step) |
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed: in both attempts on the RTL of this tree global routing did not converge (860 x 760 um die, 413,037 standard cells and 214 macros, 78,428 tracks of overflow, GRT-0116; 760 x 760 um, 42,310 tracks, stopped), so unrouted nets, DRC and routed slack were not measured. After the clock tree, with placement parasitics, setup +132.6 ps (WC) and +970.1 ps (BC), hold +11.7 ps (WC) and +10.2 ps (BC). The best routed figures are still those of an earlier tree: every net routed, 0 DRC violations, setup -166.9 ps (WC), hold -104.3 ps (WC) and -452.3 ps (BC) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
-| Host protocol model, two agents, two lines, with the walker lock and host claim | no error: 351,717 states; with maintenance (one outstanding operation) CLEAN 599,332, INVAL 689,459, CLEAN_INV 689,459; CLEAN with two host operations 2,093,256; at the partition maximum 703,434. With the claim off it stops on the host request's wait after 389 states, with the lock off on the walker's wait after 495 | | `make model` |
+| Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum and the claim of a hit line | no error: 353,061 states (also with HIT_WAIT set); with maintenance (one outstanding operation) CLEAN 599,332, INVAL 689,471, CLEAN_INV 689,471; CLEAN with two host operations 2,093,256; at the partition maximum 706,122. It stops on the host request's wait with the claim at the maximum off after 374 states, with the hit claim off and HIT_WAIT set after 359, and on the walker's wait with the lock off after 495 | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
-| Longest default run of the models, processor time on one thread | 115 s (host model, CLEAN with two host operations) | at most 300 s | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 99.9% of lines (786 of 787), 99.6% of branches (1,360 of 1,366), after 66 line and 44 branch points excluded by 10 rows; 130 of 130 plan cover points; 60 of 70 SV cover properties | at least 90% each, every plan cover point | `make coverage` |
+| Longest default run of the models, processor time on one thread | 99 s (host model, CLEAN with two host operations; 115 s before the hit claim); the pipeline and tracker models were not run again | at most 300 s | `make model` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (790 of 790), 99.9% of branches (1,380 of 1,382), after 67 line and 54 branch points excluded by 17 rows; 132 of 132 plan cover points; 71 of 71 SV cover properties (5 more excluded) | at least 90% each, every plan cover point | `make coverage` |
+| The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
 | Mutants: 48 rows (28 in control logic), caught or proved equivalent | 41 killed, 7 proved equivalent, 0 known survivors, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
@@ -200,39 +216,39 @@ through `tools/pnr.sh`, which also checks the synthesized and routed
 netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
 (`ia_slice`) and the glue of the trial top.
 
-On a clean clone of the final tree on an eight-core machine, `bash .ci/run`
-passed in 19.5 minutes and closed with "169 passed, 0 failed", with two
-known issues failing and host_victims seed 3 passing while still listed as
-one; the final commit only takes that seed off the list and adds text. It used 123 processor-minutes (user and system time).
-On two cores (`taskset -c 0,1`) a clean clone of the tree one commit
-earlier finished lint, elab, formal and mutants in 7.7 minutes and the
-coverage build in 13.5, and was stopped at 31.9 minutes, with 62
-processor-minutes used, while its coverage tests were finishing, because a
-test of that commit failed its own minimum. So `make ci` has not been timed
-to its end on two cores. From the processor time of the eight-core run it
-needs about an hour there, which is over the half hour CI aims at.
+On a clean clone of the final tree, restricted to six of the machine's
+eight cores (`taskset -c 2-7`, so JOBS=6) while the other two ran three
+short tests for its first seven minutes and were then idle,
+`bash .ci/run` passed in 29.6 minutes and closed with "198 passed, 0
+failed", with one known issue failing (write_stream seed 40). It used 176.8
+processor-minutes (user and system time): `make test` 5,922 s of user time,
+of which 1,605 s of wall time were the 164 top-level runs, and
+`make coverage` 3,687 s (a 702-s build and 76 runs). The final commit
+changes only this README and the run order file `dv/top/run_cycles.tsv`.
+
+On two cores (`taskset -c 0,1`, JOBS=2) a clean clone of an earlier tree,
+before the hit claim, the walker share and the retry queue's read order,
+with the machine's other six cores busy, passed in
+85.3 minutes with "178 passed, 0 failed" and 162.7 processor-minutes, 58%
+of them in the top-level runs of `make test` and 36% in `make coverage`.
+The final tree has not been timed on two cores: a run of an intermediate
+tree was stopped after 57 minutes, when a case test that had come to pass
+was found to run past the script's time limit, and its stream was cut. See
+CI time in the test plan for where the time goes.
 
 ## Known issues
 
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Host request behind client writes: a host request that hits a line which
-  client writes keep locked can be held back for as long as the writes go
-  on. host_case_hit_wait (three ports writing the line every 6 cycles each)
-  sees a RdShared not granted within 1,000 cycles, on the design before and
-  after the tracker-entry rule, and the host model finds the same wait with
-  its switch HIT_WAIT set. The specification (Slice actions) gives this wait
-  no bound. This is a possible starvation of a host request, so the block is
-  not releasable until such a request gets the line ahead of later client
-  writes.
-- Walker pace: host_case_tracker_owed fails. With read misses of all eight
-  ports keeping slice 0 busy, a CLEAN of one line reported DONE 15,677
-  cycles after its start, about 61 cycles a set, against the case's 2,500
-  cycles and the 2 x SetsPerSlice + 64 cycles that Maintenance operations
-  gives an operation under a saturating load. Either the walker's share of
-  pipeline slots or the specification's bound must change (not probed in
-  the RTL). maint_saturated assumes 64 cycles a set.
+- Client accesses behind host claims: a host request that cannot be
+  granted claims its line's way until its grant, so host agents that ask
+  for a line one after another can hold its client accesses back for as
+  long as they keep asking. A probe with three agents asking within 0 to 7
+  cycles of the previous grant, while eight ports wrote the line, saw 24
+  grants and only 3 client writes complete in 750 cycles, up to 250 cycles
+  apart. The specification bounds no client wait behind claims, and no
+  test checks one (found by a probe of the stress tests, not fixed).
 - Write rate: write_stream seed 40 took 1,728 cycles against a bound of
   1,711 derived from the busiest slice's 849 writes at 0.5 lines per cycle
   (1.871 lines per cycle in all, above the 1.8 of the specification). A
@@ -242,16 +258,20 @@ as a known issue without failing the run.
   other slices wait behind beats refused by the full slice (4,984
   port-cycles). The bound treats the slices as independent, which ports
   with in-order W channels do not give.
-- Host seed sweep: `make host-seeds` has run 6 to 22 seeds of each of its
-  14 tests, all passing, on the design before the tracker-entry rule, not
-  the 200 seeds each it is made for. One seed of all 14 tests takes about
-  700 s of simulation, so 200 seeds need about 39 hours. host_victims and
-  host_victims_poison queue host requests faster than the block grants
-  them, and their longest waits reach 12,265 to 16,304 of the 20,000
-  cycles their host request watchdog allows (seeds 1 to 20).
-  host_victims_tight now acts in short windows, with waits of 1,594 to
-  2,366 cycles. Its minimum of victims held by several agents is reached
-  by chance (seed 19 had 4, where 1 is needed).
+- Host seed sweep: `make host-seeds` has run seeds 1 to 49 of each of its
+  14 tests, not the 200 seeds each it is made for. Seeds 23 to 49 ran on
+  the design with the owed tracker entries and before the hit claim, the
+  walker share and the retry queue's read order, seed 23 on the simulator
+  and seeds 24 to 49 on plain Verilator (`HOST_SEEDS_VERILATE=verilator`),
+  which took a fifth of the simulator's processor time for the same run.
+  Of those 378 runs 377 passed, and the one failure (host_victims_tight
+  seed 37, a FIXED read beat returning older data than the beat before it)
+  was fixed in the retry queue and is a test of `make test`. One seed of
+  all 14 tests takes about 335 s on the Verilator binary, so 200 seeds need
+  about 19 hours. host_victims and host_victims_poison queue host requests
+  faster than the block grants them, and their longest waits reached
+  11,721 to 16,445 of the 20,000 cycles their watchdog allows (seeds 24 to
+  49).
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
   unread headers and the test no longer runs at the header maximum.
@@ -285,6 +305,11 @@ as a known issue without failing the run.
   mode `replace`, because payload registers without reset that synthesis
   turns into constants (an error event's fields while it is not valid)
   differ under mode `reset`. The routed netlists have not been checked.
+  The split of the memory interface and the data array into four modules
+  was proved against each old module's synthesized netlist at the reduced
+  size, the data array's proof with the scheduler's register names in the
+  reference renamed to their old flat names (the reference is otherwise
+  identical), so it is a proof of a renamed reference.
 - Timing margin: `make synth` estimates +0.6 ps of setup slack at 360 MHz
   on the reorder buffer's path to client R data, with a one-hot read bank
   select in the reorder buffer that was then taken back because it gained
@@ -295,7 +320,12 @@ as a known issue without failing the run.
   addresses of its 64 macros reaches -2,348.5 ps, and the trial block's
   synthesis estimate is -12.7 ps (quota flags into the slice).
   Registering the macro inputs would add a cycle to the hit path's credit
-  loop and drop a slice to 0.80 hit reads a cycle.
+  loop and drop a slice to 0.80 hit reads a cycle. `make synth` has not
+  run since the hit claim, the walker share and the retry queue's read
+  order. `make synth-unit` of the slice at full size after the hit claim
+  gave 19,923 flops (19,919 before it) and +24.5 ps (+47.8 ps before it,
+  quota flags at the slice's ports); the walker share and the read order
+  were not synthesized.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
   not seen). INVAL writes dirty data back, which the specification allows,
@@ -329,12 +359,18 @@ as a known issue without failing the run.
   a refused line is never taken and a parity cannot be refused two cycles
   in a row, so that logic is dead and its cover property is excluded
   (found by the coverage work, not removed from the RTL).
-- Coverage: `make coverage-full` and `make victim-partition` were not run
-  on this tree (the full-build coverage build was stopped at 508 of 537
-  files), so the full-build tests are not measured. The counter unit's
-  half-full accumulator and the data array's read and write waits are
-  reached only by their unit testbenches, and their cover properties are
-  excluded at the top level with that reason.
+- Coverage: `make coverage-full` ran on the tree before the hit claim, the
+  walker share and the retry queue's read order, and its report was
+  written from the runs of `make coverage` of that tree with the six
+  full-build tests added, not by one call of the target on a loaded
+  machine, where its build took about 74 minutes. The full-build tests
+  add no point by source position. `make victim-partition` also ran on
+  that tree. The counter unit's half-full accumulator, the data array's
+  read and write waits and its read without a hint are reached only by
+  their unit testbenches, and their cover properties are excluded at the
+  top level with that reason. The directory engine's eviction decision has
+  a locked arm and a no-sharer arm that its inputs can never select (found
+  from the coverage report, excluded, not removed from the RTL).
 - Formal: the client read side is proved only to 10 cycles from reset, so
   the wrap of its 64-slot ring, long bursts and stalls are checked only by
   the property simulation. Its order property lets a WRAP burst return to
@@ -346,6 +382,21 @@ as a known issue without failing the run.
   access. The walker lock and the host claim are checked together only by
   a CLEAN run by hand (3,703,616 states, 296 s). The pipeline model has no
   walker passes, and its default runs leave out CleanEvict, so a writeback
-  from a shared copy is not checked there. Every default run took at most
-  115 s of processor time on one thread (see `dv/model/README.rst`).
-- CI time: see the figures of `bash .ci/run` below the results table.
+  from a shared copy is not checked there, and it does not model the order
+  of reads of one line against each other. Every default run took at most
+  115 s of processor time on one thread (see `dv/model/README.rst`), but
+  `dv/model/run.sh` limits each run to 300 s of wall time, and on a machine
+  at a load of about 24 the host model's CLEAN with two host operations
+  took 443 s of wall time for 99 s of processor time, so `make model` can
+  fail there on time alone. The host model's runs were repeated after the
+  hit claim; the pipeline and tracker models were not.
+- CI time: `bash .ci/run` is not shown to finish within 60 minutes on two
+  cores. The one two-core measurement, of an earlier tree, took 85.3
+  minutes, and the final tree used 176.8 processor-minutes on six cores,
+  more than two cores give in 60 minutes. Most of it
+  is simulated cycles of the top-level tests (about 2.75 million) at 1.7
+  to 8 ms a cycle in the simulator, and their coverage runs under
+  Verilator. The changes made (word-wide pin access in the harness, the
+  coverage model compiled in 32 units, three coverage runs left out with
+  every point still hit, shorter streams in four case tests) did not close
+  the gap.
