@@ -111,8 +111,10 @@ mutant-proofs: | $(BUILD)
 	@bash dv/mutants/eqy/run.sh $(BUILD)/mutant-proofs $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/proved.tsv)
 
 # MODEL CHECK (outside CI)
+# MODEL_RUNS keeps the default runs of the models it names (host, pipe, trk)
+MODEL_RUNS ?=
 model:
-	@bash dv/model/run.sh -o $(BUILD)/model
+	@bash dv/model/run.sh -o $(BUILD)/model $(foreach m,$(MODEL_RUNS),-d $(m))
 
 # VICTIM PARTITION TARGET (outside CI, full build)
 victim-partition: | $(BUILD)

@@ -7,11 +7,13 @@ limit="${MODEL_TIMEOUT:-300}"
 threads="${MODEL_THREADS:-1}"
 models=()
 consts=()
+only=()
 
 while [ $# -gt 0 ]; do
   case "$1" in
     -o) build="$2"; shift 2 ;;
     -t) limit="$2"; shift 2 ;;
+    -d) only+=("$2"); shift 2 ;;
     *=*) consts+=("$1"); shift ;;
     *) models+=("$1"); shift ;;
   esac
@@ -30,6 +32,22 @@ fi
 mkdir -p "$build" || exit 2
 status=0
 
+# Processor time of the finished children of this shell, in seconds. The
+# builtin must run in this shell, since in a command substitution it would
+# count the children of the subshell.
+cpu_now() {
+  times > "$build/times.txt"
+  awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) {
+      split($i, part, "m")
+      sub(/s$/, "", part[2])
+      total += part[1] * 60 + part[2]
+    }
+    printf "%.1f\n", total
+  }' "$build/times.txt"
+}
+
 # One model with its constant overrides. With -e the run passes only when
 # the checker stops on the named property, which shows that the property
 # can fail. With -k the same stop is a known issue and leaves the status
@@ -43,6 +61,13 @@ check() {
   fi
   local m=$1
   shift
+  # -d keeps the default runs of the named models only
+  if [ ${#only[@]} -gt 0 ] && [ ${#models[@]} -eq 0 ] && ! printf '%s\n' "${only[@]}" | grep -qx "$m"; then
+    return
+  fi
+  local cpu_start
+  cpu_now > "$build/cpu_start.txt"
+  cpu_start=$(cat "$build/cpu_start.txt")
   local src="$here/$m.m"
   local tag=$m c name value
   for c in "$@"; do
@@ -81,11 +106,13 @@ check() {
     return
   fi
 
-  local start rc secs count states rules what
+  local start rc secs cpu count states rules what
   start=$(date +%s)
   timeout "$limit" "$build/$tag" > "$build/$tag.log" 2>&1
   rc=$?
   secs=$(( $(date +%s) - start ))
+  cpu_now > "$build/cpu_end.txt"
+  cpu=$(awk -v a="$cpu_start" -v b="$(cat "$build/cpu_end.txt")" 'BEGIN { printf "%.0f", b - a }')
 
   count=$(grep -Eo '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$build/$tag.log" | tail -1)
   states=$(echo "$count" | awk '{print $1}')
@@ -98,18 +125,18 @@ check() {
     echo "$tag: FAIL (no state count in $build/$tag.log, exit $rc)"
     status=1
   elif [ -z "$expect" ] && [ "$rc" -eq 0 ] && grep -q 'No error found' "$build/$tag.log"; then
-    echo "$tag: PASS, $states states, $rules rules fired in ${secs} s"
+    echo "$tag: PASS, $states states, $rules rules fired in ${secs} s (${cpu} s processor)"
   elif [ -n "$expect" ] && [ "$rc" -ne 0 ] && echo "$what" | grep -qF "$expect"; then
     if [ "$known" -eq 1 ]; then
-      echo "$tag: KNOWN ISSUE, $states states, $rules rules fired in ${secs} s: $what"
+      echo "$tag: KNOWN ISSUE, $states states, $rules rules fired in ${secs} s (${cpu} s processor): $what"
     else
-      echo "$tag: PASS, stopped as expected after $states states, $rules rules fired in ${secs} s: $what"
+      echo "$tag: PASS, stopped as expected after $states states, $rules rules fired in ${secs} s (${cpu} s processor): $what"
     fi
   elif [ -n "$expect" ] && [ "$rc" -eq 0 ]; then
-    echo "$tag: FAIL, $states states, $rules rules fired in ${secs} s: no error, expected $expect"
+    echo "$tag: FAIL, $states states, $rules rules fired in ${secs} s (${cpu} s processor): no error, expected $expect"
     status=1
   else
-    echo "$tag: FAIL, $states states, $rules rules fired in ${secs} s: ${what:-exit $rc} (trace in $build/$tag.log)"
+    echo "$tag: FAIL, $states states, $rules rules fired in ${secs} s (${cpu} s processor): ${what:-exit $rc} (trace in $build/$tag.log)"
     status=1
   fi
 }
