@@ -11,6 +11,8 @@ SYNTH_SIZE    ?= full
 SYNTH_SDC     ?= syn/ia_llc.sdc
 SYNTH_EFFORT  ?= medium
 SYNTH_THREADS ?= $(shell nproc)
+# Setup margin in ps that every clock loses, to see how far the paths reach
+SYNTH_SETUP_MARGIN ?= 0
 # Units kept as their own level, so their flops are counted apart.
 SYNTH_KEEP    ?= ia_fe ia_slice ia_host_port ia_cfg
 # Extra kept modules for synth-unit, for a breakdown inside the unit.
@@ -18,7 +20,7 @@ UNIT_KEEP     ?=
 UNIT_SIZE     ?= reduced
 
 SYNTH_COMMON = --rtl-list $(RTL_F) --macro-list $(MACROS_F) --sdc $(SYNTH_SDC) \
-               --effort $(SYNTH_EFFORT) --threads $(SYNTH_THREADS)
+               --effort $(SYNTH_EFFORT) --threads $(SYNTH_THREADS) --setup-margin $(SYNTH_SETUP_MARGIN)
 
 .PHONY: synth synth-unit
 

@@ -17,6 +17,7 @@ macro_list=rtl/macros/macros.f
 sdc=syn/ia_llc.sdc
 effort=medium
 threads=$(nproc)
+setup_margin=0
 
 while [[ $# -gt 0 ]]; do
   case $1 in
@@ -30,11 +31,13 @@ while [[ $# -gt 0 ]]; do
     --sdc) sdc=$2; shift 2 ;;
     --effort) effort=$2; shift 2 ;;
     --threads) threads=$2; shift 2 ;;
+    --setup-margin) setup_margin=$2; shift 2 ;;
     *) fail "unknown option $1" ;;
   esac
 done
-[[ -n $top && -n $out ]] || fail "usage: $0 --top MODULE --out DIR [--unit] [--param NAME=VALUE].. [--keep MODULE].. [--rtl-list FILE] [--macro-list FILE] [--sdc FILE] [--effort E] [--threads N]"
+[[ -n $top && -n $out ]] || fail "usage: $0 --top MODULE --out DIR [--unit] [--param NAME=VALUE].. [--keep MODULE].. [--rtl-list FILE] [--macro-list FILE] [--sdc FILE] [--effort E] [--threads N] [--setup-margin PS]"
 [[ -f $sdc ]] || fail "constraints $sdc not found"
+[[ $setup_margin =~ ^[0-9]+([.][0-9]+)?$ ]] || fail "setup margin $setup_margin is not a time in ps"
 [[ -f $macro_list ]] || fail "macro list $macro_list not found"
 
 # LIBRARIES
@@ -128,7 +131,7 @@ fi
 
 # SYNTHESIS
 args=(-top "$top" -out "$out" -sdc "$sdc" -sources "$sources" -effort "$effort" -threads "$threads"
-      -include rtl/common "${reset_args[@]}")
+      -include rtl/common -setup_margin "$setup_margin" "${reset_args[@]}")
 for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do args+=(-lib "$lib"); done
 for cell in "${dont_use[@]}"; do args+=(-dont_use "$cell"); done
 for param in "${params[@]}"; do args+=(-param "$param"); done
@@ -138,7 +141,7 @@ if [[ $use_libdirs -eq 1 ]]; then
 fi
 
 rm -f "$out"/{results,cells,paths,endpoints,estimate,memories,design_rules,flops}.txt "$out"/netlist.v
-echo "synthesis of $top ${params[*]:-} into $out"
+echo "synthesis of $top ${params[*]:-} into $out, setup margin $setup_margin ps"
 start=$(date +%s)
 set +e
 gatesyn tools/synth.tcl "${args[@]}" > "$out/synth.log" 2>&1

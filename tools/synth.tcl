@@ -12,6 +12,7 @@ set params {}
 set includes {}
 set libdirs {}
 set keeps {}
+set setup_margin 0
 
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl: options come in pairs, got: $argv"
@@ -31,6 +32,7 @@ foreach {key value} $argv {
     -include  { lappend includes $value }
     -libdir   { lappend libdirs $value }
     -keep     { lappend keeps $value }
+    -setup_margin { set setup_margin $value }
     default   { error "synth.tcl: unknown option $key" }
   }
 }
@@ -91,6 +93,11 @@ if {[llength $keeps] > 0} {
 set_design_rules -same_polarity
 
 read_sdc $sdc
+# A margin in ps that every clock loses for setup. Synthesis spends all time
+# left over on area, so only a margin shows how far the paths could go.
+if {$setup_margin > 0} {
+  set_clock_uncertainty -setup $setup_margin [all_clocks]
+}
 synthesize -effort $effort
 
 # REPORTS
