@@ -2481,9 +2481,12 @@ likely cause, but that was not probed.
 Synthesis
 ~~~~~~~~~
 
-``make synth`` on the full build of the merged design gave the figures
+``make synth`` on the full build of the current design gave the figures
 below. Flops are counted outside the RAM macros, and the slack is the
-synthesis estimate of the placed design.
+synthesis estimate of the placed design. Synthesis spends all the time a
+path does not need on area, so its worst slack stays close to zero whatever
+the RTL. ``make synth SYNTH_SETUP_MARGIN=278`` takes a tenth of the period
+off every path, and its slack shows how far the paths really reach.
 
 .. list-table::
    :header-rows: 1
@@ -2494,13 +2497,25 @@ synthesis estimate of the placed design.
      - Measured
    * - Flops per slice
      - 20,000
-     - 19,386
+     - 19,926 in each slice
    * - Flops of the front end, host port and configuration unit together
      - 20,000 (plan budget)
-     - 19,929 (14,525, 1,446 and 3,958)
+     - 19,909 (14,483, 1,449 and 3,977)
    * - Worst setup slack at 360 MHz
      - 0 ps
-     - +58.0 ps, APB address into the configuration unit's read data
+     - +34.1 ps, S2 tag row of slice 1 into its retry queue's ready bits
+   * - Worst setup slack beyond a margin of 278 ps
+     - 0 ps
+     - +27.5 ps, reorder buffer bank register of a client port to RRESP
+
+The margin run used a copy of the constraints with the same uncertainty
+line that the option adds, before the option existed. We also tried a
+reorder buffer that checks each bank's output before the bank choice, so
+that RRESP follows a one-bit choice. It took every R path above +81.7 ps
+beyond the margin, but it cost about 17,000 cells, and the worst path
+beyond the margin moved to a client port's W ready (+17.2 ps), which waits
+for the write crossbar's choice among the eight ports. The block's margin
+did not grow, so the change was not kept.
 
 A tag array that sent every row write through a write buffer of three rows,
 to take the check-bit encoder off the path from the pipe's row decision,
