@@ -23,7 +23,7 @@ PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
-.PHONY: all ci lint test elab formal mutants mutant-proofs model coverage coverage-full victim-partition host-seeds clean
+.PHONY: all ci lint test elab formal mutants mutant-proofs model coverage coverage-full coverage-select victim-partition host-seeds clean
 
 all: lint elab formal mutants coverage test
 
@@ -135,6 +135,14 @@ coverage: | $(BUILD)
 # The same with the full-build tests added (outside CI)
 coverage-full: | $(BUILD)
 	@COVERAGE_BUILDS="reduced full" bash dv/coverage.sh $(BUILD)/coverage-full
+
+# The runs of make coverage chosen again from a coverage run of every reduced-build test (outside CI).
+# COVERAGE_RUN=FOLDER chooses within the runs of an earlier coverage folder instead, such as a CI run's.
+coverage-select: | $(BUILD)
+	@if [[ -z "$(COVERAGE_RUN)" ]]; then \
+	  COVERAGE_SELECT=none bash dv/coverage.sh $(BUILD)/coverage-all || echo "coverage-select: the run did not pass, choosing from its data"; fi; \
+	python3 dv/coverage_select.py $(or $(COVERAGE_RUN),$(BUILD)/coverage-all) dv/coverage_tests.tsv > $(BUILD)/coverage_tests.tsv && \
+	  mv $(BUILD)/coverage_tests.tsv dv/coverage_tests.tsv
 
 clean:
 	rm -rf $(BUILD)

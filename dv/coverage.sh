@@ -6,7 +6,7 @@ verilate=${COVERAGE_VERILATE:-verilator}
 list=${TESTS:-$root/dv/top/tests.list}
 builds=${COVERAGE_BUILDS:-reduced}
 exclusions=$root/dv/coverage_exclusions.tsv
-skip_list=${COVERAGE_SKIP:-$root/dv/coverage_skip.tsv}
+selection=${COVERAGE_SELECT:-$root/dv/coverage_tests.tsv}
 points=$root/dv/top/cover_points.list
 units="rtl/fe rtl/slice rtl/cfg rtl/common rtl/top rtl/pkg"
 
@@ -22,40 +22,52 @@ fail() {
 for tool in ${verilate%% *} verilator_coverage awk; do
   command -v "$tool" >/dev/null || fail "$tool is not installed"
 done
-# COVERAGE_SKIP=none runs every test, as dv/coverage_select.py needs.
-if [ "$skip_list" = none ]; then
-  skip_list=$out/no_skip.tsv
-  : > "$skip_list"
+# COVERAGE_SELECT=none runs every test of the builds, as make coverage-select needs.
+if [ "$selection" = none ]; then
+  selection=$out/no_selection.tsv
+  : > "$selection"
 fi
 for file in "$list" "$exclusions" "$points"; do
   [ -s "$file" ] || fail "$file is missing or empty"
 done
-[ -f "$skip_list" ] || fail "$skip_list is missing"
+[ -f "$selection" ] || fail "$selection is missing"
 
 # TEST SET
-# Only the lines of the chosen builds run, less the tests of the skip list, each of which has a reason. The list is
-# copied so that the builds, the runs and the merge read the same tests.
+# The selection has a row for each test it has judged, marked run or skip with a reason. A test of the list
+# without a row is newer than the selection and runs, so it counts until make coverage-select judges it. The
+# list is copied so that the builds, the runs and the merge read the same tests.
 tests=$out/tests.list
-awk -F'\t' -v builds=" $builds " -v list="$list" '
+rm -f "$out/joined.list"
+awk -F'\t' -v builds=" $builds " -v list="$list" -v joined="$out/joined.list" '
   FILENAME == ARGV[1] {
     if (/^#/ || /^[ \t]*$/) next
-    if (NF != 4 || $4 == "") { print "coverage: skip list line " FNR " needs build, test, seed and reason" > "/dev/stderr"; bad = 1; exit 1 }
-    skip[$1 " " $2 " " $3] = FNR
+    if (NF != 5 || ($4 != "run" && $4 != "skip") || $5 == "") {
+      print "coverage: selection line " FNR " needs build, test, seed, run or skip, and reason" > "/dev/stderr"; bad = 1; exit 1
+    }
+    choice[$1 " " $2 " " $3] = $4
+    row[$1 " " $2 " " $3] = FNR
     next
   }
   /^[ \t]*(#|$)/ { next }
   {
     split($0, field, " ")
     key = field[1] " " field[2] " " field[3]
-    if (key in skip) { used[key] = 1; next }
-    if (index(builds, " " field[1] " ")) print
+    listed[key] = 1
+    if (!index(builds, " " field[1] " ")) next
+    if (!(key in choice)) print key > joined
+    else if (choice[key] == "skip") next
+    print
   }
   END {
     if (bad) exit 1
-    for (key in skip) if (!(key in used)) { print "coverage: skip list line " skip[key] " names " key ", which is not in " list > "/dev/stderr"; exit 1 }
-  }' "$skip_list" "$list" > "$tests" || fail "the skip list could not be applied"
+    for (key in row) if (!(key in listed)) { print "coverage: selection line " row[key] " names " key ", which is not in " list > "/dev/stderr"; exit 1 }
+  }' "$selection" "$list" > "$tests" || fail "the selection could not be applied"
 [ -s "$tests" ] || fail "no test of the builds '$builds' in $list"
-echo "coverage: $(wc -l < "$tests") tests of the builds '$builds' from $list, $(grep -cvE '^(#|\s*$)' "$skip_list") left out by the skip list"
+echo "coverage: $(wc -l < "$tests") tests of the builds '$builds' from $list," \
+  "$(awk -F'\t' '$4 == "skip"' "$selection" | wc -l) left out by the selection"
+if [ -s "$out/joined.list" ]; then
+  echo "coverage: $(wc -l < "$out/joined.list") tests have no row in the selection and run:" $(cut -d' ' -f2,3 --output-delimiter=: "$out/joined.list")
+fi
 
 # BUILD AND RUN
 # Each phase reports its wall and processor time, which the CI time estimate is based on. The run's total is

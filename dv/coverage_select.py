@@ -1,20 +1,22 @@
 #!/usr/bin/env python3
-"""Writes dv/coverage_skip.tsv from a coverage run.
+"""Chooses the runs of make coverage from a coverage run and writes dv/coverage_tests.tsv.
 
-Tests are kept greedily by new points per second of run time under coverage (per simulated cycle where the run
-was not timed) until the kept tests hit every design point and every test plan cover point that the run hits, and
-a kept test whose points the other kept tests all hit is then let go, longest first. The others are written to the skip list. A run of every test (COVERAGE_SKIP=none) chooses afresh.
-A run of the CI set, given the skip list it ran with, chooses within that set and keeps the list's other rows,
-so the points hit stay those of that run.
+The points are the line, branch and cover property points of rtl/ and the test plan cover points of
+dv/top/cover_points.list that any run of the folder hits. A greedy set cover takes the run that hits the most
+points not yet hit (the shorter run on a tie) until every point is hit, and then lets go of each kept run, longest
+first, whose points the other kept runs all hit. Rows of the current selection whose runs are not in the folder
+are copied as they are, so a run of the selected set alone keeps the runs it left out.
 
-    dv/coverage_select.py BUILD_FOLDER/coverage [dv/coverage_skip.tsv] > new_skip.tsv
+    dv/coverage_select.py RUN_FOLDER [dv/coverage_tests.tsv] > new_selection.tsv
 """
 import os
 import re
 import sys
 
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-def points_of(dat):
+
+def design_points(dat):
     hit = set()
     with open(dat, errors="replace") as stream:
         for line in stream:
@@ -27,73 +29,94 @@ def points_of(dat):
     return hit
 
 
-def plan_points_and_cycles(log):
-    hit, cycles = set(), 0
+def plan_points_and_cycles(log, planned):
+    hit, cycles = set(), None
     with open(log, errors="replace") as stream:
         for line in stream:
             words = line.split()
-            if len(words) == 4 and words[0] == "cover" and int(words[3]) > 0:
-                hit.add(("cover", words[2]))
-            match = re.match(r"TEST .* cycles (\d+)", line)
+            if len(words) == 4 and words[0] == "cover" and words[2] in planned and int(words[3]) > 0:
+                hit.add(("plan", words[2]))
+            match = re.match(r"TEST .*: (PASS|FAIL) cycles (\d+)", line)
             if match:
-                cycles = int(match.group(1))
-    if cycles == 0:
-        sys.exit(f"coverage_select: {log} has no closing TEST line")
+                cycles = int(match.group(2))
+    if cycles is None:
+        sys.exit(f"coverage_select: {log} has no closing TEST line with its cycles")
     return hit, cycles
 
 
+def read_selection(path):
+    rows = {}
+    for number, line in enumerate(open(path), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) != 5 or fields[3] not in ("run", "skip") or not fields[4]:
+            sys.exit(f"coverage_select: {path} line {number} needs build, test, seed, run or skip, and reason")
+        rows[tuple(fields[:3])] = fields
+    return rows
+
+
 def main():
-    out = sys.argv[1]
-    earlier = []
-    if len(sys.argv) > 2:
-        for line in open(sys.argv[2]):
-            if line.startswith("#") or not line.strip():
-                continue
-            fields = line.rstrip("\n").split("\t")
-            if len(fields) != 4 or not fields[3]:
-                sys.exit(f"coverage_select: {sys.argv[2]}: a row needs build, test, seed and reason: {line.strip()}")
-            earlier.append(fields)
-    tests = [line.split()[:3] for line in open(os.path.join(out, "tests.list")) if line.strip()]
-    runs, cycles_of, seconds_of = {}, {}, {}
-    for build, test, seed in tests:
-        stem = os.path.join(out, "top", "logs", f"{build}.{test}.{seed}")
-        plan, cycles = plan_points_and_cycles(stem + ".log")
-        cycles_of[(build, test, seed)] = cycles
-        if os.path.exists(stem + ".seconds"):
-            seconds_of[(build, test, seed)] = max(1, int(open(stem + ".seconds").read().split()[0]))
-        runs[(build, test, seed)] = (points_of(stem + ".dat") | plan, cycles)
-    # A test's cost is its run time under coverage where every run was timed, since each run also pays a fixed
-    # time to set up and write its coverage points, and its simulated cycles otherwise.
-    if len(seconds_of) == len(runs):
-        runs = {key: (points, seconds_of[key]) for key, (points, _) in runs.items()}
-    for fields in earlier:
-        if tuple(fields[:3]) in runs:
-            sys.exit(f"coverage_select: {' '.join(fields[:3])} is in the skip list and in the run")
+    if len(sys.argv) not in (2, 3):
+        sys.exit(__doc__)
+    folder = sys.argv[1]
+    earlier = read_selection(sys.argv[2]) if len(sys.argv) == 3 else {}
+    planned = {line.strip() for line in open(os.path.join(ROOT, "dv/top/cover_points.list"))
+               if line.strip() and not line.startswith("#")}
 
-    # GREEDY CHOICE
-    wanted = set().union(*(points for points, _ in runs.values()))
-    kept, covered = [], set()
+    # POINTS OF EACH RUN
+    runs = [tuple(line.split()[:3]) for line in open(os.path.join(folder, "tests.list")) if line.strip()]
+    if not runs:
+        sys.exit(f"coverage_select: {folder}/tests.list names no run")
+    points, cycles, seconds = {}, {}, {}
+    for key in runs:
+        stem = os.path.join(folder, "top", "logs", ".".join(key))
+        for suffix in (".dat", ".log"):
+            if not os.path.isfile(stem + suffix):
+                sys.exit(f"coverage_select: {stem}{suffix} is missing")
+        plan, cycles[key] = plan_points_and_cycles(stem + ".log", planned)
+        points[key] = design_points(stem + ".dat") | plan
+        if os.path.isfile(stem + ".seconds"):
+            seconds[key] = int(open(stem + ".seconds").read().split()[0])
+    # Ties go to the shorter run, by seconds where every run was timed and by cycles otherwise.
+    cost = seconds if len(seconds) == len(runs) else cycles
+
+    # GREEDY SET COVER
+    wanted = set().union(*points.values())
+    kept, covered, added = [], set(), {}
     while covered != wanted:
-        key = max(runs, key=lambda k: len(runs[k][0] - covered) / runs[k][1])
+        key = max(runs, key=lambda k: (len(points[k] - covered), -cost[k]))
+        added[key] = len(points[key] - covered)
         kept.append(key)
-        covered |= runs[key][0]
-
-    # PRUNING
-    for key in sorted(kept, key=lambda k: -runs[k][1]):
+        covered |= points[key]
+    for key in sorted(kept, key=lambda k: -cost[k]):
         others = [k for k in kept if k != key]
-        if set().union(*(runs[k][0] for k in others)) == wanted:
+        if set().union(*(points[k] for k in others)) == wanted:
             kept = others
 
-    print("# build\ttest\tseed\treason")
-    print("# Written by dv/coverage_select.py from coverage runs")
-    for fields in earlier:
-        print("\t".join(fields))
-    for key in tests:
-        key = tuple(key)
-        if key not in kept:
-            print(f"{key[0]}\t{key[1]}\t{key[2]}\tHits no design or plan cover point that the kept tests miss "
-                  f"({cycles_of[key]} cycles)")
-    print(f"coverage_select: {len(kept)} of {len(tests)} tests of the run kept", file=sys.stderr)
+    # A run that alone hits some point is in every cover, so their number bounds the cover from below.
+    only = {}
+    for key in runs:
+        rest = set().union(*(points[k] for k in runs if k != key))
+        only[key] = len(points[key] - rest)
+    bound = sum(1 for key in runs if only[key])
+
+    print("# build\ttest\tseed\tchoice\treason")
+    print("# Generated by dv/coverage_select.py (make coverage-select) from a coverage run, do not edit by hand")
+    for key, fields in earlier.items():
+        if key not in points:
+            print("\t".join(fields))
+    for key in runs:
+        if key in kept:
+            reason = f"only run to hit {only[key]} points" if only[key] else f"added {added[key]} points"
+            print("\t".join(key) + f"\trun\t{reason}")
+        else:
+            print("\t".join(key) + f"\tskip\thits no point that the runs kept miss ({cycles[key]} cycles)")
+    total = sum(cost[k] for k in runs)
+    chosen = sum(cost[k] for k in kept)
+    unit = "s" if cost is seconds else "cycles"
+    print(f"coverage_select: {len(wanted)} points, {len(kept)} of {len(runs)} runs kept "
+          f"({chosen} of {total} {unit}), {bound} runs are the only ones to hit some point", file=sys.stderr)
 
 
 if __name__ == "__main__":
