@@ -23,7 +23,9 @@ for tool in ${verilate%% *} verilator_coverage awk; do
   command -v "$tool" >/dev/null || fail "$tool is not installed"
 done
 # COVERAGE_SELECT=none runs every test of the builds, as make coverage-select needs.
+every_test=0
 if [ "$selection" = none ]; then
+  every_test=1
   selection=$out/no_selection.tsv
   : > "$selection"
 fi
@@ -65,7 +67,7 @@ awk -F'\t' -v builds=" $builds " -v list="$list" -v joined="$out/joined.list" '
 [ -s "$tests" ] || fail "no test of the builds '$builds' in $list"
 echo "coverage: $(wc -l < "$tests") tests of the builds '$builds' from $list," \
   "$(awk -F'\t' '$4 == "skip"' "$selection" | wc -l) left out by the selection"
-if [ -s "$out/joined.list" ]; then
+if [ $every_test = 0 ] && [ -s "$out/joined.list" ]; then
   echo "coverage: $(wc -l < "$out/joined.list") tests have no row in the selection and run:" $(cut -d' ' -f2,3 --output-delimiter=: "$out/joined.list")
 fi
 
