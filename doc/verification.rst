@@ -4192,42 +4192,69 @@ runs are the selection of Test set under Line and branch coverage: 50 of
 the 76 runs of the last CI run, with 40% of its simulated cycles.
 
 We measured the build options on cores 2 to 7 of the shared machine (load
-average 9 to 29). Verilator ran once with the options of ``make coverage``
+average 11 to 29). Verilator ran once with the options of ``make coverage``
 (241 s of wall time, 217 s of processor time on two threads, 4.7 GB), and
-copies of its C++ were compiled side by side with one job each, without
-the compiler cache (``CCACHE_DISABLE=1``). The make flags reach only the
-C++ compile, so every setting shares the Verilator step. Run times are the
-user time of the test binary. Fitted to the three runs, a run at ``-O1``
-costs about 7.9 s plus 2.0 ms a simulated cycle, within 4% of each.
+copies of its C++ were compiled without the compiler cache
+(``CCACHE_DISABLE=1``), ``-O1`` and ``-O0`` side by side with one job each
+and ``-O2`` alone with two. The make flags reach only the C++ compile, so
+every setting shares the Verilator step. Run times are the user time of the
+test binary, which grows with the load of the machine, so only runs of one
+series compare. In the second series each test ran on both builds at once.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 22 14 16 16 16 16
 
    * - ``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``
      - C++ compile, processor time
+     - Series
      - host_case_victim_merge seed 46 (68,140 cycles)
      - maint_drain_multi seed 96 (23,301 cycles)
      - cov_read_queue_full seed 114 (772 cycles)
    * - ``-O1``, ``-O0``, ``-O2`` (kept)
      - 715 s
+     - first, load 20 to 29
      - 143 s
      - 55 s
      - 9.1 s
    * - ``-O0``, ``-O0``, ``-O2``
      - 544 s
+     - first
      - 356 s
      - not run
      - not run
+   * - ``-O2``, ``-O0``, ``-O2``
+     - 934 s
+     - own, load about 13
+     - 116 s
+     - 40 s
+     - 10.1 s
+   * - ``-O1``, ``-O0``, ``-O2`` (kept)
+     - 715 s
+     - second, load 11 to 14
+     - 97 s
+     - 43 s
+     - 9.8 s
+   * - ``-O2``, ``-O0``, ``-O2``
+     - 934 s
+     - second
+     - 113 s
+     - 75 s
+     - 11.1 s
 
-At ``-O0`` the compile saves 171 s, but the long run took 2.5 times as
-long, 5.1 ms a cycle if the fixed part is the same. On the 566,727 cycles
-of the 50 runs that is about 1,700 s more, so we kept ``-O1``. By the fit,
-the 50 runs need about 1,500 s of processor time and the build about 930 s,
-against about 3,400 s for the 76 runs. We did not measure ``OPT_FAST=-O2``, another ``OPT_SLOW`` or
-``OPT_GLOBAL``, or another number of output groups, for lack of time. A
-faster ``-O2`` could save at most part of the 1,130 s that the cycles
-cost, and it compiles more slowly. ``dv/top/run.sh`` is therefore unchanged.
+At ``-O0`` the compile saves 171 s, but the long run took 2.5 times as long.
+Fitted to the first series, a run at ``-O1`` costs about 7.9 s plus 2.0 ms a
+simulated cycle, within 4% of each run, and at ``-O0`` the cycles cost about
+5.1 ms if the fixed part is the same. On the 566,727 cycles of the 50 runs
+that is about 1,700 s more. ``-O2`` costs 219 s more in the compile, and
+side by side with ``-O1`` it was slower in all three runs, so it saves
+nothing in the runs that we could see. The same run differed by up to 1.9
+times between series (maint_drain_multi at ``-O2``), so small differences
+are not resolved here. We kept ``-O1``, ``-O0`` and ``-O2``,
+and ``dv/top/run.sh`` is unchanged. By the fit, the 50 runs need about
+1,500 s of processor time and the build about 930 s, against about 3,400 s
+for the 76 runs. We did not measure another ``OPT_SLOW`` or ``OPT_GLOBAL``,
+or another number of output groups, for lack of time.
 
 We then ran ``make coverage`` with the selection, under ``taskset -c 2-7``
 with ``JOBS=2`` and an empty compiler cache, on the shared machine (load
