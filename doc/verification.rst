@@ -4280,8 +4280,8 @@ once per source position. All 50 runs passed.
      - 1,380 of 1,382 (99.9%)
      - 71 of 71
      - 132 of 132
-     - build 702 s and runs 901 s of wall time (its folder keeps no
-       processor time)
+     - build 702 s and runs 901 s of wall time with six jobs, 3,687 s of
+       user time
    * - The 50 selected runs of it, ``COVERAGE_STAGE=report``
      - 790 of 790 (100.0%)
      - 1,380 of 1,382 (99.9%)
@@ -4299,7 +4299,8 @@ once per source position. All 50 runs passed.
 The last two-core run of ``make ci`` that we timed in full (see Where the
 time goes) spent 3,557 s of processor time on coverage, 960 s on the build
 and 2,597 s on 63 runs. The selection takes the step to 2,209 s, about 22
-processor-minutes less. The runs are now 1,279 s of it and the build, which
+processor-minutes less, and about 25 less than the 3,687 s of user time of
+the last CI run. The runs are now 1,279 s of it and the build, which
 no selection changes, 924 s.
 
 How make ci runs
