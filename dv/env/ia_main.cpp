@@ -52,6 +52,9 @@ int main(int argc, char** argv) {
     if (const char* arg = ctx->commandArgsPlusMatch("trace_addr=")) {
       if (*arg) tb.golden.trace_addr = std::strtoull(arg + std::strlen("+trace_addr="), nullptr, 16);
     }
+    if (const char* arg = ctx->commandArgsPlusMatch("stop_cycle=")) {
+      if (*arg) tb.stop_cycle = std::strtoull(arg + std::strlen("+stop_cycle="), nullptr, 10);
+    }
     if (const char* arg = ctx->commandArgsPlusMatch("keep_going")) {
       tb.keep_going = (*arg != 0);
       if (tb.keep_going) Log::get().max_print = 500;

@@ -280,6 +280,10 @@ void Tb::step() {
     Log::get().error("RTL called $finish");
     stop = true;
   }
+  if (cycle >= stop_cycle) {
+    Log::get().error("run stopped by +stop_cycle at cycle %llu", static_cast<unsigned long long>(cycle));
+    stop = true;
+  }
   if (cycle > max_cycles) {
     Log::get().error("cycle watchdog: test ran past %llu cycles", static_cast<unsigned long long>(max_cycles));
     stop = true;

@@ -81,6 +81,8 @@ class Tb {
   bool irq_seen = false;
   uint64_t stall_limit = 20000;
   uint64_t max_cycles = 400000;
+  // +stop_cycle=N ends the run as a failure after N cycles, to time a fixed stretch of a long test
+  uint64_t stop_cycle = UINT64_MAX;
   // golden versions a read with its AR at this cycle may return are kept
   uint64_t golden_hold = UINT64_MAX;
   uint64_t reset_release = 0;
