@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <cstring>
 #include <type_traits>
 
 #include "verilated.h"
@@ -61,13 +62,24 @@ void set(VlWide<N>& sig, int lsb, int width, uint64_t value) {
 }
 
 // Byte lanes of a wide field, byte 0 at bit lsb.
+// Words are little-endian, so a field on a byte boundary is copied as bytes.
+static_assert(__BYTE_ORDER__ == __ORDER_LITTLE_ENDIAN__, "byte lanes are copied from little-endian words");
+
 template <std::size_t N>
 void get_bytes(const VlWide<N>& sig, int lsb, int count, uint8_t* out) {
+  if ((lsb & 7) == 0) {
+    std::memcpy(out, reinterpret_cast<const uint8_t*>(sig.data()) + lsb / 8, static_cast<std::size_t>(count));
+    return;
+  }
   for (int i = 0; i < count; i++) out[i] = static_cast<uint8_t>(get_words(sig.data(), lsb + 8 * i, 8));
 }
 
 template <std::size_t N>
 void set_bytes(VlWide<N>& sig, int lsb, int count, const uint8_t* in) {
+  if ((lsb & 7) == 0) {
+    std::memcpy(reinterpret_cast<uint8_t*>(sig.data()) + lsb / 8, in, static_cast<std::size_t>(count));
+    return;
+  }
   for (int i = 0; i < count; i++) set_words(sig.data(), lsb + 8 * i, 8, in[i]);
 }
 
