@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <string>
 
@@ -10,6 +11,15 @@ namespace ia {
 class Cover {
  public:
   void hit(const std::string& name, uint64_t count = 1) { counts_[name] += count; }
+  // A literal name is looked up as it is, without building a string on every hit.
+  void hit(const char* name, uint64_t count = 1) {
+    auto it = counts_.find(name);
+    if (it == counts_.end()) {
+      counts_.emplace(name, count);
+    } else {
+      it->second += count;
+    }
+  }
   void dump(FILE* out, const std::string& test) const {
     for (const auto& kv : counts_)
       std::fprintf(out, "cover %s %s %llu\n", test.c_str(), kv.first.c_str(),
@@ -21,7 +31,7 @@ class Cover {
   }
 
  private:
-  std::map<std::string, uint64_t> counts_;
+  std::map<std::string, uint64_t, std::less<>> counts_;
 };
 
 }  // namespace ia
