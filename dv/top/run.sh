@@ -47,7 +47,10 @@ build() {
   local name=$1 sets=$2 pa=$3
   local out=$BUILD_DIR/$name
   local extra=()
-  local optimize=-O1
+  # The simulator compiles the model itself, so this level reaches only the harness, which took 1.5 to 3.5% of
+  # the run time of four long tests. At -O2 or -O3 their runs were no faster beyond the noise, and each cold
+  # build took 47 to 57 s more processor time.
+  local optimize=${TB_OPTIMIZE:--O1}
   local make_flags=()
   if [ "$COVERAGE" = 1 ]; then
     # Inlined, every instance of the SECDED encoder carries its own points, which gave 200 MB of
