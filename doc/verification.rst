@@ -4174,6 +4174,92 @@ How make ci runs
   the simulator ends each unit simulation of a mutant row at its first error,
   because one error kills the mutant.
 
+Cost of a simulated cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We timed the two halves of the harness's clock step in a scratch copy of
+the tree over the first 6,000 cycles of three long tests in the simulator.
+The rising edge is the model's clocked evaluation, and the falling edge is
+its answer to the pin values the models drive after it. The rest of the
+step is the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test and seed
+     - Rising edge
+     - Falling edge
+     - Harness
+   * - quota_guard 44
+     - 95.3%
+     - 2.1%
+     - 2.6%
+   * - host_case_host_claim 121
+     - 96.1%
+     - 2.4%
+     - 1.5%
+   * - stash_rate_steady 34
+     - 92.2%
+     - 4.3%
+     - 3.4%
+
+``perf record`` over the first 8,000 cycles of the same tests and of
+checks_occupancy_frozen seed 14 agrees. The simulator's engine took 65% to
+66% of the samples, the design's generated code 30% to 33%, and the
+harness with the C and C++ libraries 1.2% to 2.9%, in which no function
+took more than 0.25%. A cycle cost 1.9 ms (host_case_host_claim) to 4.0 ms
+(checks_occupancy_frozen) of processor time. With plain Verilator the
+model took 86% to 95% of 30 s of samples of each test and the harness 3%
+to 11%. The ``+stop_cycle=N`` plusarg ends a run after N cycles, as a
+failure, for such timings.
+
+The build options reach only the harness. The simulator's makefile puts
+``OPT_FAST`` on the harness's compile line ahead of its own ``-O1``, and the
+runtime comes precompiled, so ``OPT_SLOW`` and ``OPT_GLOBAL`` act on
+nothing. The verilate mode refuses the simulator's ``--check``,
+``--no-cover`` and ``--profile``, and the model runs on one thread.
+Cold reduced builds (``CCACHE_DISABLE=1``, two jobs, cores 2 to 7) took the
+processor times below, and the harness's share was read from the four
+sampled runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Harness level
+     - Build, processor time
+     - Harness samples of the four runs (32,000 cycles)
+   * - ``-O1``
+     - 101 to 133 s (four builds)
+     - 2,559 ms
+   * - ``-O2``
+     - 154 s
+     - not sampled
+   * - ``-O3``
+     - 165 s
+     - 2,371 ms
+
+``-O3`` saves about 6 µs a cycle, or 18 s over the 3.0 million cycles of
+``make test``, while each of the three builds of the top in a CI run
+(reduced, full and the mutant row) takes about 50 s more, so the harness
+stays at ``-O1``. ``TB_OPTIMIZE`` sets another level for such trials. The
+simulator's own ``-O0`` and ``-O3`` could not be told from the unchanged
+build on this loaded machine. Over 6,000 cycles of quota_guard they took
+2.55 and 2.89 ms a cycle, and of host_case_host_claim 1.62 and 2.30 ms,
+against 2.78 to 2.91 ms and 1.60 to 2.33 ms in runs of unchanged builds.
+
+Two harness changes remove the largest per-cycle items left in it. Wide
+pin fields that start on a byte boundary (the data of the client, memory
+and host channels) are copied as bytes, and a cover point named by a
+literal is looked up without building a string on every hit. Five runs
+(host_hdat_interleave 61, pool_bandwidth 24 and read_order 48 to their end,
+quota_guard 44 to cycle 6,000 and stash_rate_steady 34 to cycle 4,000) gave
+the same log, line for line, before and after each change. Together they
+are worth at most the harness's 1.5% to 3.5%, so the cost of a cycle is
+set by the model's evaluation in the simulator, and the two-core limit
+stays out of reach of harness and build changes.
+
 What we left as it was
 ~~~~~~~~~~~~~~~~~~~~~~
 
