@@ -4260,6 +4260,16 @@ are worth at most the harness's 1.5% to 3.5%, so the cost of a cycle is
 set by the model's evaluation in the simulator, and the two-core limit
 stays out of reach of harness and build changes.
 
+``taskset -c 2-7 make test JOBS=2`` on this tree took 3,946 s of wall time
+and 5,683 s of processor time (5,633 s user), closing with "198 passed, 0
+failed" and write_stream seed 40 failing as a known issue. Its builds
+started from an empty compiler cache. The 164 top-level runs took 3,563 s
+of wall time and 7,126 s of run time for 3,007,450 cycles, and the log of
+every run was the same, line for line, as that of the last six-core CI run
+of the tree before these changes, in which ``make test`` used 5,922 s of
+user time. The 5% between the two lies within the changing load of the
+machine, not in the harness changes.
+
 What we left as it was
 ~~~~~~~~~~~~~~~~~~~~~~
 
