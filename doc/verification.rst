@@ -4245,9 +4245,12 @@ sampled runs.
 (reduced, full and the mutant row) takes about 50 s more, so the harness
 stays at ``-O1``. ``TB_OPTIMIZE`` sets another level for such trials. The
 simulator's own ``-O0`` and ``-O3`` could not be told from the unchanged
-build on this loaded machine. Over 6,000 cycles of quota_guard they took
-2.55 and 2.89 ms a cycle, and of host_case_host_claim 1.62 and 2.30 ms,
-against 2.78 to 2.91 ms and 1.60 to 2.33 ms in runs of unchanged builds.
+build. In pairs of runs side by side at a load average of about 11, 6,000
+cycles of quota_guard took 1.31 and 1.51 ms a cycle with ``-O0``, 1.54 ms
+with ``-O3`` and 1.40 to 1.48 ms with unchanged builds, and a build with
+the two harness changes below 1.41 ms. The same runs took about 2.9 ms a
+cycle while the load average was 20 to 25, so the load of the shared
+machine moves the cost of a cycle far more than any of these options.
 
 Two harness changes remove the largest per-cycle items left in it. Wide
 pin fields that start on a byte boundary (the data of the client, memory
