@@ -4209,9 +4209,9 @@ checks_occupancy_frozen seed 14 agrees. The simulator's engine took 65% to
 66% of the samples, the design's generated code 30% to 33%, and the
 harness with the C and C++ libraries 1.2% to 2.9%, in which no function
 took more than 0.25%. A cycle cost 1.9 ms (host_case_host_claim) to 4.0 ms
-(checks_occupancy_frozen) of processor time. With plain Verilator the
-model took 86% to 95% of 30 s of samples of each test and the harness 3%
-to 11%. The ``+stop_cycle=N`` plusarg ends a run after N cycles, as a
+(checks_occupancy_frozen) of processor time at a load average of about 20.
+With plain Verilator the model took 86% to 95% of 30 s of samples of each
+test and the harness 3% to 11%. The ``+stop_cycle=N`` plusarg ends a run after N cycles, as a
 failure, for such timings.
 
 The build options reach only the harness. The simulator's makefile puts
@@ -4229,7 +4229,7 @@ sampled runs.
 
    * - Harness level
      - Build, processor time
-     - Harness samples of the four runs (32,000 cycles)
+     - Harness samples of the four runs (32,000 cycles, about 1 ms each)
    * - ``-O1``
      - 101 to 133 s (four builds)
      - 2,559 ms
@@ -4252,7 +4252,7 @@ the two harness changes below 1.41 ms. The same runs took about 2.9 ms a
 cycle while the load average was 20 to 25, so the load of the shared
 machine moves the cost of a cycle far more than any of these options.
 
-Two harness changes remove the largest per-cycle items left in it. Wide
+Two harness changes take out per-cycle work seen in the samples. Wide
 pin fields that start on a byte boundary (the data of the client, memory
 and host channels) are copied as bytes, and a cover point named by a
 literal is looked up without building a string on every hit. Five runs
@@ -4270,8 +4270,8 @@ started from an empty compiler cache. The 164 top-level runs took 3,563 s
 of wall time and 7,126 s of run time for 3,007,450 cycles, and the log of
 every run was the same, line for line, as that of the last six-core CI run
 of the tree before these changes, in which ``make test`` used 5,922 s of
-user time. The 5% between the two lies within the changing load of the
-machine, not in the harness changes.
+user time. The 5% between the two is more than the harness changes can
+give, and lies within the changing load of the machine.
 
 What we left as it was
 ~~~~~~~~~~~~~~~~~~~~~~
