@@ -785,14 +785,14 @@ requester, whatever the directory records for it.
   last answer has been taken, so it waits for its own back-invalidates and
   one replay, however many other requesters want the line.
 - A host request whose line is resident or pending, and which cannot be
-  granted at a pass, claims the line's way from that pass until its grant.
-  This happens when the line is locked by a client transaction (its
+  granted at a pass, claims the line's way from that pass until its grant,
+  unless a turn of the clients (below) defers the claim. This happens when the line is locked by a client transaction (its
   fill, a write that merges into it or its back-invalidates), by a host
   hold or by the walker, or when the pass finds no room for its grant or
   its back-invalidates. Client accesses and stashes that hit a claimed
   way wait and are replayed, as for a line locked by a transaction, and
   client misses in the set do not choose it as their victim. No client
-  transaction therefore starts on the line between the request's first
+  transaction therefore starts on the line between the request's claiming
   pass and its grant, while the transactions in flight at that pass,
   host writebacks and answers go on. A miss claims ways in the same way
   (see Replacement).
@@ -801,19 +801,56 @@ requester, whatever the directory records for it.
   it in the slice order, which the order-free rows of Ordering and outcomes
   allow. Writes that wait keep their order among themselves, same-ID order
   included, and the GO carries every write ordered before the grant.
+- The grant of a host request begins a turn of its line for the clients
+  when a client pass of the line has waited (for the claim, for a lock or for
+  any other reason) since the line's last turn began. While the turn lasts, no host request of the slice claims, and a host request of
+  the line is neither granted nor sends back-invalidates. Its passes wait as
+  for a line locked by a client transaction.
+- The turn ends when a client access of the line starts (a read hit, a
+  write or a stash), when a miss allocates into the line's way, or when the
+  walker or a tag error removes the line. It also ends once the line has been free for 63 cycles. The count
+  starts at the first pass of the line that finds neither a host hold nor a
+  walker lock on it, and starts again after every pass that finds one. The
+  GO lock, the snoop of a client access and a walker lock therefore keep the
+  turn open however long they last, while a host request of a line that no
+  client takes waits at most the 63 cycles.
+- The turn bounds the wait of a client access behind host requests of its
+  line. The oldest waiting client access of the line starts within
+  G + S + 60 cycles of the grant that began the turn, where G is the time from
+  that grant's GO to its GOAck at the port, and S is the time from the
+  access's back-invalidates to their last answer (zero when it sends none).
+  The 60 cycles are 4 for the GO to leave, 4 for the pass of the GOAck, 4 for
+  the pass of the last answer, and twice 24 for a replay after a release (one
+  cycle for the wake, at most 21 for the replay's slot and 2 cycles to the
+  decision stage). At most one host request of the line is granted between
+  two starts of client accesses of the line while they wait, and client
+  accesses of one line start in age order (see Ordering and outcomes). A
+  client access with k older accesses of its line waiting in the slice (k is
+  at most 15) therefore starts after at most k + 2 grants of host requests of
+  its line. Each of these grants comes within its request's bound below, and
+  each of the k + 1 turns that follow ends within G + S + 60 cycles of the
+  grant that began it. The bound assumes the resources that the access needs
+  (a tracker entry, buffers and a free hold entry for its back-invalidates)
+  and no walker lock or tag error on the set. A walker lock on the way adds
+  the walker's work on the set.
 - The wait of a host request whose line is resident or pending is bounded
   as follows. T is the time from the request's first pass in its slice to
   the last release of a lock on the line that is not the request's own
   (zero when there is none). The claim leaves only the transactions in
-  flight at the first pass to hold such locks, together with the
+  flight at its first pass to hold such locks, together with the
   writeback of an agent that held the line then and the answers to
-  back-invalidates already sent. R is the time from the pass that sends
-  the request's own back-invalidates to the pass that takes the last
-  answer. The granting pass reaches the decision stage within T + 52
-  cycles of the request reaching its slice, which happens only after
-  every earlier request of that slice has been granted, or within
-  T + R + 86 cycles when the request must snoop. The 52 cycles are 18 for
-  the first pass (at most 16 cycles for a slot and 2 cycles to the
+  back-invalidates already sent. Under a turn the request claims from its
+  first pass after the turn ends, so T also covers the host holds of the
+  turn and the client accesses that start before that pass. R is the time
+  from the pass that sends the request's own back-invalidates to the pass
+  that takes the last answer. The granting pass reaches the decision stage
+  within T + 52 cycles of the request reaching its slice, which happens
+  only after every earlier request of that slice has been granted, or
+  within T + R + 86 cycles when the request must snoop. A turn adds a
+  replay of 34 cycles to the first pass that finds the line free and the
+  turn's 63 cycles, so a request that meets a turn is granted within
+  T + 149 cycles, or T + R + 183 when it must snoop. The 52 cycles are 18
+  for the first pass (at most 16 cycles for a slot and 2 cycles to the
   decision stage) and 34 for the replay after the last release (one cycle
   in flight, the nap of 15 cycles, 16 cycles for a slot and 2 cycles). A
   snoop adds R and a second replay of 34 cycles. The bound assumes a free
