@@ -49,6 +49,7 @@ rtl/slice/ia_slice_pipe_host.sv
 rtl/slice/ia_slice_pipe_arb.sv
 rtl/slice/ia_slice_pipe_look.sv
 rtl/slice/ia_slice_pipe_maint.sv
+rtl/slice/ia_slice_pipe_turn.sv
 rtl/slice/ia_slice_pipe_dec.sv
 rtl/slice/ia_slice_pipe_row.sv
 rtl/slice/ia_maint_walk.sv

@@ -198,6 +198,8 @@ module ia_slice_pipe_dec
   way_t             line_way;
   logic             claimed;
   logic [NumWays-1:0] repl_excl;
+  logic             turn;
+  logic             turn_pass;
 
   assign p2_client = p2_valid_i && (p2_src_i == SrcClient);
   assign p2_read   = (p2_req_i.op == OpRead);
@@ -351,7 +353,8 @@ module ia_slice_pipe_dec
   // claims its partition's lines in the set at its maximum, otherwise every
   // way. The slice holds one host request at a time, so one claim is
   // enough. Each pass of the request sets the claim again or drops it, and
-  // the grant drops it.
+  // the grant drops it. No request claims during a turn of the clients, and
+  // the claim keeps the owed line until the turn ends.
   assign claim_line = p2_hit_i || p2_pend_i;
   assign line_way   = p2_hit_i ? p2_hit_way_i : p2_pend_way_i;
 
@@ -360,6 +363,8 @@ module ia_slice_pipe_dec
       claim_q      <= 1'b0;
       claim_set_q  <= '0;
       claim_ways_q <= '0;
+    end else if (p2_hreq && !p2_err_i && turn) begin
+      claim_q      <= 1'b0;
     end else if (p2_hreq && !p2_err_i) begin
       claim_q      <= claim_line ? !host_done_i : !victim_valid;
       claim_set_q  <= p2_set_i[SetBits-1:0];
@@ -543,7 +548,8 @@ module ia_slice_pipe_dec
   assign host_resident_o = p2_maint || p2_hit_i;
   assign host_way_o      = p2_maint ? maint_way : p2_hit_way_i;
   assign host_entry_o    = p2_maint ? maint_entry : p2_row_i[p2_hit_way_i];
-  assign host_lock_o     = !p2_maint && (p2_lock_i || p2_pend_i || (p2_hreq && walk_locked && !host_held_i));
+  assign host_lock_o     = !p2_maint && (p2_lock_i || p2_pend_i || (p2_hreq && walk_locked && !host_held_i)
+                                          || turn_pass);
 
   assign hreq_ready_o = p2_valid_i && (p2_src_i == SrcHreq) && host_done_i;
   assign hwb_ready_o  = p2_valid_i && (p2_src_i == SrcHwb) && host_done_i;
@@ -622,6 +628,36 @@ module ia_slice_pipe_dec
   end
 
   // ===========================================================================
+  // TURN OF THE CLIENTS
+  // ===========================================================================
+  // A grant that made client accesses of its line wait hands the line to
+  // them. Host requests keep clear of it until one of them starts.
+  ia_slice_pipe_turn #(
+    .SetsPerSlice(SetsPerSlice)
+  ) u_turn (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .client_i    (p2_client && !p2_err_i),
+    .hreq_i      (p2_hreq && !p2_err_i),
+    .host_i      (p2_host && !p2_err_i),
+    .maint_i     (p2_maint && !p2_err_i),
+    .err_i       (p2_valid_i && p2_err_i),
+    .set_i       (p2_set_i[SetBits-1:0]),
+    .line_i      (claim_line),
+    .line_way_i  (line_way),
+    .held_i      (host_held_i || walk_locked),
+    .success_i   (success),
+    .granted_i   (host_done_i),
+    .alloc_i     (do_alloc && miss_alloc),
+    .victim_way_i(victim_way),
+    .clear_ways_i(maint_clear_o),
+    .claim_set_i (claim_set_q),
+    .claim_ways_i(claim_ways_q),
+    .turn_o      (turn),
+    .turn_pass_o (turn_pass)
+  );
+
+  // ===========================================================================
   // ENTRIES OWED TO THE WALKER AND THE HOST REQUEST
   // ===========================================================================
   // A walker write-back of the set the walker is working on, or the slice's
@@ -695,6 +731,8 @@ module ia_slice_pipe_dec
   `IA_ASSERT(NoVictimClaimed, alloc_valid_o && miss_alloc && claim_here |-> !claim_ways_q[victim_way])
   // The host port keeps the request until its grant, which drops the claim.
   `IA_ASSERT(ClaimHasRequest, claim_q |-> hreq_valid_i)
+  `IA_ASSERT(NoClaimInTurn, claim_q |-> !turn)
+  `IA_ASSERT(NoGrantInTurn, turn_pass |-> !host_done_i && !host_alloc_i)
   `IA_ASSERT_KNOWN(AllocKnown, alloc_valid_o)
   `IA_ASSERT(AllocPayloadKnown, alloc_valid_o |-> !$isunknown(alloc_o))
   `IA_ASSERT(CoalesceKnown, coal_valid_o |-> !$isunknown({coal_idx_o, coal_waiter_o}))

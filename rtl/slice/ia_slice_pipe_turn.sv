@@ -1,0 +1,120 @@
+// Turn of the clients on a line after a host grant that made its client accesses wait.
+module ia_slice_pipe_turn
+  import ia_llc_pkg::*;
+#(
+  parameter int unsigned SetsPerSlice = FullSetsPerSlice,
+  localparam int unsigned SetBits     = $clog2(SetsPerSlice)
+) (
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+
+  // pass in S2, without tag errors
+  input  logic                     client_i,
+  input  logic                     hreq_i,
+  input  logic                     host_i,        // any host message
+  input  logic                     maint_i,
+  input  logic                     err_i,         // any pass with a tag error
+  input  logic [SetBits-1:0]       set_i,
+  input  logic                     line_i,        // the pass's line is resident or pending
+  input  way_t                     line_way_i,
+  input  logic                     held_i,        // host hold or walker lock on the line
+  input  logic                     success_i,     // the client pass started
+  input  logic                     granted_i,     // the host request pass granted
+  input  logic                     alloc_i,       // a miss allocates
+  input  way_t                     victim_way_i,
+  input  logic [NumWays-1:0]       clear_ways_i,  // ways the walker removes
+
+  // line of the host request's last pass, kept by the claim
+  input  logic [SetBits-1:0]       claim_set_i,
+  input  logic [NumWays-1:0]       claim_ways_i,
+
+  output logic                     turn_o,
+  output logic                     turn_pass_o    // host request of the owed line, held off
+);
+
+  `include "ia_assert.svh"
+
+  localparam int unsigned TurnCycles = 63;
+  localparam int unsigned CountBits  = $clog2(TurnCycles + 1);
+
+  logic                 line_q;   // the claim names one line
+  logic                 wait_q;   // a client pass of that line waited since its last turn began
+  logic                 turn_q;
+  logic                 free_q;   // a pass found the line free, so the count runs
+  logic [CountBits-1:0] count_q;
+
+  logic on_set;
+  logic on_line;
+  logic begin_turn;
+  logic end_start;
+  logic end_alloc;
+  logic end_removed;
+  logic end_count;
+  logic end_turn;
+  logic line_pass;
+
+  assign on_set  = (set_i == claim_set_i);
+  assign on_line = on_set && line_q && line_i && claim_ways_i[line_way_i];
+
+  assign begin_turn  = hreq_i && !turn_q && on_line && granted_i && wait_q;
+  assign end_start   = client_i && success_i && on_line;
+  assign end_alloc   = alloc_i && on_set && claim_ways_i[victim_way_i];
+  assign end_removed = (maint_i && on_set && ((clear_ways_i & claim_ways_i) != '0)) || (err_i && on_set);
+  assign end_count   = free_q && (count_q == '0);
+  assign end_turn    = turn_q && (end_start || end_alloc || end_removed || end_count);
+  assign line_pass   = (client_i || host_i) && on_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q  <= 1'b0;
+      wait_q  <= 1'b0;
+      turn_q  <= 1'b0;
+      free_q  <= 1'b0;
+      count_q <= '0;
+    end else begin
+      // owed line
+      if (hreq_i && !turn_q) line_q <= line_i;
+      if (begin_turn) begin
+        wait_q <= 1'b0;
+      end else if (client_i && on_line && !success_i) begin
+        wait_q <= 1'b1;
+      end else if (hreq_i && !turn_q && !on_line) begin
+        wait_q <= 1'b0;
+      end
+
+      // turn and its count
+      if (begin_turn) begin
+        turn_q  <= 1'b1;
+        free_q  <= 1'b0;
+        count_q <= CountBits'(TurnCycles - 1);
+      end else if (end_turn) begin
+        turn_q <= 1'b0;
+        free_q <= 1'b0;
+      end else if (turn_q) begin
+        if (line_pass && held_i) begin
+          free_q  <= 1'b0;
+          count_q <= CountBits'(TurnCycles - 1);
+        end else begin
+          if (line_pass) free_q <= 1'b1;
+          if (free_q && (count_q != '0)) count_q <= count_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign turn_o      = turn_q;
+  assign turn_pass_o = hreq_i && turn_q && on_line;
+
+  // ASSERTIONS
+  `IA_ASSERT(TurnAfterWait, $rose(turn_q) |-> $past(wait_q && granted_i))
+  `IA_ASSERT(TurnNamesLine, turn_q |-> line_q)
+  `IA_ASSERT(TurnCountRange, count_q <= CountBits'(TurnCycles - 1))
+  `IA_ASSERT(FreeOnlyInTurn, free_q |-> turn_q)
+  `IA_ASSERT_KNOWN(TurnKnown, turn_q)
+  `IA_COVER(CoverTurn, begin_turn)
+  `IA_COVER(CoverTurnRefused, turn_pass_o)
+  `IA_COVER(CoverTurnHeld, turn_q && line_pass && held_i)
+  `IA_COVER(CoverTurnClientStart, turn_q && end_start)
+  `IA_COVER(CoverTurnCount, turn_q && end_count)
+
+endmodule
