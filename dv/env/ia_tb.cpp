@@ -408,16 +408,21 @@ void Tb::claim_watch(uint64_t line) {
   tb_claim_watch(static_cast<long long>(line));
 }
 
-std::vector<std::array<int64_t, 7>> Tb::claim_records() {
-  std::vector<std::array<int64_t, 7>> records;
+std::vector<std::array<int64_t, Tb::kClaimFields>> Tb::claim_records() {
+  std::vector<std::array<int64_t, kClaimFields>> records;
   if (!backdoor_scope()) return records;
   int count = tb_claim_count();
   for (int i = 0; i < count; i++) {
-    std::array<int64_t, 7> r{};
-    for (int f = 0; f < 7; f++) r[f] = tb_claim_field(i, f);
+    std::array<int64_t, kClaimFields> r{};
+    for (int f = 0; f < kClaimFields; f++) r[f] = tb_claim_field(i, f);
     records.push_back(r);
   }
   return records;
+}
+
+int64_t Tb::claim_client_starts() {
+  if (!backdoor_scope()) return -1;
+  return tb_claim_client_starts();
 }
 
 void Tb::tag_flip(int slice, uint64_t set, int way, int bit) {

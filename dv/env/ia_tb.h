@@ -50,9 +50,16 @@ class Tb {
   int find_way(uint64_t line, uint64_t* word = nullptr);
   std::array<uint32_t, kNumParts> recount_occupancy();
   // Passes of the host requests of one line, one record per grant, in the fields of ClaimField.
-  enum ClaimField { kClaimArrive, kClaimFirst, kClaimFree, kClaimSnoop, kClaimAnswer, kClaimGrant, kClaimStarts };
+  // kClaimFrom is the first pass made with no turn of the clients in the slice, from which the request claims, and
+  // kClaimTurn is 1 when a pass met a turn.
+  enum ClaimField {
+    kClaimArrive, kClaimFirst, kClaimFree, kClaimSnoop, kClaimAnswer, kClaimGrant, kClaimStarts, kClaimFrom,
+    kClaimTurn, kClaimFields
+  };
   void claim_watch(uint64_t line);
-  std::vector<std::array<int64_t, 7>> claim_records();
+  std::vector<std::array<int64_t, kClaimFields>> claim_records();
+  // client accesses of the watched line that started since the testbench began
+  int64_t claim_client_starts();
 
   // APB
   bool apb(bool write, uint16_t addr, uint32_t wdata, uint32_t* rdata, bool* slverr, uint8_t strb = 0xF);

@@ -689,12 +689,13 @@ module tb_top
   // HOST CLAIM PROBE
   // Passes and lock releases of one watched line, from which a test checks the wait bound of host requests
   // whose line is resident. The slice grants its host requests one at a time, so one record is open at a time.
-  localparam int unsigned ClaimRecords = 16;
-  localparam int unsigned ClaimFields  = 7;
+  localparam int unsigned ClaimRecords = 64;
+  localparam int unsigned ClaimFields  = 9;
 
   export "DPI-C" task tb_claim_watch;
   export "DPI-C" function tb_claim_count;
   export "DPI-C" function tb_claim_field;
+  export "DPI-C" function tb_claim_client_starts;
 
   la_t                  claim_watch;
   logic                 claim_on = 1'b0;
@@ -712,6 +713,9 @@ module tb_top
   logic [NumSlices-1:0] pr_start;
   logic [NumSlices-1:0] pr_snoop;
   logic [NumSlices-1:0] pr_answer;
+  logic [NumSlices-1:0] pr_turn;       // the slice's clients have a turn
+  logic [NumSlices-1:0] pr_access;     // a client access of the line starts
+  longint               client_starts = 0;
 
   // fields of a record
   localparam int unsigned FArrive = 0;  // the request reaches its slice
@@ -720,7 +724,9 @@ module tb_top
   localparam int unsigned FSnoop  = 3;  // the pass that sends its back-invalidates
   localparam int unsigned FAnswer = 4;  // the pass that takes the last answer
   localparam int unsigned FGrant  = 5;  // the granting pass
-  localparam int unsigned FStarts = 6;  // client transactions started on the line after the first pass
+  localparam int unsigned FStarts = 6;  // client transactions started on the line after FClaimFrom
+  localparam int unsigned FClaimFrom = 7;  // its first pass made with no turn of the clients in its slice
+  localparam int unsigned FTurn   = 8;  // 1 when a pass of the request met a turn
 
   task automatic tb_claim_watch(input longint line);
     claim_watch = la_t'(line);
@@ -736,6 +742,10 @@ module tb_top
     return claim_rec[index][field];
   endfunction
 
+  function automatic longint tb_claim_client_starts();
+    return client_starts;
+  endfunction
+
   for (genvar s = 0; s < NumSlices; s++) begin : gen_claim_probe
     assign pr_arrive[s] = u_dut.gen_slice[s].u_slice.u_pipe.hreq_valid_i
                           && (u_dut.gen_slice[s].u_slice.u_pipe.u_arb.hreq_line == claim_watch);
@@ -743,6 +753,12 @@ module tb_top
                           && (u_dut.gen_slice[s].u_slice.u_pipe.p2_src == ia_slice_pkg::SrcHreq)
                           && (u_dut.gen_slice[s].u_slice.u_pipe.p2_req.line == claim_watch);
     assign pr_grant[s]  = pr_pass[s] && u_dut.gen_slice[s].u_slice.u_pipe.hreq_ready_o;
+    assign pr_turn[s]   = u_dut.gen_slice[s].u_slice.u_pipe.u_dec.turn;
+    assign pr_access[s] = u_dut.gen_slice[s].u_slice.u_pipe.p2_valid
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.p2_src == ia_slice_pkg::SrcClient)
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.p2_req.line == claim_watch)
+                          && (u_dut.gen_slice[s].u_slice.u_pipe.alloc_valid_o
+                              || u_dut.gen_slice[s].u_slice.u_pipe.u_dec.do_read_hit);
     assign pr_snoop[s]  = pr_pass[s] && u_dut.gen_slice[s].u_slice.u_pipe.u_host.commit
                           && u_dut.gen_slice[s].u_slice.u_pipe.u_host.main_out.dbi_valid;
     assign pr_answer[s] = u_dut.gen_slice[s].u_slice.u_pipe.hrsp_ready_o
@@ -803,6 +819,7 @@ module tb_top
 
   always @(posedge clk_i) begin
     probe_cycle <= probe_cycle + 1;
+    if (claim_on && (pr_access != '0)) client_starts <= client_starts + 1;
     if (claim_seen != claim_epoch) begin
       claim_seen  <= claim_epoch;
       claim_open  <= 1'b0;
@@ -816,11 +833,17 @@ module tb_top
       claim_cur[FAnswer] <= -1;
       claim_cur[FGrant]  <= -1;
       claim_cur[FStarts] <= 0;
+      claim_cur[FClaimFrom] <= -1;
+      claim_cur[FTurn] <= 0;
     end
     if (claim_on && claim_open && (claim_seen == claim_epoch)) begin
       if ((pr_pass != '0) && (claim_cur[FFirst] < 0)) claim_cur[FFirst] <= probe_cycle;
       if ((pr_free != '0) && (claim_cur[FFirst] >= 0)) claim_cur[FFree] <= probe_cycle;
-      if ((pr_start != '0) && (claim_cur[FFirst] >= 0)) claim_cur[FStarts] <= claim_cur[FStarts] + 1;
+      if ((pr_start != '0) && (claim_cur[FClaimFrom] >= 0)) claim_cur[FStarts] <= claim_cur[FStarts] + 1;
+      for (int s = 0; s < NumSlices; s++) begin
+        if (pr_pass[s] && pr_turn[s]) claim_cur[FTurn] <= 1;
+        if (pr_pass[s] && !pr_turn[s] && (claim_cur[FClaimFrom] < 0)) claim_cur[FClaimFrom] <= probe_cycle;
+      end
       if ((pr_snoop != '0) && (claim_cur[FSnoop] < 0)) claim_cur[FSnoop] <= probe_cycle;
       if ((pr_answer != '0) && (claim_cur[FSnoop] >= 0)) claim_cur[FAnswer] <= probe_cycle;
       if (pr_grant != '0) begin
@@ -828,6 +851,7 @@ module tb_top
         if (claim_count < ClaimRecords) begin
           for (int f = 0; f < ClaimFields; f++) claim_rec[claim_count][f] <= claim_cur[f];
           if (claim_cur[FFirst] < 0) claim_rec[claim_count][FFirst] <= probe_cycle;
+          if (claim_cur[FClaimFrom] < 0) claim_rec[claim_count][FClaimFrom] <= probe_cycle;
           claim_rec[claim_count][FGrant] <= probe_cycle;
           claim_count <= claim_count + 1;
         end

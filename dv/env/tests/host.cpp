@@ -853,28 +853,32 @@ struct ClaimSummary {
 ClaimSummary claim_summary;
 
 // The wait bound of a host request whose line is resident or pending (Slice actions under Host coherence
-// port): T + 52 cycles from reaching its slice to its granting pass, and R + 34 more when it snoops.
+// port): T + 52 cycles from reaching its slice to its granting pass, and R + 34 more when it snoops. A request that
+// meets a turn of the clients may wait 97 cycles longer, and claims only from its first pass after the turn.
 void check_claim_bound(Tb& tb, const char* name, int shift) {
   constexpr int64_t kFirstAndReplay = 52;
   constexpr int64_t kSnoopReplay = 34;
+  constexpr int64_t kTurn = 97;
   for (const auto& r : tb.claim_records()) {
     int64_t first = r[Tb::kClaimFirst];
     int64_t held = r[Tb::kClaimFree] >= 0 ? r[Tb::kClaimFree] - first : 0;
     bool snooped = r[Tb::kClaimSnoop] >= 0;
+    bool turn = r[Tb::kClaimTurn] != 0;
     if (snooped && r[Tb::kClaimAnswer] < 0) {
       Log::get().error("%s: shift %d, a request snooped and was granted with no answer taken", name, shift);
       continue;
     }
     int64_t answers = snooped ? r[Tb::kClaimAnswer] - r[Tb::kClaimSnoop] : 0;
-    int64_t bound = held + kFirstAndReplay + (snooped ? answers + kSnoopReplay : 0);
+    int64_t bound = held + kFirstAndReplay + (turn ? kTurn : 0) + (snooped ? answers + kSnoopReplay : 0);
     int64_t wait = r[Tb::kClaimGrant] - r[Tb::kClaimArrive];
     std::printf("%s: shift %d, granting pass %lld cycles after the request reached its slice (first pass at %lld, "
-                "T %lld, R %lld, %s, bound %lld, client starts %lld)\n",
+                "T %lld, R %lld, %s, %s, bound %lld, client starts %lld)\n",
                 name, shift, static_cast<long long>(wait), static_cast<long long>(first - r[Tb::kClaimArrive]),
                 static_cast<long long>(held), static_cast<long long>(answers), snooped ? "snooped" : "no snoop",
-                static_cast<long long>(bound), static_cast<long long>(r[Tb::kClaimStarts]));
+                turn ? "met a turn" : "no turn", static_cast<long long>(bound),
+                static_cast<long long>(r[Tb::kClaimStarts]));
     if (r[Tb::kClaimStarts] != 0) {
-      Log::get().error("%s: shift %d, %lld client transactions started on the line after the request's first pass",
+      Log::get().error("%s: shift %d, %lld client transactions started on the line after the request's claiming pass",
                        name, shift, static_cast<long long>(r[Tb::kClaimStarts]));
     }
     if (wait > bound) {
