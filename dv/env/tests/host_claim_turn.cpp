@@ -28,6 +28,10 @@ constexpr uint64_t kLimit = 20000;
 constexpr int64_t kFirstAndReplay = 52;
 constexpr int64_t kSnoopReplay = 34;
 constexpr int64_t kTurn = 97;
+// The turn starts the oldest waiting write within G + S + 60 cycles of the granting pass, 4 of them for the GO to
+// leave. The agent has its GO at on_grant and its GOAck reaches the port 2 cycles later, and the link model delivers
+// each back-invalidate at once and the agent answers it in the same cycle, so S is at most 4 cycles here.
+constexpr uint64_t kStartAfterGo = 2 + 4 + 56;
 
 constexpr int kOlder = kNumPorts - 1;
 
@@ -50,7 +54,7 @@ void test_host_claim_turn(Tb& tb) {
 
   // ports
   std::vector<Write> open;
-  std::vector<Write> done;
+  int most_grants = 0;
   std::vector<uint64_t> writes_done(kNumPorts, 0);
   auto push = [&](int port) {
     tb.client[port]->push(tb.traffic.full_line(true, line, 1));
@@ -72,12 +76,15 @@ void test_host_claim_turn(Tb& tb) {
   uint64_t widest_start_gap = 0;
   int64_t last_starts = starts_base;
   uint64_t last_start_cycle = tb.cycle;
+  bool start_due = false;
+  uint64_t slowest_turn = 0;
   tb.host.on_grant = [&](int, uint64_t granted) {
     if (granted != line) return;
     grants++;
     last_grant = tb.cycle;
     waiting_grant = false;
     ask_at = tb.cycle + static_cast<uint64_t>(tb.rng.below(kMaxAskGap + 1));
+    start_due = true;
     for (auto& w : open) w.grants++;
     // clients waited all along, so one of them must have started since the previous grant
     int64_t starts = tb.claim_client_starts();
@@ -88,6 +95,31 @@ void test_host_claim_turn(Tb& tb) {
                        grants, grants - 1, ull(tb.cycle));
     }
     starts_at_grant = starts;
+  };
+
+  // completed writes against their grant bound
+  std::vector<uint64_t> latencies;
+  auto collect = [&]() {
+    for (int port = 0; port < kNumPorts; port++) {
+      while (tb.client[port]->writes_done > writes_done[port]) {
+        writes_done[port]++;
+        auto it = std::find_if(open.begin(), open.end(), [port](const Write& w) { return w.port == port; });
+        if (it == open.end()) {
+          Log::get().error("host_claim_turn: port %d completed a write it did not have", port);
+          break;
+        }
+        uint64_t latency = tb.cycle - it->pushed;
+        if (it->grants > kOlder + 3) {
+          Log::get().error("host_claim_turn: port %d write pushed at cycle %llu completed after %d grants of the "
+                           "line (%llu cycles), bound %d grants",
+                           port, ull(it->pushed), it->grants, ull(latency), kOlder + 3);
+        }
+        latencies.push_back(latency);
+        most_grants = std::max(most_grants, it->grants);
+        open.erase(it);
+        if (grants < kGrants) push(port);
+      }
+    }
   };
 
   uint64_t start = tb.cycle;
@@ -111,30 +143,16 @@ void test_host_claim_turn(Tb& tb) {
       widest_start_gap = std::max(widest_start_gap, tb.cycle - last_start_cycle);
       last_start_cycle = tb.cycle;
       last_starts = starts;
+      if (start_due) slowest_turn = std::max(slowest_turn, tb.cycle - last_grant);
+      start_due = false;
+    } else if (start_due && tb.cycle - last_grant == kStartAfterGo + 1) {
+      Log::get().error("host_claim_turn: no client write started within %llu cycles of grant %d reaching its agent",
+                       ull(kStartAfterGo), grants);
     }
-    for (int port = 0; port < kNumPorts; port++) {
-      while (tb.client[port]->writes_done > writes_done[port]) {
-        writes_done[port]++;
-        auto it = std::find_if(open.begin(), open.end(), [port](const Write& w) { return w.port == port; });
-        if (it == open.end()) {
-          Log::get().error("host_claim_turn: port %d completed a write it did not have", port);
-          break;
-        }
-        Write w = *it;
-        open.erase(it);
-        uint64_t latency = tb.cycle - w.pushed;
-        if (w.grants > kOlder + 3) {
-          Log::get().error("host_claim_turn: port %d write pushed at cycle %llu completed after %d grants of the line "
-                           "(%llu cycles), bound %d grants",
-                           port, ull(w.pushed), w.grants, ull(latency), kOlder + 3);
-        }
-        w.pushed = latency;
-        done.push_back(w);
-        if (grants < kGrants) push(port);
-      }
-    }
+    collect();
   }
   tb.host.on_grant = nullptr;
+  size_t writes_in_run = latencies.size();
   if (tb.stop) return;
   if (grants < kGrants) {
     Log::get().error("host_claim_turn: %d of %d grants in %llu cycles", grants, kGrants, ull(kLimit));
@@ -142,7 +160,10 @@ void test_host_claim_turn(Tb& tb) {
 
   // drain
   uint64_t drain = tb.cycle;
-  while (!tb.stop && !(tb.idle() && tb.host.idle()) && tb.cycle - drain < kLimit) tb.step();
+  while (!tb.stop && !(tb.idle() && tb.host.idle()) && tb.cycle - drain < kLimit) {
+    tb.step();
+    collect();
+  }
   if (!tb.idle() || !tb.host.idle()) Log::get().error("host_claim_turn: traffic still outstanding after the drain");
   if (tb.stop) return;
 
@@ -179,21 +200,17 @@ void test_host_claim_turn(Tb& tb) {
   }
   if (records.empty()) Log::get().error("host_claim_turn: the probe recorded no grant of the line");
 
-  uint64_t slowest = 0;
-  int most_grants = 0;
-  for (const auto& w : done) {
-    slowest = std::max(slowest, w.pushed);
-    most_grants = std::max(most_grants, w.grants);
-  }
-  std::printf("MEASURED host_claim_turn: %d grants and %zu client writes in %llu cycles, %d grants without a client "
-              "start before them; %zu grants probed (%d met a turn), longest granting pass %lld cycles, least slack "
-              "%lld; slowest write %llu cycles over %d grants; widest gap between client starts %llu cycles\n",
-              grants, done.size(), ull(last_grant - start), turn_misses, records.size(), met_turn,
+  uint64_t slowest = latencies.empty() ? 0 : *std::max_element(latencies.begin(), latencies.end());
+  std::printf("MEASURED host_claim_turn: %d grants and %zu client writes in %llu cycles (%zu more in the drain), %d "
+              "grants without a client start before them; %zu grants probed (%d met a turn), longest granting pass %lld cycles, least slack "
+              "%lld; slowest write %llu cycles over %d grants; first start after a grant at most %llu cycles after the agent had "
+              "its GO; widest gap between client starts %llu cycles\n",
+              grants, writes_in_run, ull(last_grant - start), latencies.size() - writes_in_run, turn_misses, records.size(), met_turn,
               static_cast<long long>(longest), static_cast<long long>(least_slack), ull(slowest), most_grants,
-              ull(widest_start_gap));
-  if (done.size() + 1 < static_cast<size_t>(grants)) {
+              ull(slowest_turn), ull(widest_start_gap));
+  if (writes_in_run + 1 < static_cast<size_t>(grants)) {
     Log::get().error("host_claim_turn: %zu client writes completed beside %d grants, one a grant expected",
-                     done.size(), grants);
+                     writes_in_run, grants);
   }
 }
 
