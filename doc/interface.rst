@@ -803,17 +803,22 @@ requester, whatever the directory records for it.
   included, and the GO carries every write ordered before the grant.
 - The grant of a host request begins a turn of its line for the clients
   when a client pass of the line has waited (for the claim, for a lock or for
-  any other reason) since the line's last turn began. While the turn lasts, no host request of the slice claims, and a host request of
+  any other reason) since the line's last turn began and since the slice's
+  host request passes came to the line from another line. The slice keeps
+  this record for the line of its last host request pass only. While the
+  turn lasts, no host request of the slice claims, and a host request of
   the line is neither granted nor sends back-invalidates. Its passes wait as
   for a line locked by a client transaction.
 - The turn ends when a client access of the line starts (a read hit, a
-  write or a stash), when a miss allocates into the line's way, or when the
-  walker or a tag error removes the line. It also ends once the line has been free for 63 cycles. The count
-  starts at the first pass of the line that finds neither a host hold nor a
-  walker lock on it, and starts again after every pass that finds one. The
-  GO lock, the snoop of a client access and a walker lock therefore keep the
-  turn open however long they last, while a host request of a line that no
-  client takes waits at most the 63 cycles.
+  write or a stash), when a miss allocates into the line's way, when the
+  walker removes the line, or when a pass finds a tag error in the set. It
+  also ends once the line has been free for 63 cycles. The count starts at
+  the first pass of the line that finds neither a host hold nor a walker
+  lock on it, and starts again after every pass that finds one. While a
+  host request of the line waits, its passes find the GO lock, the snoop of
+  a client access or a walker lock, so these keep the turn open however
+  long they last. A host request of a line that no client takes waits at
+  most the 63 cycles.
 - The turn bounds the wait of a client access behind host requests of its
   line. The oldest waiting client access of the line starts within
   G + S + 60 cycles of the grant that began the turn, where G is the time from
