@@ -16,6 +16,7 @@ const
   LATE_MAX: 2;         -- transactions started after a wait began that fail the wait checks
   HIT_WAIT: false;     -- also bound the wait of a host request that hits a line clients keep locked
   HIT_CLAIM: true;     -- a host request that hits a locked or pending line claims its way against client accesses
+  TURN: true;          -- a grant that ends a hit claim hands the line to the NIC for a turn
   CHECK_LIVE: false;   -- also prove that a quiescent state stays reachable
 
 type
@@ -142,6 +143,7 @@ var
   hclaim: boolean;                                 -- the waiting host request hits and claims the way
   clate: Late;                                     -- client transactions started on the way since then
   hlate: Late;                                     -- client transactions started on the claimed line of a waiting host hit
+  turn: boolean;                                   -- the line of the way is owed to the NIC
 
 -- QUEUES
 
@@ -362,6 +364,7 @@ end;
 procedure ClearWay();
 begin
   undefine way;
+  turn := false;
   way.st := WI;
   way.own := false;
   for a: Agent do
@@ -515,6 +518,7 @@ begin
   hclaim := false;
   clate := 0;
   hlate := 0;
+  turn := false;
 end;
 
 -- LINK BRING-UP
@@ -775,7 +779,7 @@ end;
 -- usable way, because inclusion needs the allocation.
 function CanStart(a: Agent; l: Line): boolean;
 begin
-  return hq[a][l] != PNone & !Locked(l) &
+  return hq[a][l] != PNone & !Locked(l) & !(turn & Resident(l)) &
          (Resident(l) ? !WalkLocked(l) & bcr[DBI] >= Targets(a, hq[a][l] = POwn)
                       : HostWayOk() & AllocReady());
 end;
@@ -783,14 +787,14 @@ end;
 -- A miss that finds no usable way claims it until the request allocates.
 function ClaimWanted(l: Line): boolean;
 begin
-  return !Resident(l) & !HostWayOk();
+  return !Resident(l) & !HostWayOk() & !turn;
 end;
 
 -- A request whose line is resident or pending claims the way until its grant.
 -- Only NIC accesses read the claim, so without them it is left clear.
 function HitClaimWanted(l: Line): boolean;
 begin
-  return NIC_OPS & Resident(l);
+  return NIC_OPS & Resident(l) & !turn;
 end;
 
 procedure Start(a: Agent; l: Line);
@@ -798,6 +802,11 @@ var excl: boolean;
 begin
   excl := (hq[a][l] = POwn);
   hq[a][l] := PNone;
+  -- The model has no NIC access that waits, so every grant that ends a hit
+  -- claim is taken to have held one back.
+  if TURN & hclaim & Resident(l) then
+    turn := true;
+  endif;
   claim := false;
   hclaim := false;
   clate := 0;
@@ -889,6 +898,15 @@ ruleset a: Agent; l: Line do
 
 endruleset;
 
+-- The turn's count runs out once the line is neither locked nor held by
+-- the walker. The count itself is left out, so it may end in any such step.
+rule "turn of the NIC ends"
+  turn & !Locked(way.tag) & !WalkLocked(way.tag)
+==>
+begin
+  turn := false;
+end;
+
 ruleset l: Line; op: NicOp do
 
   -- One NIC request at a time, modelled from the pass that accepts it. A
@@ -904,6 +922,7 @@ ruleset l: Line; op: NicOp do
   begin
     nic[l] := op;
     if Resident(l) then
+      turn := false;
       if nic[l] = NRd then
         if way.own then
           LateStart(true);
