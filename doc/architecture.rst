@@ -919,6 +919,30 @@ to ``hwb_ready_o``, against +47.8 ps on the same kind of path before. That
 run places the quota flags at the slice ports. ``make synth`` of the whole
 block was not run again.
 
+Host agents that ask for one line one after another could keep it claimed
+for as long as they went on, since each request reached its slice while
+the previous grant's GO lock held the line and claimed it at its first
+pass. A grant that ends a claim after client passes of the line have
+waited therefore begins a turn of the clients (Slice actions in the
+specification). ``ia_slice_pipe_turn`` keeps it beside the claim, and the
+claim's set and way name the owed line while it lasts. While the turn is
+up, host request passes set no claim, and a pass of the owed line reports
+its line locked to the directory engine, so it is neither granted nor
+snoops. The turn ends at a client start on the line's way, at a miss
+allocation into it, at a walker clear of it or a tag error in the set, or
+when a 6-bit count of 63 cycles runs out. The count is loaded at every pass
+of the line that finds a host hold or a walker lock and runs once a pass
+finds the line free. The turn costs 10 flops: the record of a waiting
+client pass, whether the claim names one line, the turn, the running flag
+and the count.
+
+In the same kind of run ``make synth-unit UNIT=ia_slice UNIT_SIZE=full``
+counted 19,929 flops with the turn and 19,919 on the tree before it, with
+an estimated setup slack of +26.1 ps (from ``quota_i`` to
+``hrsp_ready_o``) against +57.9 ps (from ``quota_i`` to ``hwb_ready_o``).
+The earlier count of 19,923 with the hit claim came from another run of
+the same target.
+
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,
 owner, dirty), the client lock from the tracker CAM and the older-pass

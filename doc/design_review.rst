@@ -408,8 +408,10 @@ specification left unbounded, and was not part of the reviews.
        cycles at shift 1 before the fix, passes with every grant within 30
        cycles of sending. Top-level tests ``host_hit_claim_eight`` and
        ``host_hit_claim_turns`` check the bound and that no client
-       transaction starts on the line after the first pass, with every
-       granting pass at least 27 and 22 cycles inside it. The deliberate
+       transaction starts on the line after the claiming pass (the first
+       pass, or the first after a turn of the clients, see D8), with every
+       granting pass at least 27 and 22 cycles inside it before the turn
+       and 27 and 30 with it. The deliberate
        bug ``no_hit_claim`` of the host fault script takes the claim out
        of a copy of the design for ``host_case_hit_wait`` and
        ``host_hit_claim_eight``. That fault run has not been made yet.
@@ -467,3 +469,26 @@ specification left unbounded, and was not part of the reviews.
        model now orders the reads of one port and line, fails on the design
        before the fix. The assertion ``SameLineAgeOrder`` of the retry queue
        covers reads of one port as well.
+   * - D8
+     - high
+     - Host agents that ask for a line one after another keep it claimed.
+       Each request reaches its slice while the previous grant's GO lock
+       holds the line, claims its way at the first pass and is granted at
+       the GOAck, so the clients that write the line wait for as long as
+       the agents go on asking. A probe of the stress tests with three
+       agents saw 24 grants and 3 client writes in 750 cycles.
+     - A grant that made client accesses of its line wait begins a turn
+       of the clients. Until a client access of the line starts, or the
+       line has been free of host holds and walker locks for 63 cycles, no
+       host request claims and a host request of the line is neither
+       granted nor snoops. The specification bounds a client access by
+       k + 2 grants of its line and each turn by G + S + 60 cycles, and
+       raises the host request's bound to T + 149 (T + R + 183 with a
+       snoop) for a request that meets a turn.
+     - Top-level test ``host_claim_turn``. On the design before the fix it
+       saw 60 grants and no client write complete in 1,731 cycles, and
+       every write waited all 60 grants. With the fix the same run
+       completes 59 writes beside the 60 grants, the slowest write over 8
+       grants. Model ``host.m`` with ``TURN`` keeps its invariants and the
+       host request's wait check, but cannot show the client's wait (see
+       Protocol models in the test plan).

@@ -931,6 +931,70 @@ sending to GO the longest waits were 33 and 72 cycles, the second for a
 request queued behind the other agent's. These runs were not repeated on
 the simulator of record.
 
+host_claim_turn checks the turn of the clients (Slice actions in the
+specification). Three agents ask for one line in turn, each 0 to 7 cycles
+after the previous grant, alternating RdOwn and RdShared, for 60 grants,
+while each of the eight ports keeps one full-line write of the line
+outstanding. The test fails when a grant comes with no client access of the
+line started since the previous grant, when a write completes after more
+than k + 3 grants of the line from its push (k is 7, the writes of the other
+ports, and the third grant is one that can come between the write's lock
+release and its response), when the first client start after a grant comes
+later than 62 cycles after the agent has its GO (G + S + 60 less the 4
+cycles of the GO, with S at most 4 cycles on this link), and when a grant
+misses the host request's bound. That bound is taken from the claim probe of
+the testbench, which now records whether a pass of the request met a turn
+and counts client starts only from the request's first pass without one. A
+request that met a turn gets the 97 extra cycles of T + 149. The probe of
+the same shared check in ``host_hit_claim_eight``, ``host_hit_claim_turns``
+and ``host_case_hit_wait`` changed with it.
+
+On the design before the turn (a copy of the tree with its own RTL, which
+the probe reaches through a turn signal tied low) the run saw 60 grants and
+no client write complete in 1,731 cycles. With ``+keep_going`` every grant
+after the first came without a client start, and every write completed
+only after the host requests had stopped, 1,754 to 1,852 cycles and 60
+grants after its push. With the turn, seed 241 under the simulator passes
+in 2,755 cycles: 59 writes beside the 60 grants in 2,574 cycles, every
+grant after the first preceded by a client start, the slowest write 366
+cycles over 8 grants, the first start after a grant at most 22 cycles after
+the agent had its GO, and the longest granting pass 42 cycles after the
+request reached its slice, with at least 30 cycles to its bound. Seeds 1 to
+12 gave the same counts, the slowest write 354 to 367 cycles over 8 grants
+and the first start at most 22 to 24 cycles after the GO.
+
+The host tests that exercise claims and hit waits were run on the
+simulator with the turn and on the same copy of the tree before it. All 21
+passed in both, and their simulated cycles and ``MEASURED`` lines were the
+same but for the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test and seed
+     - Before the turn
+     - With the turn
+   * - host_hit_claim_turns 126
+     - 62,862 cycles. Longest granting pass 37 cycles after the request
+       reached its slice (T 22, R 7, bound 115), least slack 30, longest
+       wait from sending to GO 65 cycles
+     - 62,712 cycles. Longest granting pass 49 cycles (T 33, R 0, bound
+       182, 31 of the 76 grants met a turn), least slack 30, longest wait
+       from sending to GO 76 cycles
+   * - host_victims_tight 8, 37, 93, 101
+     - 20,987, 20,875, 21,237 and 21,532 cycles. Longest wait of a host
+       request 1,647, 1,771, 1,647 and 1,571 cycles
+     - 21,115, 21,856, 20,915 and 22,022 cycles. Longest wait of a host
+       request 1,711, 1,811, 1,647 and 1,600 cycles
+
+The other runs were host_case_host_claim, host_case_hit_wait,
+host_hit_claim_eight, host_fixed_read_own, host_at_max_bound,
+host_at_max_wait_bound, host_at_max_excess, host_at_max_claim_busy,
+maint_agents_bound, progress_full_tracker and the six host_hit_wait tests.
+host_hit_claim_eight and host_case_hit_wait met no turn, because their
+requests come 200 cycles or more apart.
+
 In ``model_tracker_owed`` the grant bound rests on the oldest waiting request
 getting the next freed tracker entry (Ordering and outcomes), and the DONE
 bound of 2,500 cycles comes from the owed entry of ``trk.m``. Maintenance
@@ -1018,6 +1082,13 @@ that ran gave the same DONE figures.
        RdShared and RdOwn 300 cycles later) while eight ports write it
        every 6 cycles each, half partial and half full, with claim-bound
        and single-writer
+   * - host_claim_turn
+     - 241
+     - Three agents ask for a line in turn, each 0 to 7 cycles after the
+       previous grant, while eight ports keep a full-line write of it
+       outstanding. A client start between grants, each write within 10
+       grants, the first start within 62 cycles of the GO and every grant
+       within its bound
    * - host_case_tracker_owed
      - 123
      - Model case: read misses from all eight ports to new lines of slice 0,
@@ -3098,9 +3169,23 @@ the owed pass and the owed pass waiting for the withholder.
 With ``HIT_WAIT=true`` the model counts the same way for a host request that
 hits a line locked by client transactions, from the pass at which the
 request claims the line's way. With the claim honoured (``HIT_CLAIM``, on by
-default) it finds no error in 353,061 states. With ``HIT_CLAIM=false`` it
-stops after 359 states with client writes to the line following one
-another, the wait that the design had before the claim. Each trace is kept
+default) it finds no error in 551,847 states with the turn (353,061
+without it). With ``HIT_CLAIM=false`` it stops after 375 states (359
+without the turn) with client writes to the line following one another,
+the wait that the design had before the claim.
+
+The turn of the clients (``TURN``, on by default) is a fix of a starvation
+of client accesses, which no model run can show: the model has no NIC
+access that waits, and a wait that other steps keep going around is not a
+deadlock. ``host.m`` takes every start of a host request that had claimed
+its line as one that held a NIC access back, and then lets no host request
+claim and no request of the line start until a NIC access of the line is
+accepted, the way changes or a step finds the line free, which stands for
+the turn's count. With the turn the runs check that the rule breaks no
+invariant, adds no deadlock and keeps the host request's count of late
+NIC transactions (with ``HIT_WAIT=true``), and the two runs that must stop
+still stop. The client's bound of the specification is checked only by the
+top-level test host_claim_turn. Each trace is kept
 as a case file
 (``model_walker_lock``, ``model_host_claim``, ``model_host_hit_wait`` and
 ``model_tracker_owed``), and each is replayed by a top-level test
@@ -3111,11 +3196,17 @@ We ran every default run separately with ``MODEL_THREADS=1`` under
 ``taskset -c 2-7`` and ``/usr/bin/time``, while other jobs kept the load
 average between 17 and 26. The processor time includes the translation and
 compilation. The runs marked "must stop" pass when they stop on the wait
-check. The ``host`` rows were measured again after the hit claim was added,
-at a load average of about 24, so their search times, which are wall-clock
-times, exceed their processor times. ``host MAINT_OP=1 NIC_OPS=false`` ran
-past the 300 s wall-clock limit of ``run.sh`` at that load and was run
-again with ``-t 1500``.
+check. The ``host`` rows were measured again with the turn of the clients,
+in one run of the whole default list under ``taskset -c 2-7`` with
+``MODEL_THREADS=1`` (829 s of wall time and 651 s of user time for all 16
+runs), so their search times are those that ``run.sh`` reports and their
+processor times were not taken one by one. The turn adds its flag to the
+state, which raises the state counts. With ``TURN=false`` the ``host`` and
+``host HIT_WAIT=true`` runs give the 353,061 states of before. The ``pipe``
+and ``trk`` rows are from earlier runs, and the run with the turn gave the
+same states for them. The run used ``-t 1500`` because ``host MAINT_OP=1
+NIC_OPS=false`` once ran past the 300 s limit of ``run.sh`` under load. It
+took 72 s this time.
 
 .. list-table::
    :header-rows: 1
@@ -3128,64 +3219,64 @@ again with ``-t 1500``.
      - Processor
      - Verdict
    * - ``host``
-     - 353,061
-     - 1,201,368
-     - 45 s
-     - 39 s
+     - 551,847
+     - 2,001,674
+     - 22 s
+     - not taken
      - No error
    * - ``host HOST_CLAIM=false``
-     - 374
-     - 921
-     - 0 s
-     - 24 s
+     - 398
+     - 959
+     - 1 s
+     - not taken
      - Must stop: stopped on the host request wait
    * - ``host HIT_WAIT=true``
-     - 353,061
-     - 1,201,368
-     - 37 s
-     - 44 s
+     - 551,847
+     - 2,001,674
+     - 23 s
+     - not taken
      - No error
    * - ``host HIT_WAIT=true HIT_CLAIM=false``
-     - 359
-     - 875
+     - 375
+     - 902
      - 0 s
-     - 30 s
+     - not taken
      - Must stop: stopped on the wait of a host request that hits
    * - ``host MAINT_OP=1 MAX_OUT=1`` (CLEAN)
-     - 599,332
-     - 1,901,327
-     - 138 s
-     - 53 s
+     - 1,148,052
+     - 3,763,813
+     - 73 s
+     - not taken
      - No error
    * - ``host MAINT_OP=2 MAX_OUT=1`` (INVAL)
-     - 689,471
-     - 2,293,830
-     - 108 s
-     - 58 s
+     - 1,325,861
+     - 4,532,296
+     - 64 s
+     - not taken
      - No error
    * - ``host MAINT_OP=3 MAX_OUT=1`` (CLEAN_INV)
-     - 689,471
-     - 2,177,608
-     - 121 s
-     - 50 s
+     - 1,325,861
+     - 4,304,734
+     - 98 s
+     - not taken
      - No error
    * - ``host MAINT_OP=1 NIC_OPS=false``
      - 2,093,256
      - 8,363,973
-     - 443 s
-     - 99 s
+     - 72 s
+     - not taken
      - No error
    * - ``host MAINT_OP=1 MAX_OUT=1 WALK_LOCK=false``
      - 495
      - 1,330
-     - 1 s
-     - 25 s
+     - 0 s
+     - not taken
      - Must stop: stopped on the walker wait
    * - ``host AT_MAX=true``
-     - 706,122
-     - 3,108,858
-     - 223 s
-     - 54 s
+     - 1,103,694
+     - 5,107,042
+     - 59 s
+     - not taken
      - No error
    * - ``pipe``
      - 1,520,818
