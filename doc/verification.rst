@@ -947,7 +947,11 @@ the testbench, which now records whether a pass of the request met a turn
 and counts client starts only from the request's first pass without one. A
 request that met a turn gets the 97 extra cycles of T + 149. The probe of
 the same shared check in ``host_hit_claim_eight``, ``host_hit_claim_turns``
-and ``host_case_hit_wait`` changed with it.
+and ``host_case_hit_wait`` changed with it. Once the writes have drained,
+the agents ask four more times with no client traffic. The last writes
+waited since the line's last turn began, so the first of these grants
+begins a turn that no client takes, and the next request waits for the
+turn's count of 63 cycles (cover property ``CoverTurnCount``).
 
 On the design before the turn (a copy of the tree with its own RTL, which
 the probe reaches through a turn signal tied low) the run saw 60 grants and
@@ -961,7 +965,11 @@ cycles over 8 grants, the first start after a grant at most 22 cycles after
 the agent had its GO, and the longest granting pass 42 cycles after the
 request reached its slice, with at least 30 cycles to its bound. Seeds 1 to
 12 gave the same counts, the slowest write 354 to 367 cycles over 8 grants
-and the first start at most 22 to 24 cycles after the GO.
+and the first start at most 22 to 24 cycles after the GO. These figures are
+from the test before its quiet phase was added. With the quiet phase, seed
+241 passes in 2,940 cycles with the same figures for the writes, and the
+request that waits for the count is granted 85 cycles after it reaches its
+slice, within its bound of T + 149.
 
 The host tests that exercise claims and hit waits were run on the
 simulator with the turn and on the same copy of the tree before it. All 21
@@ -1086,9 +1094,9 @@ that ran gave the same DONE figures.
      - 241
      - Three agents ask for a line in turn, each 0 to 7 cycles after the
        previous grant, while eight ports keep a full-line write of it
-       outstanding. A client start between grants, each write within 10
-       grants, the first start within 62 cycles of the GO and every grant
-       within its bound
+       outstanding, then four grants with no client traffic. A client start
+       between grants, each write within 10 grants, the first start within
+       62 cycles of the GO and every grant within its bound
    * - host_case_tracker_owed
      - 123
      - Model case: read misses from all eight ports to new lines of slice 0,

@@ -23,6 +23,7 @@ unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(
 // ports, the most that can be older than a write in the slice.
 constexpr int kAgents = 3;
 constexpr int kGrants = 60;
+constexpr int kQuietGrants = 4;  // the probe keeps 64 records
 constexpr int kMaxAskGap = 7;
 constexpr uint64_t kLimit = 20000;
 constexpr int64_t kFirstAndReplay = 52;
@@ -167,12 +168,35 @@ void test_host_claim_turn(Tb& tb) {
   if (!tb.idle() || !tb.host.idle()) Log::get().error("host_claim_turn: traffic still outstanding after the drain");
   if (tb.stop) return;
 
+  // QUIET LINE
+  // The last writes waited since the line's last turn began, so the next grant begins a turn that no client
+  // takes, and the request after it waits for the turn's count. Their grants are checked with the others.
+  int quiet_grants = 0;
+  uint64_t quiet_start = tb.cycle;
+  for (int k = 0; k < kQuietGrants && !tb.stop; k++) {
+    int agent = (asked + k) % kAgents;
+    bool ok = (k % 2 == 0) ? tb.host.read_own(agent, line) : tb.host.read_shared(agent, line);
+    if (!ok) ok = tb.host.read_own(agent, line);
+    if (!ok) {
+      Log::get().error("host_claim_turn: agent %d could not ask for the line in the quiet phase", agent);
+      break;
+    }
+    uint64_t asked_at = tb.cycle;
+    while (!tb.stop && !tb.host.idle() && tb.cycle - asked_at < kLimit) tb.step();
+    quiet_grants++;
+    tb.steps(tb.rng.below(kMaxAskGap + 1));
+  }
+  std::printf("host_claim_turn: %d grants of the quiet line in %llu cycles\n", quiet_grants,
+              ull(tb.cycle - quiet_start));
+
   // host grants against the bound of a request whose line is resident
   int64_t longest = -1;
   int64_t least_slack = -1;
   int met_turn = 0;
+  int64_t quiet_longest = -1;
   auto records = tb.claim_records();
-  for (const auto& r : records) {
+  for (size_t i = 0; i < records.size(); i++) {
+    const auto& r = records[i];
     int64_t first = r[Tb::kClaimFirst];
     int64_t held = r[Tb::kClaimFree] >= 0 ? r[Tb::kClaimFree] - first : 0;
     bool snooped = r[Tb::kClaimSnoop] >= 0;
@@ -196,9 +220,16 @@ void test_host_claim_turn(Tb& tb) {
                        static_cast<long long>(r[Tb::kClaimStarts]));
     }
     longest = std::max(longest, wait);
+    if (i >= static_cast<size_t>(kGrants)) quiet_longest = std::max(quiet_longest, wait);
     if (least_slack < 0 || bound - wait < least_slack) least_slack = bound - wait;
   }
-  if (records.empty()) Log::get().error("host_claim_turn: the probe recorded no grant of the line");
+  if (records.size() != static_cast<size_t>(grants + quiet_grants)) {
+    Log::get().error("host_claim_turn: the probe recorded %zu grants of the line, %d expected", records.size(),
+                     grants + quiet_grants);
+  }
+  std::printf("MEASURED host_claim_turn quiet line: %d grants, longest granting pass %lld cycles after the request "
+              "reached its slice\n",
+              quiet_grants, static_cast<long long>(quiet_longest));
 
   uint64_t slowest = latencies.empty() ? 0 : *std::max_element(latencies.begin(), latencies.end());
   std::printf("MEASURED host_claim_turn: %d grants and %zu client writes in %llu cycles (%zu more in the drain), %d "
