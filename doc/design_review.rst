@@ -489,6 +489,8 @@ specification left unbounded, and was not part of the reviews.
        saw 60 grants and no client write complete in 1,731 cycles, and
        every write waited all 60 grants. With the fix the same run
        completes 59 writes beside the 60 grants, the slowest write over 8
-       grants. Model ``host.m`` with ``TURN`` keeps its invariants and the
-       host request's wait check, but cannot show the client's wait (see
-       Protocol models in the test plan).
+       grants. The deliberate bug ``no_turn`` of the host fault script
+       takes the turn out of a copy of the design, and host_claim_turn
+       fails on it at its second grant. Model ``host.m`` with ``TURN``
+       keeps its invariants and the host request's wait check, but cannot
+       show the client's wait (see Protocol models in the test plan).

@@ -1364,6 +1364,13 @@ that fired first in each test, from the last run of each bug.
        the agent's sharer bit, 1,000 cycles after the downgrade), and the
        golden memory's check of a client write that completes while an
        agent holds a copy without a back-invalidate in the other three
+   * - no_turn
+     - ``ia_slice_pipe_turn.sv`` (design): no grant begins a turn of the
+       clients. Run against host_claim_turn only, with
+       ``FAULTS=no_turn`` and the script's default build on plain
+       Verilator
+     - The test's check that a client access started between two grants,
+       at the second grant (cycle 123)
 
 Seed sweep of the random host tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
