@@ -281,6 +281,7 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
       if (!q.empty() && q.front() == b) q.pop_front();
       r_current_.reset();
       if (record_reads) completed_reads.push_back({b->addr, b->handshake_cycle, cycle});
+      if (on_done) on_done(port_, *b, cycle);
       count_read_lines(*b, -1);
       reads_out_--;
       reads_done++;
@@ -314,6 +315,7 @@ void AxiClient::sample(const ClientPinsIn& in, uint64_t cycle) {
       if (record_writes) completed_writes.push_back({b->addr, cycle});
       if (record_handshakes) b_handshakes.push_back(cycle);
       b_wait_sum += cycle - b->handshake_cycle;
+      if (on_done) on_done(port_, *b, cycle);
       golden_.close_write(b->wid, cycle);
       writes_out_--;
       writes_done++;

@@ -83,6 +83,8 @@ class AxiClient {
   bool record_handshakes = false;  // keep the cycle of every AW and B handshake
   bool record_beats = false;       // keep every R beat with its address and response
   std::function<void(int port, const AxiBurst&)> on_push;  // sees every burst handed to the port
+  // sees every burst at its last R beat or its B, with that cycle
+  std::function<void(int port, const AxiBurst&, uint64_t cycle)> on_done;
 
   void push(const AxiBurst& burst);
   void sample(const ClientPinsIn& in, uint64_t cycle);

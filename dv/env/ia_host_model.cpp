@@ -99,6 +99,21 @@ bool HostModel::bi_outstanding(int agent, uint64_t line) const {
   return l && l->pin_bi;
 }
 
+uint64_t HostModel::request_sent(int agent, uint64_t line) const {
+  const Line* l = find(agent, line);
+  return l ? l->req_sent : 0;
+}
+
+uint64_t HostModel::go_cycle(int agent, uint64_t line) const {
+  const Line* l = find(agent, line);
+  return l ? l->pin_go_cycle : 0;
+}
+
+uint64_t HostModel::goack_cycle(int agent, uint64_t line) const {
+  const Line* l = find(agent, line);
+  return l ? l->pin_ack_cycle : 0;
+}
+
 uint64_t HostModel::oldest_pending(uint64_t now) const {
   uint64_t oldest = now;
   for (const auto& a : agents_) {
@@ -707,6 +722,7 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
       if (msg.tracked && msg.msg.op == kGoAck) {
         l.ack_queued = false;
         l.pin_ack = false;
+        l.pin_ack_cycle = cycle;
       }
       if (msg.answers_bi) {
         l.bi_answer_queued = false;

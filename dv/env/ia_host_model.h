@@ -140,6 +140,11 @@ class HostModel {
   // HREQ credits that the block holds, once the link is up
   int hreq_credits_at_block() const { return kHreqCredits - credits_[0]; }
   uint64_t last_activity() const { return last_activity_; }
+  // HREQ cycle of the agent's latest request of the line and the cycle its GO reached the pins, 0 before either
+  uint64_t request_sent(int agent, uint64_t line) const;
+  uint64_t go_cycle(int agent, uint64_t line) const;
+  // cycle in which the agent's latest GOAck of the line left on HRSP, 0 before one
+  uint64_t goack_cycle(int agent, uint64_t line) const;
   uint64_t oldest_pending(uint64_t now) const;
   void check_single_writer() const;
   // The copy of every held clean line is checked as a read at now.
@@ -185,6 +190,7 @@ class HostModel {
     uint64_t pin_go_cycle = 0;
     int pin_beats = 0;
     bool pin_ack = false;
+    uint64_t pin_ack_cycle = 0;
     bool pin_wb = false;
     int pin_wb_beats_left = 0;
     bool pin_bi = false;
