@@ -2027,6 +2027,114 @@ line can hold its client writes back for as long as they go on. The suite's
 hit-wait tests wait for two client accesses after every grant and do not
 measure this.
 
+Client turns on hot lines
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three randomized tests in a file of their own put host agents and all eight
+client ports on the same lines and check both sides of the client turn (see
+Slice actions under Host coherence port in the specification). Each port
+keeps four accesses queued or in flight at all times: full-line reads, full-line and
+8-byte writes, and on ports 0 and 1 full-line stashes. A chain of agents
+asks for the hot lines in turn with RdShared and RdOwn. The next agent asks
+0 to 10 cycles after the previous grant or after its GOAck, an agent that
+holds the line in E or M gives it up first, and agents that are not asking
+give up their copies now and then with DirtyEvict, CleanEvict or a silent
+drop. Every read beat and every GO is checked against the golden model as
+usual, and once the block is quiet the directory, the agents' copies, the
+hot lines and a recount of occupancy are checked.
+
+We time each host request from its HREQ to its GO at the pins and each
+client access from its address handshake to its last R beat or its B. The
+bounds are built from the specification's rules and figures of the same
+run:
+
+- G is the longest time from a GO to its GOAck at the pins, and S is a quiet
+  RdShared hit (a trip through the slice) plus the longest time an agent
+  held a back-invalidate, which includes answers held behind a writeback.
+- T is taken as G + S + 60 for the turn that the previous grant may have
+  begun, a replay of 34 cycles to the claiming pass, and the write spacing
+  of eight ports plus S for the last client access that started before it.
+- A host request must be granted within the quiet grant of a hit plus
+  T + 149 cycles, or T + R + 183 with a pass slot of 16 cycles more when it
+  must snoop. R is the quiet snooping grant's excess over the quiet hit
+  plus the longest back-invalidate hold. With two chains a request may wait
+  in its slice for the other chain's request, so the bound is twice the
+  snooping bound.
+- A client access must respond within its quiet time plus n + 2 host
+  bounds and n + 1 turns of G + S + 60 cycles. Because the pins do not show
+  which accesses wait in the slice, n counts every access of the line that
+  was outstanding at its handshake or that completed before it though
+  handshaken later.
+- An access may see at most 15 + 2 grants of its line while it waits in
+  the slice, and before it enters the slice at most one grant for each
+  access that the round robin of the ports lets in ahead of it, eight for
+  it and for each older access of its own port. Two more are allowed for
+  the window between handshake and response.
+- While an access waits, the grants of its line may exceed the other
+  accesses of the line that complete by at most three (one grant between
+  two starts, one before the first start and one on each edge of the
+  window at the pins).
+
+The second bound allows tens of thousands of cycles with 32 accesses in
+flight, so the last two checks are the ones that catch a line whose
+clients are held back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - What it drives
+   * - claim_stress_line
+     - 401
+     - One dirty line, agents 0, 1 and 2, the full client mix, 150 grants
+   * - claim_stress_writes
+     - 402
+     - The same with writes and stashes only, agents 3, 4 and 5, in another
+       slice
+   * - claim_stress_set
+     - 403
+     - Four lines of one set, two chains (agents 0 to 2 and 4 to 6) side by
+       side, 200 grants
+
+We ran the tests with the simulator on this tree and on the design with the
+client turn as its RTL was first committed. Figures are in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - This tree
+     - With the client turn
+   * - claim_stress_line
+     - Fails: 55 client accesses during 150 grants, an access waited
+       6,325 through all 150 grants, 1,435 without a completion. Grants
+       at most 65 (bound 444)
+     - Passes: 220 accesses, longest 2,016 (bound 25,108) through 38
+       grants. Grants at most 75 (bound 447)
+   * - claim_stress_writes
+     - Fails: 44 accesses, longest 6,540 through 150 grants. Grants at most
+       63 (bound 447)
+     - Fails: two stashes of port 0 waited 8,629 and 8,635 through 150 and
+       149 grants (at most 43 and 51) while 159 and 155 later accesses of
+       the line completed. Grants at most 76 (bound 435)
+   * - claim_stress_set
+     - Fails: a write waited through 6 grants of its line while 2 other
+       accesses of it completed. Longest access 789, grants at most 98
+       (bound 884)
+     - Passes: 723 accesses, longest 730 (bound 10,220) through 11 grants.
+       Grants at most 177 (bound 824)
+
+Seeds 501 to 504 of each test gave the same verdicts on the design with the
+client turn. claim_stress_line took 1,570 to 2,693 for its longest access
+and 79 to 97 for its longest grant, and claim_stress_set 560 to 681 and 125
+to 168. In claim_stress_writes a write, partial write or stash of port 0
+waited through all 150 grants in every seed, for 8,655 to 8,953 cycles,
+and started only when the agents stopped. claim_stress_writes is listed as
+a known issue.
+
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
