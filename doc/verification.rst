@@ -2132,8 +2132,12 @@ client turn. claim_stress_line took 1,570 to 2,693 for its longest access
 and 79 to 97 for its longest grant, and claim_stress_set 560 to 681 and 125
 to 168. In claim_stress_writes a write, partial write or stash of port 0
 waited through all 150 grants in every seed, for 8,655 to 8,953 cycles,
-and started only when the agents stopped. claim_stress_writes is listed as
-a known issue.
+and started only when the agents stopped. No later access of port 0
+completed meanwhile, while the other seven ports went on. In probes outside
+the suite on seed 402 port 0 was held back in the same way with stashes
+left out and with partial writes left out too, while with one access
+queued per port no access waited more than 515 cycles. claim_stress_writes
+is listed as a known issue.
 
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -613,13 +613,18 @@ void run_claims(Tb& tb, const ClaimCase& cc, const char* name) {
       own_port_ahead += b.port == a.port && b.handshake < a.handshake && b.done > a.handshake;
     }
     if (grants_seen > most_grants(own_port_ahead) && count_over++ < 5) {
-      uint64_t overtaken = 0;
-      for (const Access& b : accesses) overtaken += b.line == a.line && b.handshake > a.handshake && b.done < a.done;
+      uint64_t overtaken = 0, own_port_overtaken = 0;
+      for (const Access& b : accesses) {
+        bool later = b.line == a.line && b.handshake > a.handshake && b.done < a.done;
+        overtaken += later;
+        own_port_overtaken += later && b.port == a.port;
+      }
       Log::get().error("%s: client %s of port %d to line %09llx waited from %llu to %llu through %llu grants of the "
                        "line, at most %llu with %llu older accesses of its port outstanding, while %llu accesses "
-                       "of the line handshaken after it completed",
+                       "of the line handshaken after it completed (%llu of its own port)",
                        name, kind_name(a), a.port, ull(a.line), ull(a.handshake), ull(a.done),
-                       ull(grants_seen), ull(most_grants(own_port_ahead)), ull(own_port_ahead), ull(overtaken));
+                       ull(grants_seen), ull(most_grants(own_port_ahead)), ull(own_port_ahead), ull(overtaken),
+                       ull(own_port_overtaken));
     }
     if (grants_seen > starts_seen + 3 && turn_over++ < 5) {
       Log::get().error("%s: client %s of port %d to line %09llx waited from %llu to %llu through %llu grants of the "
