@@ -2135,8 +2135,10 @@ waited through all 150 grants in every seed, for 8,655 to 8,953 cycles,
 and started only when the agents stopped. No later access of port 0
 completed meanwhile, while the other seven ports went on. In probes outside
 the suite on seed 402 port 0 was held back in the same way with stashes
-left out and with partial writes left out too, while with one access
-queued per port no access waited more than 515 cycles. claim_stress_writes
+left out and with partial writes left out too. With port 0 idle, port 4
+was held back instead. With three, two or one accesses queued per port on
+all eight ports, or four on ports 0 to 3 alone, no access waited more than
+1,376 cycles. claim_stress_writes
 is listed as a known issue.
 
 Counters against the model
