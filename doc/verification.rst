@@ -2094,7 +2094,7 @@ clients are held back.
      - The same with writes and stashes only, agents 3, 4 and 5, in another
        slice
    * - claim_stress_set
-     - 403
+     - 403, 511
      - Four lines of one set, two chains (agents 0 to 2 and 4 to 6) side by
        side, 200 grants
 
@@ -2140,6 +2140,17 @@ was held back instead. With three, two or one accesses queued per port on
 all eight ports, or four on ports 0 to 3 alone, no access waited more than
 1,376 cycles. claim_stress_writes
 is listed as a known issue.
+
+Seeds 505 to 512 of claim_stress_line and claim_stress_set gave five
+distinct runs of each test, because the testbench's generator started from
+seed *n* + 1 is the one from seed *n* advanced by one draw, and 507 to 509
+and 511 to 512 gave the same runs. claim_stress_line passed in all of them
+(longest access 1,727 to 2,790, longest grant 73 to 92). claim_stress_set
+failed on seed 511. A read of port 5 with its AR at cycle 7151 and its data
+at 7406 waited through five grants of its line, and four of them were
+RdShared GOs (at 7276, 7330, 7356 and 7384) while no client access of the
+line completed from cycle 7147 to 7406, though seven ports had accesses of
+it waiting. We added that seed to the suite and listed it as a known issue.
 
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
