@@ -2144,7 +2144,7 @@ is listed as a known issue.
 Seeds 505 to 512 of claim_stress_line and claim_stress_set gave five
 distinct runs of each test, because the testbench's generator started from
 seed *n* + 1 is the one from seed *n* advanced by one draw, and 507 to 509
-and 511 to 512 gave the same runs. claim_stress_line passed in all of them
+and 511 and 512 gave the same runs. claim_stress_line passed in all of them
 (longest access 1,727 to 2,790, longest grant 73 to 92). claim_stress_set
 failed on seed 511. A read of port 5 with its AR at cycle 7151 and its data
 at 7406 waited through five grants of its line, and four of them were
