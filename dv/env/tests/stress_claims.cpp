@@ -450,7 +450,7 @@ struct ClaimCase {
   int lines = 1;
   ClientMix mix;
   bool writes_only = false;
-  // Each plan is a chain of agents in turn; chains run side by side.
+  // chains of agents that ask in turn, side by side
   std::vector<AgentPlan> chains;
   uint64_t grants = 60;
   uint64_t cycle_budget = 16000;  // of the stress phase
