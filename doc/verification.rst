@@ -2152,6 +2152,15 @@ RdShared GOs (at 7276, 7330, 7356 and 7384) while no client access of the
 line completed from cycle 7147 to 7406, though seven ports had accesses of
 it waiting. We added that seed to the suite and listed it as a known issue.
 
+Eight more seeds far apart (1013, 2029, 3041, 4057, 5077, 6089, 7103 and
+8117) of the same two tests gave two more failures and 14 passes.
+claim_stress_set seed 4057 shows the pattern of seed 511: a read of port 0
+waited from cycle 6048 to 6269 through four grants of its line while no
+other access of it completed. In claim_stress_line seed 6089 a stash of
+port 1 waited 2,879 cycles (1850 to 4729) through 52 grants of its line,
+one more than its three older accesses of port 1 allow, while 22 later
+accesses of the line completed. These two seeds are not in the suite.
+
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
