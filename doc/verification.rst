@@ -2033,9 +2033,9 @@ Client turns on hot lines
 Three randomized tests in a file of their own put host agents and all eight
 client ports on the same lines and check both sides of the client turn (see
 Slice actions under Host coherence port in the specification). Each port
-keeps four accesses queued or in flight at all times: full-line reads, full-line and
-8-byte writes, and on ports 0 and 1 full-line stashes. A chain of agents
-asks for the hot lines in turn with RdShared and RdOwn. The next agent asks
+keeps four accesses queued or in flight at all times: full-line reads,
+full-line and 8-byte writes, and on ports 0 and 1 full-line stashes. A
+chain of agents asks for the hot lines in turn with RdShared and RdOwn. The next agent asks
 0 to 10 cycles after the previous grant or after its GOAck, an agent that
 holds the line in E or M gives it up first, and agents that are not asking
 give up their copies now and then with DirtyEvict, CleanEvict or a silent
@@ -2138,8 +2138,7 @@ the suite on seed 402 port 0 was held back in the same way with stashes
 left out and with partial writes left out too. With port 0 idle, port 4
 was held back instead. With three, two or one accesses queued per port on
 all eight ports, or four on ports 0 to 3 alone, no access waited more than
-1,376 cycles. claim_stress_writes
-is listed as a known issue.
+1,376 cycles. claim_stress_writes is listed as a known issue.
 
 Seeds 505 to 512 of claim_stress_line and claim_stress_set gave five
 distinct runs of each test, because the testbench's generator started from
