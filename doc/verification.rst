@@ -2123,7 +2123,7 @@ client turn as its RTL was first committed. Figures are in cycles.
    * - claim_stress_set
      - Fails: a write waited through 6 grants of its line while 2 other
        accesses of it completed. Longest access 789, grants at most 98
-       (bound 884)
+       (bound 884). Seed 511 passes (661, grants at most 116, bound 860)
      - Passes: 723 accesses, longest 730 (bound 10,220) through 11 grants.
        Grants at most 177 (bound 824)
 
@@ -2149,7 +2149,8 @@ failed on seed 511. A read of port 5 with its AR at cycle 7151 and its data
 at 7406 waited through five grants of its line, and four of them were
 RdShared GOs (at 7276, 7330, 7356 and 7384) while no client access of the
 line completed from cycle 7147 to 7406, though seven ports had accesses of
-it waiting. We added that seed to the suite and listed it as a known issue.
+it waiting. The same seed passes on this tree. We added it to the suite
+and listed it as a known issue.
 
 Eight more seeds far apart (1013, 2029, 3041, 4057, 5077, 6089, 7103 and
 8117) of the same two tests gave two more failures and 14 passes.
