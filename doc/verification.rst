@@ -2150,7 +2150,12 @@ at 7406 waited through five grants of its line, and four of them were
 RdShared GOs (at 7276, 7330, 7356 and 7384) while no client access of the
 line completed from cycle 7147 to 7406, though seven ports had accesses of
 it waiting. The same seed passes on this tree. We added it to the suite
-and listed it as a known issue.
+and listed it as a known issue. The specification keeps the record of
+waiting client passes only for the line of the slice's last host request
+pass, so the two chains' requests for other lines of the set may have
+cleared it before these grants, but its rule of at most one grant between
+two starts of waiting client accesses is stated without that condition.
+Either the rule or the record has to change for this seed to pass.
 
 Eight more seeds far apart (1013, 2029, 3041, 4057, 5077, 6089, 7103 and
 8117) of the same two tests gave two more failures and 14 passes.
