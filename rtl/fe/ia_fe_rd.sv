@@ -90,8 +90,6 @@ module ia_fe_rd
   logic r_valid_q;
   logic [AxiIdWidth-1:0] r_id_q;
   logic r_last_q;
-  logic [RobParity-1:0] starve_q;  // reads of this parity yield for a cycle
-  logic [RobParity-1:0] refused_q;  // a line of this parity was refused last cycle
 
   rd_cursor_t cur;
   rd_burst_t cur_burst;
@@ -298,7 +296,6 @@ module ia_fe_rd
 
   // A read from the buffer keeps off the bank of the held half.
   assign src_sram = (cur_q.active || starting) && slot_present_q[cur.slot] &&
-                    !starve_q[cur.slot[0]] &&
                     !(hold_valid && hold_parity == cur.slot[0] &&
                       hold_half == cur.offset[LineOffsetBits-1]);
 
@@ -313,7 +310,9 @@ module ia_fe_rd
 
   // A line is refused when a due buffer read and the held half take both of
   // its banks. A read due but not issued still counts, so the ready toward
-  // the slices does not depend on RREADY.
+  // the slices does not depend on RREADY. A half is held only by a line
+  // taken in the cycle before, and a refused line is not taken, so a parity
+  // is never refused in two cycles in a row and the reads need not yield.
   always_comb begin
     for (int unsigned parity = 0; parity < RobParity; parity++) begin
       rsp_blocked_o[parity] = src_sram && (cur.slot[0] == parity[0]) && hold_valid &&
@@ -325,20 +324,11 @@ module ia_fe_rd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_q       <= '0;
-      flight_q    <= 1'b0;
-      starve_q    <= '0;
-      refused_q   <= '0;
+      cur_q    <= '0;
+      flight_q <= 1'b0;
     end else begin
       if (sram_issue) cur_q <= cur_next;
       flight_q <= sram_issue;
-      // A line refused twice in a row makes the reads yield once. A full-size
-      // stream leaves a parity within two beats, so this rarely costs a beat.
-      for (int unsigned parity = 0; parity < RobParity; parity++) begin
-        refused_q[parity] <= rsp_valid_i && rsp_blocked_o[parity] && (rsp_slot[0] == parity[0]);
-        starve_q[parity]  <= rsp_valid_i && rsp_blocked_o[parity] && (rsp_slot[0] == parity[0]) &&
-                             refused_q[parity];
-      end
     end
   end
 
@@ -440,6 +430,7 @@ module ia_fe_rd
              sram_issue && cur.burst_left == burst_beats_t'(1) |-> cur.line_left == line_beats_t'(1))
   `IA_ASSERT(NoReadyInInit, !init_done_i |-> !ar_ready_o)
   `IA_ASSERT(NoReadWhileStalled, r_valid_q && !r_ready_i |-> !sram_issue)
+  `IA_ASSERT(HoldOnlyAfterTake, !rsp_take |=> !hold_valid)
   `IA_ASSERT(SplitLineBeats, sp_valid_q |-> sp_beats != '0)
   `IA_ASSERT(QueueHasRoom, bq_write |-> bq_count < (ReadBurstBits + 1)'(ReadBursts))
   `IA_ASSERT(HeadHasRoom, head_in_valid |-> head_in_ready)
@@ -447,7 +438,6 @@ module ia_fe_rd
   `IA_ASSERT_KNOWN(RValidKnown, r_valid_o)
   `IA_ASSERT_KNOWN(PushValidKnown, push_valid_o)
   `IA_COVER(RStalled, r_valid_q && !r_ready_i && src_sram)
-  `IA_COVER(ParityStarved, starve_q != '0)
   `IA_COVER(CorrectedBeat, flight_q && rob_corrected)
   `IA_COVER(QueueAtSlotLimit, bq_count == (ReadBurstBits + 1)'(ReadSlots - 1))
   `IA_COVER(ArWaitsForRead, ar_valid_i && bq_read)
