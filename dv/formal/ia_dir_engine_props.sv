@@ -79,8 +79,10 @@ module ia_dir_engine_props
   dir_out_t out;
   logic     pass_agent_ok;
   logic     take_goack;
+  logic     evict_ok;
 
   assign pass_agent_ok = (pass_agent_i < agent_t'(Agents));
+  assign evict_ok      = resident_q && (hold_q.lock == LockNone) && !client_lock_i;
   assign take_goack    = (req_q[pass_agent_i] == ReqGranted) && (pass_goack_i || !rsp_q[pass_agent_i]);
 
   always_comb begin
@@ -95,8 +97,9 @@ module ia_dir_engine_props
         TryClientWr: valid = 1'b1;
         // The replacement never picks a way with a live hold other than a
         // victim, nor a line a client transaction locks, and the eviction
-        // engine is given no hold and no lock, as in the slice.
-        TryEvict:    valid = resident_q && (hold_q.lock == LockNone) && !client_lock_i;
+        // engine is given no hold and no lock, and only a victim with
+        // sharers, as in the slice.
+        TryEvict:    valid = evict_ok && (sharers_q != '0);
         default:     valid = 1'b0;
       endcase
     end
@@ -178,9 +181,12 @@ module ia_dir_engine_props
   // STATE UPDATE
   logic pass_done;
   logic fill;
+  logic plain_evict;
 
-  assign pass_done = valid && out.done;
-  assign fill      = fill_i && !valid && !resident_q && (hold_q.lock == LockNone);
+  // A victim that no agent holds leaves the tag row without an engine pass.
+  assign pass_done   = valid && out.done;
+  assign fill        = fill_i && !valid && !resident_q && (hold_q.lock == LockNone);
+  assign plain_evict = pass_agent_ok && (pass_i == TryEvict) && evict_ok && (sharers_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,6 +264,11 @@ module ia_dir_engine_props
           owner_q    <= 1'b0;
           dirty_q    <= 1'b0;
         end
+      end
+      if (plain_evict) begin
+        resident_q <= 1'b0;
+        owner_q    <= 1'b0;
+        dirty_q    <= 1'b0;
       end
       if (fill) begin
         resident_q <= 1'b1;

@@ -261,24 +261,18 @@ module ia_dir_engine
 
         // eviction: a host-held victim stays held with its directory
         DirEvict: begin
-          if (locked) begin
-            out_o.retry = 1'b1;
-          end else begin
-            out_o.done = 1'b1;
-            if (in_i.resident && (in_i.sharers != '0)) begin
-              out_o.dbi_valid         = 1'b1;
-              out_o.dbi_agents        = in_i.sharers;
-              out_o.dbi_op            = DbiSnpInv;
-              out_o.hold_write        = 1'b1;
-              out_o.hold              = '0;
-              out_o.hold.lock         = LockVictim;
-              out_o.hold.bi_out       = in_i.sharers;
-              out_o.hold.bi_op        = DbiSnpInv;
-              out_o.hold.sharers      = in_i.sharers;
-              out_o.hold.owner        = in_i.owner;
-              out_o.hold.victim_dirty = in_i.dirty;
-            end
-          end
+          out_o.done              = 1'b1;
+          out_o.dbi_valid         = 1'b1;
+          out_o.dbi_agents        = in_i.sharers;
+          out_o.dbi_op            = DbiSnpInv;
+          out_o.hold_write        = 1'b1;
+          out_o.hold              = '0;
+          out_o.hold.lock         = LockVictim;
+          out_o.hold.bi_out       = in_i.sharers;
+          out_o.hold.bi_op        = DbiSnpInv;
+          out_o.hold.sharers      = in_i.sharers;
+          out_o.hold.owner        = in_i.owner;
+          out_o.hold.victim_dirty = in_i.dirty;
         end
 
         default: begin
@@ -289,6 +283,10 @@ module ia_dir_engine
   end
 
   // ASSERTIONS
+  // Only the eviction engine gets DirEvict. Its input has no hold and no
+  // client lock, and it is valid only for a resident victim with sharers.
+  `IA_ASSERT(EvictOfSharedVictim,
+             valid_i && (in_i.pass == DirEvict) |-> !locked && in_i.resident && (in_i.sharers != '0))
   `IA_ASSERT(OneOutcome, valid_i |-> $onehot0({out_o.done, out_o.retry}))
   `IA_ASSERT(NoSnoopOfRequester,
              valid_i && out_o.dbi_valid && (in_i.pass == DirHostReq) |-> !out_o.dbi_agents[in_i.agent])

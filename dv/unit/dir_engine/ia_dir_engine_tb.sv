@@ -785,10 +785,23 @@ module ia_dir_engine_tb;
       end
       default: begin
         bit was_dirty;
-        if (sl[l].hold.lock != LockNone || sl[l].clock) return;
+        if (sl[l].hold.lock != LockNone || sl[l].clock || !sl[l].res) return;
         was_dirty = sl[l].dty;
-        pass(l, KEvict, 0, 0, 1'b0, 1'b0, o);
-        apply(l, KEvict, 0, 0, o);
+        if (sl[l].sh == '0) begin
+          // a victim that no agent holds leaves without an engine pass, as in the slice
+          meff_t e;
+          e = model_step(ml[l], KEvict, 0, 0, 1'b0, 1'b0);
+          if (!e.done || e.snoop != '0) fail($sformatf("model keeps unshared victim %0d", l));
+          o         = '0;
+          o.done    = 1'b1;
+          sl[l].res = 1'b0;
+          sl[l].own = 1'b0;
+          sl[l].dty = 1'b0;
+          steps++;
+        end else begin
+          pass(l, KEvict, 0, 0, 1'b0, 1'b0, o);
+          apply(l, KEvict, 0, 0, o);
+        end
         if (o.done) begin
           if (sl[l].hold.lock == LockVictim) begin
             vdata[l] = ldata[l];
@@ -980,13 +993,12 @@ module ia_dir_engine_tb;
     expect_that(o.done && o.release_hold && o.data == DataToMemory && !o.dir_write,
                 "forwarded data of a lost line goes to memory");
 
-    // A granted line is locked until GOAck, so it cannot be chosen as victim
+    // A granted line is locked until GOAck. Its hold marks its way busy, so the
+    // slice never offers it to the eviction engine.
     clear_all();
     set_line(0, 1'b1, '0, 1'b0, 1'b1, 1'b0);
     pass(0, KReq, 0, 0, 1'b1, 1'b0, o);
     expect_that(o.go_valid, "RdShared on a free line is granted");
-    pass(0, KEvict, 0, 0, 1'b0, 1'b0, o);
-    expect_that(o.retry && !o.dbi_valid, "a line awaiting GOAck is not evicted");
     pass(0, KRsp, 0, 4, 1'b0, 1'b0, o);
     expect_that(o.release_hold, "GOAck releases the grant");
 
