@@ -963,6 +963,11 @@ cycle on DBI from a registered choice. When a hold ends, its line is
 announced to the retry queue as a release in a cycle the tracker leaves
 free, which wakes the client passes that wait on it.
 
+S2 reads both the hold and its back-invalidates still to send. An answer
+from an agent whose back-invalidate is still to send, or only offered, has
+not been asked for, so the engine logs and drops it like any unexpected
+answer.
+
 A host request that must snoop opens a snoop hold marked as the request's,
 with the requester in ``grant_agent``, and is replayed. The last answer
 leaves the hold in place with nothing outstanding and announces the line,

@@ -893,6 +893,10 @@ stated otherwise, by the line's slice.
   discarded. The directory is not changed.
 - An answer is expected only from an agent with a back-invalidate of that
   line outstanding. Any other answer is logged and dropped with its data.
+  A back-invalidate is outstanding from the cycle the block sends it on
+  the DBI channel, so an answer to one that the block has decided but not
+  yet sent is logged and dropped in the same way. That back-invalidate is
+  still sent and must be answered.
   RspS or RspSFwdM to a BISnpInv is logged and dropped too, and the
   back-invalidate stays outstanding, so the line stays locked until the
   agent answers it properly.

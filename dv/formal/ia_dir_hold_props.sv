@@ -34,6 +34,7 @@ module ia_dir_hold_props
   logic [IdxBits-1:0] look_idx;
   logic [NumWays-1:0] look_busy;
   dir_hold_t          rd_hold;
+  agent_vec_t         rd_unsent;
   logic               free_ok;
   logic [IdxBits-1:0] new_idx;
   logic               dbi_valid;
@@ -104,6 +105,7 @@ module ia_dir_hold_props
     .look_busy_o(look_busy),
     .rd_idx_i   (rd_idx_i),
     .rd_hold_o  (rd_hold),
+    .rd_unsent_o(rd_unsent),
     .free_ok_o  (free_ok),
     .upd_valid_i(upd_valid),
     .upd_idx_i  (upd_idx_i),
@@ -177,6 +179,12 @@ module ia_dir_hold_props
   assign sent_once  = !dbi_fire || sent_owed;
   assign offer_owed = !dbi_valid || sent_owed;
 
+  // The engine reads exactly the back-invalidates of a live hold that are
+  // still to send, so it can refuse an answer to any of them.
+  logic unsent_read;
+
+  assign unsent_read = !live_q[rd_idx_i] || (rd_unsent == owed_q[rd_idx_i]);
+
   // The model agrees with the entries and holds each line once, which makes
   // the two properties inductive.
   logic model_matches;
@@ -212,6 +220,7 @@ module ia_dir_hold_props
       assert (sent_once);
       assert (offer_owed);
       assert (model_matches);
+      assert (unsent_read);
       cover (dbi_fire && dbi_more);
       cover (upd_valid && (upd_kind_i == UpdAnswer) && (hold_q[upd_idx_i].bi_out != '0));
     end
@@ -220,6 +229,7 @@ module ia_dir_hold_props
   SentOnce : assert property (@(posedge clk_i) disable iff (!rst_ni) sent_once);
   OfferOwed : assert property (@(posedge clk_i) disable iff (!rst_ni) offer_owed);
   ModelMatches : assert property (@(posedge clk_i) disable iff (!rst_ni) model_matches);
+  UnsentRead : assert property (@(posedge clk_i) disable iff (!rst_ni) unsent_read);
 `endif
 
 endmodule

@@ -54,12 +54,13 @@ module ia_dir_engine
   assign rsp_fwd     = (hrsp_op_e'(in_i.op) inside {HrspRspIFwdM, HrspRspSFwdM});
 
   // Only a back-invalidate that is still outstanding takes an answer, and a
-  // BISnpInv takes no answer that keeps a copy.
+  // BISnpInv takes no answer that keeps a copy. One that is decided but not
+  // yet sent has not reached its agent, so an answer to it is unexpected.
   logic rsp_matches;
   logic rsp_legal;
 
   assign rsp_matches = ((in_i.hold.lock == LockSnoop) || is_victim)
-                       && in_i.hold.bi_out[in_i.agent];
+                       && in_i.hold.bi_out[in_i.agent] && !in_i.unsent[in_i.agent];
   assign rsp_legal   = rsp_matches && !(rsp_keeps && (in_i.hold.bi_op == DbiSnpInv));
 
   // Only a sharer can write back, and only the owner can hold dirty data.

@@ -21,6 +21,7 @@ module ia_dir_hold
   // S2 read and write
   input  logic        [IdxBits-1:0] rd_idx_i,
   output dir_hold_t                 rd_hold_o,
+  output agent_vec_t                rd_unsent_o,   // its back-invalidates still to send
   output logic                      free_ok_o,
   input  logic                      upd_valid_i,   // replace the hold of an entry
   input  logic        [IdxBits-1:0] upd_idx_i,
@@ -81,7 +82,8 @@ module ia_dir_hold
     end
   end
 
-  assign rd_hold_o = hold_q[rd_idx_i];
+  assign rd_hold_o   = hold_q[rd_idx_i];
+  assign rd_unsent_o = send_q[rd_idx_i];
 
   // FREE ENTRY
   entry_vec_t used;

@@ -46,6 +46,7 @@ package ia_dir_pkg;
     logic       dirty;
     logic       client_lock;  // line or victim locked by a client transaction
     dir_hold_t  hold;         // host hold of the locking entry, LockNone when none
+    agent_vec_t unsent;       // back-invalidates of that hold not yet sent
     logic       can_alloc;    // a host miss finds a way, a tracker entry and a buffer
     logic       data_ready;   // both data beats of the message are in the pool
   } dir_in_t;

@@ -106,6 +106,7 @@ module ia_slice_pipe_host
   logic                p2_hit_q;
   logic [HoldBits-1:0] p2_idx_q;
   dir_hold_t           rd_hold;
+  agent_vec_t          rd_unsent;
   logic                upd_valid;
   dir_hold_t           upd_hold;
   logic                upd_excl;
@@ -130,6 +131,7 @@ module ia_slice_pipe_host
     .look_busy_o(look_busy_o),
     .rd_idx_i   (p2_idx_q),
     .rd_hold_o  (rd_hold),
+    .rd_unsent_o(rd_unsent),
     .free_ok_o  (free_ok_o),
     .upd_valid_i(upd_valid),
     .upd_idx_i  (p2_idx_q),
@@ -220,6 +222,7 @@ module ia_slice_pipe_host
     main_in.dirty       = (entry_i.state == StD);
     main_in.client_lock = client_lock_i;
     main_in.hold        = p2_hit_q ? rd_hold : '0;
+    main_in.unsent      = p2_hit_q ? rd_unsent : '0;
     main_in.can_alloc   = can_alloc_i;
     main_in.data_ready  = data_ready;
   end

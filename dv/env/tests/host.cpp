@@ -1500,6 +1500,66 @@ void test_host_unexpected(Tb& tb) {
   check_host_quiet(tb, "host_unexpected");
 }
 
+// An answer from an agent whose back-invalidate the block has decided but not yet sent is unexpected. The only
+// DBI credit is held by a snoop that the link keeps from agent 0, so the BISnpInv of a client write to a line that
+// agent 1 shares waits in its slice while agent 1 answers it early. The early RspI is logged and dropped, the
+// line stays locked, and the write completes only after the proper answer to the BISnpInv when it is sent.
+void test_host_early_answer(Tb& tb) {
+  tb.host.cfg.outbound_credits = {1, 8, 8};
+  if (!host_up(tb)) return;
+  clear_error_log(tb);
+  const uint64_t base = 0x3200000 >> 6;
+  const uint64_t blocker = base;
+  const uint64_t line = base + 1;
+  tb.host.read_shared(0, blocker);
+  tb.host.read_shared(1, line);
+  host_drain(tb);
+  if (tb.host.state(0, blocker) != HostState::kS || tb.host.state(1, line) != HostState::kS) {
+    Log::get().error("host_early_answer: agents 0 and 1 did not get their shared copies");
+    return;
+  }
+
+  // the snoop of the blocker takes the only DBI credit and stays in the link
+  tb.host.hold_delivery[0] = true;
+  tb.client[0]->push(tb.traffic.full_line(true, blocker, 1));
+  uint64_t start = tb.cycle;
+  while (!tb.stop && tb.host.dbi_credits_at_block() != 0 && tb.cycle - start < 500) tb.step();
+  if (tb.host.dbi_credits_at_block() != 0) {
+    Log::get().error("host_early_answer: the block kept its DBI credit, so the blocker's BISnpInv was never sent");
+    return;
+  }
+
+  // the write's BISnpInv to agent 1 is decided and cannot be sent
+  tb.client[4]->push(tb.traffic.full_line(true, line, 2));
+  tb.steps(200);
+  if (tb.host.bi_outstanding(1, line)) {
+    Log::get().error("host_early_answer: the BISnpInv of line %09llx reached agent 1 without a DBI credit", ull(line));
+    return;
+  }
+  if (tb.client[4]->pending() == 0) {
+    Log::get().error("host_early_answer: the write of line %09llx completed before agent 1 answered", ull(line));
+  }
+
+  // the early answer
+  tb.host.send_raw_response(1, kRspI, line);
+  tb.steps(200);
+  expect_host_errors(tb, "early RspI", 1, 0);
+  if (tb.client[4]->pending() == 0) {
+    Log::get().error("host_early_answer: the early RspI let the write of line %09llx complete", ull(line));
+  }
+  tb.cover.hit("host.unexpected.early_answer");
+
+  // the snoops are delivered and answered as the rules say
+  tb.host.hold_delivery[0] = false;
+  host_drain(tb);
+  if (tb.host.state(0, blocker) != HostState::kI || tb.host.state(1, line) != HostState::kI) {
+    Log::get().error("host_early_answer: the agents still hold the written lines");
+  }
+  read_line(tb, 2, line);
+  check_host_quiet(tb, "host_early_answer");
+  expect_host_errors(tb, "host_early_answer", 1, 0);
+}
+
 // DR4: a host RdShared meets a client read of the same line that is served without allocation. The host request
 // must not join that fill; it allocates in its own pass once the only way of the set is free again.
 void test_host_no_join_fill(Tb& tb) {
@@ -2207,6 +2267,7 @@ const TestTable kTests = {
     {"host_link_order", test_host_link_order},
     {"host_reset_mid", test_host_reset_mid},
     {"host_unexpected", test_host_unexpected},
+    {"host_early_answer", test_host_early_answer},
     {"host_no_join_fill", test_host_no_join_fill},
     {"host_wb_behind_miss", test_host_wb_behind_miss},
     {"host_dr1", test_host_dr1},
