@@ -147,6 +147,9 @@ if [[ ${#boxes[@]} -gt 0 ]]; then
     fail "the boxes do not pair, see $job/boxes.txt"
 else
   cp "$job/wrapped_net.v" "$job/in/net.v"
+  # The stages lead from the netlist's own RTL to the netlist. They guide
+  # the search only, and eqcheck leaves them out beside a box.
+  cp -r "$synth_dir/stages" "$job/in/stages"
 fi
 rm -f "$job/wrapped_net.v"
 
@@ -174,6 +177,7 @@ fi
   echo "control_rule: off"
   echo "golden_x: $golden_x"
   echo "clock: ['clk_i']"
+  [[ -d $job/in/stages ]] && echo "hints: ['in/stages']"
   echo "threads: $threads"
   echo "budget_wall_s: $budget"
   echo "report_json: 'report.json'"
