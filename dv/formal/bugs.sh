@@ -144,6 +144,9 @@ bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
 bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
   "s/assign dbi_o.line  = line_q\[dbi_idx_q\];/assign dbi_o.line  = line_q[pick_idx];/" \
   "the message carries the line of the next pick"
+bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
+  "s/assign rd_unsent_o = send_q\[rd_idx_i\];/assign rd_unsent_o = '0;/" \
+  "the engine is told of no back-invalidate still to send"
 
 # RETRY QUEUE
 reach ia_retry_queue 16
