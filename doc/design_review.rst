@@ -467,3 +467,35 @@ specification left unbounded, and was not part of the reviews.
        model now orders the reads of one port and line, fails on the design
        before the fix. The assertion ``SameLineAgeOrder`` of the retry queue
        covers reads of one port as well.
+   * - D8
+     - low
+     - An agent answers a back-invalidate that its slice has decided but
+       not yet sent, for example while the link holds back every DBI
+       credit. The directory engine took the answer and cleared the
+       agent's bit, so the hold could end while its BISnpInv was still
+       offered on the DBI channel. Only an agent that breaks the agent
+       rules can send such an answer. Found by reading the formal harness
+       of the holds, which assumed the rule.
+     - The hold store gives the engine the back-invalidates of the line's
+       hold that are still to send, and an answer to one of them is
+       unexpected. It is logged as ErrHostProto and dropped with its data,
+       and the back-invalidate stays outstanding. The specification now
+       says that a back-invalidate is outstanding from the cycle it is
+       sent.
+     - Top-level test ``host_early_answer``. On the design before the fix
+       the hold sender's assertion ``DbiOfLiveEntry`` stopped it at cycle
+       438 with no ErrHostProto logged. The hold proof checks that the
+       engine reads exactly the back-invalidates still owed, and fails
+       with the deliberate test bug that hides them.
+
+Two pieces of logic that could never run were taken out of the RTL after
+the coverage work had excluded them. The client read side let a parity's
+reads yield for a cycle after a line of that parity had been refused twice
+in a row, which cannot happen, because a refusal needs a half held from a
+line taken in the cycle before and a refused line is not taken. The
+directory engine's eviction decision had a locked arm and a no-sharer arm,
+although its only DirEvict input carries no hold and no client lock and is
+valid only for a victim with sharers. Assertions now state both premises
+(``HoldOnlyAfterTake`` in the read side, ``EvictOfSharedVictim`` in the
+engine), and the test plan gives the equivalence results under Removed
+dead logic.

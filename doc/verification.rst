@@ -782,7 +782,7 @@ test checks of the log is given in its row of the test tables.
      - mem_err_read, mem_err_write, rand_err
    * - ErrOrphanWb, ErrHostProto
      - Host link model
-     - host_unexpected
+     - host_unexpected, host_early_answer
 
 Every error event is counted exactly, and error_buffers, tag_multi_uncorr
 and part_counters pass. error_buffers takes the kinds of buffer errors from
@@ -1068,6 +1068,16 @@ that ran gave the same DONE figures.
        DirtyEvict (written to memory) and a DirtyEvict of a resident line the
        agent does not hold (discarded). Each is counted as ErrHostProto or
        ErrOrphanWb and both writebacks get WbCmp
+   * - host_early_answer
+     - 241
+     - The link holds the only DBI credit in a BISnpInv to agent 0, so the
+       BISnpInv of a client write to a line that agent 1 shares is decided
+       but not sent. Agent 1 answers it early with RspI, which must be
+       logged as one ErrHostProto and leave the write waiting. Once the
+       link delivers, both agents answer as the rules say and the write
+       completes. On the design before the engine refused such answers, the
+       hold sender's assertion DbiOfLiveEntry stopped it at cycle 438 with
+       no ErrHostProto logged
    * - host_no_join_fill
      - 56
      - DR4: a client read served without allocation and a host RdShared of
@@ -2521,6 +2531,83 @@ the reference had lost their instance prefix, which changes no logic. Without
 that renaming the checker found no relation between the registers within
 900 s and gave no answer.
 
+Removed dead logic
+~~~~~~~~~~~~~~~~~~
+
+Two pieces of logic that the coverage work had excluded as unreachable were
+taken out of the RTL:
+
+- The parity starvation of the client read side (``starve_q``, its
+  ``refused_q`` and the cover ``ParityStarved``). A line is refused only
+  while a half held from the cycle before takes its parity, a half is held
+  only by a line taken in that cycle, and a refused line is not taken, so
+  a parity is never refused in two cycles in a row and ``starve_q`` stayed
+  zero. The assertion ``HoldOnlyAfterTake`` now checks the premise.
+- The locked and the no-sharer arms of the directory engine's eviction
+  decision. Only the eviction instance gets the DirEvict pass, its input
+  has no hold and no client lock, and it is valid only for a resident
+  victim with sharers. The assertion ``EvictOfSharedVictim`` states this.
+
+``tools/eq_revision.sh`` proves a unit of one commit against the netlist of
+the same unit at the commit before, synthesized alone at the reduced size
+with the register policy of the trial block, in mode ``replace`` with the
+settings of the trial block's jobs and no box. A unit that holds both the
+change and the logic that makes it dead has to be taken whole, since a box
+would free the inputs that the argument relies on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Change
+     - Unit proved
+     - Result
+   * - Eviction arms
+     - ``ia_slice_pipe`` (51,321 cells, 7,328 registers), which holds the
+       decision stage that drives the eviction engine
+     - Equivalent, in 355 s. The reference names an x constant, so the
+       job let the netlist take any value there (``golden_x: dont_care``)
+   * - Parity starvation
+     - ``ia_fe_rd`` with its reorder buffer (7,784 cells, 561 registers,
+       13 RAM macros compared at their pins), because the held half that
+       the argument needs lives there
+     - Equivalent, in 813 s, with the stages of the netlist's synthesis as
+       hints. Without them the job was undecided after 1,127 s (exit 2),
+       with no relation found that keeps the four removed registers at zero
+
+Both jobs ran with two threads on the shared machine and a wall budget of
+1,200 s (900 s for the slice pipeline), as ``bash tools/eq_revision.sh
+--unit ia_slice_pipe --rev OLD --new-rev NEW --param SliceId=0 --param
+SetsPerSlice=256 --param PaWidth=37`` and ``bash tools/eq_revision.sh
+--unit ia_fe_rd --rev OLD --new-rev NEW --param PaWidth=37``, with the
+commits before and after each change. ``eq_revision.sh`` passes the stages
+as hints whenever the job has no box.
+
+Tests add to the proofs. On the new RTL the bounded read-order proof of
+``ia_fe_rd`` and the proof
+of ``ia_fe_rob`` pass (``make formal``), and so do the unit tests
+``fe_port``, ``fe_port_seed2`` and ``props`` and the top-level tests smoke,
+bursts, rand_rw (seed 3), rand_bp, exclusive, hit_latency, throughput,
+wrap_poison, read_order, error_buffers, perf_window, fe_err_all_ports,
+wrap_read_once and cov_read_queue_full, in the simulator. perf_window
+(seed 102) and throughput (seed 15) gave the same figures on the RTL before
+and after the change: 61,780 lines in the steady window (3.089 a cycle) in
+22,457 cycles, and 3.13 lines a cycle over 1,942 cycles in 3,366 cycles.
+
+The eviction change was also run in the unit tests ``dir_engine``,
+``dir_engine_seed2``, ``dir_host_err``, ``slice`` and ``slice_seed2`` and
+in 50 top-level tests of the host side, all of which pass. These are the host
+tests of the reduced build, one seed each, without the seven longest case
+and claim tests (host_case_host_claim, host_at_max_excess,
+host_case_walker_lock, host_case_hit_wait, host_case_tracker_owed,
+host_hit_claim_eight, host_hit_claim_turns) and the four counter variants
+of the random host tests, which were not run on this tree. The engine's
+testbench and its proof harness no longer try an eviction pass of a line
+without sharers, which the slice never makes, and evict such a line without
+one. Three mutant rows point into the changed files of the slice (M053,
+M054 and M058). Their lines were moved to where their text now stands, and
+``dv/mutants/run_all.sh`` killed all three.
+
 Layout of the trial block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2859,16 +2946,20 @@ answer.
 Two restrictions come from the slice around the engine. An eviction is
 picked only for a resident line with no host hold and no client lock, and
 it is given neither, as the replacement and the slice's eviction engine do.
+It is a pass of the engine only when the line has sharers, as in the slice,
+and a line without sharers leaves the tag row without one.
 A client fill of the line happens only while no host hold is open, because
 the address of a held victim stays locked. The client lock itself is free
 in every cycle.
 
 The harness leaves out the timing of the pipeline (a pass and its effect
-are one step, and messages are delivered when decided), decisions that are
+are one step, and messages are delivered when decided, so no
+back-invalidate is ever unsent), decisions that are
 not committed because a queue is full (they are replayed unchanged, which
 is the same as no pass), the loss of a tag entry to an uncorrectable error,
 which drops directory information by design, and every agent beyond the
-third. The proof took 3 to 4 s in ``make formal``.
+third. The proof took 3 to 4 s in ``make formal``, and 12 s in its last
+run beside other jobs.
 
 The decision only records which back-invalidates are owed. They are sent
 later, one a cycle, by the sender in ``ia_dir_hold``, which is proved on
@@ -2878,13 +2969,17 @@ only where the slice would (a free entry, a lock, a line without an entry
 of its own), takes an answer only from an agent whose back-invalidate was
 sent, and grants or ends a hold only once every answer is in. Every
 message offered and every message sent must be owed by the live entry of
-its line, with its kind, and a message sent is no longer owed. The proof
+its line, with its kind, and a message sent is no longer owed. The
+back-invalidates of a live entry that the engine reads as unsent must be
+exactly those the model still owes, because the engine logs and drops an
+answer to any of them. The proof
 is by k-induction of depth 8, with the model's agreement with the entries
 as a helping invariant. The depth is set so that the base case, rather
 than a failed induction step, shows each test bug below. The lookup, the
-GO message and the release announcement are not checked, nor an answer
-that comes before its back-invalidate was sent, which only an agent
-breaking the rules can send. The proof took 4 s in ``make formal``.
+GO message and the release announcement are not checked. An answer that
+comes before its back-invalidate was sent is checked at the top level by
+host_early_answer. The proof took 4 s in ``make formal``, and 10 s with
+the new property in its last run beside other jobs.
 
 Retry queue
 ~~~~~~~~~~~
@@ -2987,6 +3082,11 @@ each. The script is not part of CI. The table gives the last run.
    * - ia_dir_hold
      - The message carries the line of the next pick
      - Fails in the base case in 1 s (OfferOwed)
+   * - ia_dir_hold
+     - The engine is told of no back-invalidate still to send
+       (``rd_unsent_o`` tied to zero)
+     - Fails in the base case in 1 s (UnsentRead), run on its own with the
+       other three bugs of this proof
    * - ia_retry_queue
      - ``ia_retry_queue.sv``: a waiting entry is never woken by the stale
        timer
@@ -3510,12 +3610,6 @@ rows cover:
   built with the options of the coverage run, the arm read zero while the
   function returned from it in 175 of 257 calls, and the arm after it was
   counted.
-- The parity starvation cover of the client read side, which cannot be hit.
-  A line response is refused only while a half held from the cycle before
-  takes its parity, and a half is held only by a line taken in that cycle.
-  A refused line is not taken, so a parity is never refused in two cycles in
-  a row, and ``starve_q`` stays zero. The starvation logic is therefore
-  dead, which we report to the designers rather than change here.
 - Cover properties that only a unit testbench reaches, where that
   testbench now fails without them: a half-full counter accumulator
   (``ia_cfg_tb``, whose largest-first flush adversary fills one to 24 and
@@ -3536,13 +3630,12 @@ rows cover:
   run and the architecture, not a proof. ``tb_ia_data_array`` offers reads
   without the hint in its two random tests, counts them (828 to 892 a test
   with seeds 1 and 2) and fails without them.
-- The locked and the no-sharer arms of the directory engine's eviction
-  decision. Only the engine's eviction instance gets the DirEvict pass. Its
-  input carries no hold and no client lock, so ``locked`` is false, and it
-  is valid only for a victim whose tag entry has sharers, the entry that
-  also drives its sharers input, with ``resident`` tied high. The test plan
-  had listed both as reachable. They are dead arms, which we report to the
-  designers rather than change here.
+
+Two rows for logic that could never run have left the table together with
+that logic: the parity starvation of the client read side and the locked
+and no-sharer arms of the directory engine's eviction decision (see
+Removed dead logic). The table now has 15 rows. ``make coverage`` has not
+been run since, so the figures below are those of the tree before.
 
 Figures
 ~~~~~~~
@@ -3612,7 +3705,7 @@ stand as follows on this tree:
    * - ``CoverClaimWait``
      - Hit, aimed at by cov_claim_wait
    * - ``ParityStarved``
-     - Excluded as unreachable (see Exclusions)
+     - Removed with the starvation logic (see Removed dead logic)
    * - ``AccumulatorHalfFull``
      - Excluded, reached by ``ia_cfg_tb`` (largest accumulator 24 with
        seed 1 in the simulator)
@@ -4265,6 +4358,11 @@ Not yet tested
   checks_sharer_kept, where the line is left untouched long enough for it.
   In the random tests a lost sharer bit is still caught first by the
   single-writer check or a residency check.
+- An answer to a back-invalidate that was decided but not yet sent is
+  driven only by host_early_answer, with one RspI to a client write's
+  BISnpInv while the link holds the only DBI credit. An early RspIFwdM,
+  whose data must be dropped, and an early answer to the back-invalidate
+  of an evicted line or of a host request's snoop are not driven.
 - The maintenance tests check lines touched during an operation only
   through memory and later reads, not through their tag state, because the
   block may handle such a line or leave it.
