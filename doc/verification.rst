@@ -2596,12 +2596,12 @@ and after the change: 61,780 lines in the steady window (3.089 a cycle) in
 
 The eviction change was also run in the unit tests ``dir_engine``,
 ``dir_engine_seed2``, ``dir_host_err``, ``slice`` and ``slice_seed2`` and
-in 50 top-level tests of the host side, all of which pass. These are the host
-tests of the reduced build, one seed each, without the seven longest case
-and claim tests (host_case_host_claim, host_at_max_excess,
-host_case_walker_lock, host_case_hit_wait, host_case_tracker_owed,
-host_hit_claim_eight, host_hit_claim_turns) and the four counter variants
-of the random host tests, which were not run on this tree. The engine's
+in 70 top-level runs of the host side, all of which pass. These are every
+run of the reduced build's list whose name begins with ``host_``, with
+maint_host, checks_sharer_kept, checks_victim_forward, cov_host_messages,
+cov_victims_no_credit, cov_tag_lost_snooped, cov_clean_wb_evicted,
+cov_locked_line, cov_claim_wait and cov_request_lost_snooped. The rest of
+the list and the full-build tests were not run on this tree. The engine's
 testbench and its proof harness no longer try an eviction pass of a line
 without sharers, which the slice never makes, and evict such a line without
 one. Three mutant rows point into the changed files of the slice (M053,
