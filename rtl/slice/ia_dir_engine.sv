@@ -54,12 +54,13 @@ module ia_dir_engine
   assign rsp_fwd     = (hrsp_op_e'(in_i.op) inside {HrspRspIFwdM, HrspRspSFwdM});
 
   // Only a back-invalidate that is still outstanding takes an answer, and a
-  // BISnpInv takes no answer that keeps a copy.
+  // BISnpInv takes no answer that keeps a copy. One that is decided but not
+  // yet sent has not reached its agent, so an answer to it is unexpected.
   logic rsp_matches;
   logic rsp_legal;
 
   assign rsp_matches = ((in_i.hold.lock == LockSnoop) || is_victim)
-                       && in_i.hold.bi_out[in_i.agent];
+                       && in_i.hold.bi_out[in_i.agent] && !in_i.unsent[in_i.agent];
   assign rsp_legal   = rsp_matches && !(rsp_keeps && (in_i.hold.bi_op == DbiSnpInv));
 
   // Only a sharer can write back, and only the owner can hold dirty data.
@@ -261,24 +262,18 @@ module ia_dir_engine
 
         // eviction: a host-held victim stays held with its directory
         DirEvict: begin
-          if (locked) begin
-            out_o.retry = 1'b1;
-          end else begin
-            out_o.done = 1'b1;
-            if (in_i.resident && (in_i.sharers != '0)) begin
-              out_o.dbi_valid         = 1'b1;
-              out_o.dbi_agents        = in_i.sharers;
-              out_o.dbi_op            = DbiSnpInv;
-              out_o.hold_write        = 1'b1;
-              out_o.hold              = '0;
-              out_o.hold.lock         = LockVictim;
-              out_o.hold.bi_out       = in_i.sharers;
-              out_o.hold.bi_op        = DbiSnpInv;
-              out_o.hold.sharers      = in_i.sharers;
-              out_o.hold.owner        = in_i.owner;
-              out_o.hold.victim_dirty = in_i.dirty;
-            end
-          end
+          out_o.done              = 1'b1;
+          out_o.dbi_valid         = 1'b1;
+          out_o.dbi_agents        = in_i.sharers;
+          out_o.dbi_op            = DbiSnpInv;
+          out_o.hold_write        = 1'b1;
+          out_o.hold              = '0;
+          out_o.hold.lock         = LockVictim;
+          out_o.hold.bi_out       = in_i.sharers;
+          out_o.hold.bi_op        = DbiSnpInv;
+          out_o.hold.sharers      = in_i.sharers;
+          out_o.hold.owner        = in_i.owner;
+          out_o.hold.victim_dirty = in_i.dirty;
         end
 
         default: begin
@@ -289,6 +284,10 @@ module ia_dir_engine
   end
 
   // ASSERTIONS
+  // Only the eviction engine gets DirEvict. Its input has no hold and no
+  // client lock, and it is valid only for a resident victim with sharers.
+  `IA_ASSERT(EvictOfSharedVictim,
+             valid_i && (in_i.pass == DirEvict) |-> !locked && in_i.resident && (in_i.sharers != '0))
   `IA_ASSERT(OneOutcome, valid_i |-> $onehot0({out_o.done, out_o.retry}))
   `IA_ASSERT(NoSnoopOfRequester,
              valid_i && out_o.dbi_valid && (in_i.pass == DirHostReq) |-> !out_o.dbi_agents[in_i.agent])
