@@ -7,6 +7,10 @@ BUILD_DIR=${BUILD_DIR:-$ROOT/build/host_seeds}
 JOBS=${JOBS:-$(nproc)}
 SEEDS=${SEEDS:-200}
 FIRST_SEED=${FIRST_SEED:-1}
+# The harness starts seed n + 1 one draw after seed n, so neighbouring seeds give related and sometimes equal
+# runs. SEED_STRIDE spaces the seeds of a sweep apart (for example by 10000019), so that their streams of draws
+# overlap only if a run draws more numbers than that.
+SEED_STRIDE=${SEED_STRIDE:-1}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 SWEEP_TESTS=${SWEEP_TESTS:-"host_rand_mix host_rand_bp host_rand_hot host_rand_evict host_rand_mix_counters
   host_rand_bp_counters host_rand_hot_counters host_rand_evict_counters host_reset_mid host_part_map host_victims
@@ -69,7 +73,7 @@ if [ "$STAGE" != report ]; then
   rm -rf "$logs"
   mkdir -p "$logs"
   : > "$list"
-  for ((seed = FIRST_SEED; seed < FIRST_SEED + SEEDS; seed++)); do
+  for ((seed = FIRST_SEED; seed < FIRST_SEED + SEEDS * SEED_STRIDE; seed += SEED_STRIDE)); do
     for test in $SWEEP_TESTS; do echo "$test $seed" >> "$list"; done
   done
 fi
@@ -123,7 +127,7 @@ for test in $SWEEP_TESTS; do
   longest=0
   runs=0
   missing=0
-  for ((seed = FIRST_SEED; seed < FIRST_SEED + SEEDS; seed++)); do
+  for ((seed = FIRST_SEED; seed < FIRST_SEED + SEEDS * SEED_STRIDE; seed += SEED_STRIDE)); do
     log=$logs/$test.$seed.log
     if [ ! -f "$log" ]; then
       missing=$((missing + 1))
