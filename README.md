@@ -47,6 +47,7 @@ make synth     # synthesis of the full build, flop counts and slack (outside CI)
 make pnr       # place and route of one slice at 256 KiB with the front end (outside CI)
 make coverage  # line and branch coverage of the reduced-build tests under Verilator
 make coverage-full  # the same with the full-build tests added (outside CI)
+make coverage-select  # choose the coverage runs again from a coverage run of every reduced-build test (outside CI)
 make mutant-proofs  # equivalence proofs of the mutants that no test can catch (outside CI)
 make victim-partition  # victim partition target on the full build (outside CI, about an hour)
 make host-seeds     # seed sweep of the random host tests on one reduced build (outside CI)
@@ -98,13 +99,20 @@ most tests use.
   Evicted host-held lines are held with their data until every answer is
   in. Writebacks are absorbed by the transaction that holds their line,
   orphan writebacks go to memory with WbCmp and are logged, and unexpected
-  messages are logged and dropped. Sixteen pool entries per slice hold host
+  messages, an answer to a back-invalidate not yet sent among them, are
+  logged and dropped. Sixteen pool entries per slice hold host
   data. Each HDAT credit returns when its beat arrives, and the HWB or HRSP
   credit of a data-carrying message returns once its data is used. A host
   request that must snoop keeps its line locked from the snoop to its grant,
   and a host request that finds its line resident or pending but cannot be
   granted claims the line's way until its grant, so client writes that keep
-  the line busy cannot hold it back.
+  the line busy cannot hold it back. A grant that made client accesses of
+  its line wait gives that line a turn of the clients, in which no host
+  request claims and none of the line is granted until a client access of
+  the line starts or the line has been free for 63 cycles, so host agents
+  that ask for a line one after another cannot hold its client accesses
+  back (see Known issues for two stress cases that still exceed the
+  stated client bound).
   Each slice can send a message on every outbound channel in every cycle
   (DBI and DRSP; a GO's two DDAT beats go out back to back), and a message
   that waits for a link credit goes out in the cycle after the credit
@@ -168,7 +176,7 @@ most tests use.
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.991 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.968 | at least 0.939 | `make test` (stash_rate_steady) |
 | Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.968; 100.0% of 21,313 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
-| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles), measured on the tree before the hit claim, the walker share and the retry queue's read order | at least 98% | `make victim-partition` |
+| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles), measured on the tree before the turn of the clients and the removal of dead logic, neither of which acts without host traffic (33 minutes) | at least 98% | `make victim-partition` |
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.482 to 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.871 in all (0.220 to 0.244 per port), 1,728 cycles against a bound of 1,711 from the busiest slice's 849 writes at 0.5 a cycle (seed 40) | 0.5 each; the busiest slice's bound (see Known issues) | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
@@ -182,7 +190,9 @@ most tests use.
 | Grant of a host request at its maximum whose one line in the set eight ports keep writing, cycles | 84 | at most 111 | `make test` (host_at_max_wait_bound) |
 | Grant of a host request at its maximum whose four lines in the set are pending or written by eight ports, cycles | 305 | at most 619 | `make test` (host_at_max_claim_busy) |
 | Host RdShared hitting a line that three ports write every 6 cycles each, cycles from sending to grant | at most 30 (not granted within 1,000 before the claim) | at most 1,000 (the case's bound) | `make test` (host_case_hit_wait) |
-| Granting pass of a host request hitting a line that eight ports write, cycles after the request reaches its slice; two agents in turn | 25 over 57 grants; 37 over 76 grants | at most T + 52 = 52; at most T + R + 86 = 115 | `make test` (host_hit_claim_eight, host_hit_claim_turns) |
+| Granting pass of a host request hitting a line that eight ports write, cycles after the request reaches its slice; two agents in turn | 25 over 57 grants; 49 over 76 grants, 31 of which met a turn of the clients | at most T + 52 = 52; at most T + R + 86, or T + 149 after a turn, = 182 | `make test` (host_hit_claim_eight, host_hit_claim_turns) |
+| Client writes of eight ports to a line that three agents take in turn, 0 to 7 cycles after each grant, 60 grants | 59 writes complete beside the 60 grants, the slowest over 8 grants in 366 cycles; the first client start at most 22 cycles after a GO (on the design before the turn, 60 grants and no write in 1,731 cycles) | at most k + 2 = 9 grants; G + S + 60 cycles from the grant (Slice actions) | `make test` (host_claim_turn) |
+| Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 2,016 cycles through 38 grants (one line), 730 through 11 (four lines of a set); grants at most 75 and 177 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (447 and 824) | `make test` (claim_stress_line, claim_stress_set seed 403) |
 | Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 38, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
 | Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 321; 49 and 439 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
 | FIXED read bursts of one line while an agent stores it with RdOwn and gives it back, trials returning a beat of older data after a newer one | 0 of 41 (9 of 41 before the retry queue's read order) | none | `make test` (host_fixed_read_own) |
@@ -191,18 +201,18 @@ most tests use.
 | Grant spacing with one credit per outbound channel returned the cycle after delivery, cycles | 4.00 | 4 | `make test` (host_stall_one_credit) |
 | Reorder buffer errors of all eight ports in the same cycles, cycles from a damaged beat to its count in ERR_COUNT | at most 4 (336 beats in 6 rounds) | at most 6 | `make test` (fe_err_all_ports) |
 | CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
-| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,571 to 1,771 cycles over seeds 8, 37, 93 and 101; 1,437 to 2,024 over seeds 24 to 49 before the hit claim (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
+| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
-| Flops outside macros per slice, full build | 19,892 to 19,893 before the hit claim and the walker share; 19,923 for the slice alone after the hit claim (19,919 before it) | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
-| Flops of front end, host port and configuration unit, full build | 19,925, measured with a one-hot read bank select of 16 flops in the reorder buffer that was then taken back | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +0.6 ps (reorder buffer to client R data), with the one-hot read bank select above; +7.6 ps without it and before the last occupancy counter change | 0 or more | `make synth` |
+| Flops outside macros per slice, full build | 19,926 in each slice before the turn of the clients; 19,929 for the slice alone with the turn (19,919 on the same kind of run before it) | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
+| Flops of front end, host port and configuration unit, full build | 19,909 (14,483, 1,449 and 3,977), before the read side lost its dead starvation logic | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +34.1 ps (S2 tag row of slice 1 into its retry queue); beyond a setup margin of 278 ps, +27.5 ps (reorder buffer bank register to RRESP); both before the turn of the clients, whose slice alone gave +26.1 ps (+57.9 ps before it) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
 | Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 870,158 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
 | Equivalence of the trial block's synthesized netlist to its RTL, unit by unit, mode `replace` | reorder buffer (26 s), read side, write side and port engine of each of the eight ports (14 to 83 s each), crossbar (45 s), front end with those boxed (8 s) and glue (8 s) proved, on a synthesis that keeps those units; slice undecided after 1,200 s (a failure); routed netlists not checked | every unit proved | `make pnr` (equivalence step) |
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed: in both attempts on the RTL of this tree global routing did not converge (860 x 760 um die, 413,037 standard cells and 214 macros, 78,428 tracks of overflow, GRT-0116; 760 x 760 um, 42,310 tracks, stopped), so unrouted nets, DRC and routed slack were not measured. After the clock tree, with placement parasitics, setup +132.6 ps (WC) and +970.1 ps (BC), hold +11.7 ps (WC) and +10.2 ps (BC). The best routed figures are still those of an earlier tree: every net routed, 0 DRC violations, setup -166.9 ps (WC), hold -104.3 ps (WC) and -452.3 ps (BC) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
-| Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum and the claim of a hit line | no error: 353,061 states (also with HIT_WAIT set); with maintenance (one outstanding operation) CLEAN 599,332, INVAL 689,471, CLEAN_INV 689,471; CLEAN with two host operations 2,093,256; at the partition maximum 706,122. It stops on the host request's wait with the claim at the maximum off after 374 states, with the hit claim off and HIT_WAIT set after 359, and on the walker's wait with the lock off after 495 | | `make model` (host runs) |
+| Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
-| Longest default run of the models, processor time on one thread | 99 s (host model, CLEAN with two host operations; 115 s before the hit claim); the pipeline and tracker models were not run again | at most 300 s | `make model` |
+| Longest default run of the models on one thread | 98 s of search (host model, CLEAN_INV with the turn), 651 s of user time for all 16 runs of the list; pipeline model 93 s of processor time, its run at the maximum 35 s, the tracker runs 2 to 3 s (`make model MODEL_RUNS="pipe trk"`) | at most 300 s | `make model` |
 | Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (790 of 790), 99.9% of branches (1,380 of 1,382), after 67 line and 54 branch points excluded by 17 rows; 132 of 132 plan cover points; 71 of 71 SV cover properties (5 more excluded) | at least 90% each, every plan cover point | `make coverage` |
 | The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
@@ -241,14 +251,25 @@ CI time in the test plan for where the time goes.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Client accesses behind host claims: a host request that cannot be
-  granted claims its line's way until its grant, so host agents that ask
-  for a line one after another can hold its client accesses back for as
-  long as they keep asking. A probe with three agents asking within 0 to 7
-  cycles of the previous grant, while eight ports wrote the line, saw 24
-  grants and only 3 client writes complete in 750 cycles, up to 250 cycles
-  apart. The specification bounds no client wait behind claims, and no
-  test checks one (found by a probe of the stress tests, not fixed).
+- Client accesses on hot lines under host traffic: the turn of the
+  clients fixes the case of host_claim_turn, but two stress tests still
+  exceed the client bound of Slice actions, which says that an access
+  waits through at most k + 2 grants of its line. In claim_stress_writes
+  (seed 402), with eight ports keeping four accesses each in flight to a
+  line that three agents take in turn, two stashes of port 0 waited
+  through all 150 grants (AW at cycles 1,432 and 1,440, B at 10,061 and
+  10,075) while the other ports completed 155 and more later accesses of
+  the line. The same happens without stashes or partial writes, and to
+  port 4 when port 0 is idle, but not with three or fewer accesses a port.
+  In claim_stress_set (seed 511), with two chains of agents on four lines
+  of one set, a line was granted four times with no client access of it
+  starting in between, because the slice keeps the record of waiting
+  client passes only for the line of its last host request pass, which
+  the specification's one-grant sentence does not allow for. Seeds 4057
+  of claim_stress_set and 6089 of claim_stress_line fail the same way and
+  are not in the test list. Both are waits of one client far past the
+  stated bound, not hangs seen to last, and neither was probed to the
+  arbiter that picks the port.
 - Write rate: write_stream seed 40 took 1,728 cycles against a bound of
   1,711 derived from the busiest slice's 849 writes at 0.5 lines per cycle
   (1.871 lines per cycle in all, above the 1.8 of the specification). A
@@ -310,22 +331,24 @@ as a known issue without failing the run.
   size, the data array's proof with the scheduler's register names in the
   reference renamed to their old flat names (the reference is otherwise
   identical), so it is a proof of a renamed reference.
-- Timing margin: `make synth` estimates +0.6 ps of setup slack at 360 MHz
-  on the reorder buffer's path to client R data, with a one-hot read bank
-  select in the reorder buffer that was then taken back because it gained
-  nothing; without it, before the last change to the occupancy counters,
-  the estimate was +7.6 ps. The same front-end RTL gave +89.4 ps in an
-  earlier run, so the estimate moves with synthesis's area trade-offs.
-  Before repair the data array's bank choice into the enables and
-  addresses of its 64 macros reaches -2,348.5 ps, and the trial block's
-  synthesis estimate is -12.7 ps (quota flags into the slice).
-  Registering the macro inputs would add a cycle to the hit path's credit
-  loop and drop a slice to 0.80 hit reads a cycle. `make synth` has not
-  run since the hit claim, the walker share and the retry queue's read
-  order. `make synth-unit` of the slice at full size after the hit claim
-  gave 19,923 flops (19,919 before it) and +24.5 ps (+47.8 ps before it,
-  quota flags at the slice's ports); the walker share and the read order
-  were not synthesized.
+- Timing margin: synthesis spends all the time a path does not need on
+  area, so the worst slack of `make synth` stays close to zero whatever
+  the RTL (+34.1 ps on this tree before the turn of the clients).
+  `make synth SYNTH_SETUP_MARGIN=278` takes a tenth of the period off
+  every path and still met the clock by +27.5 ps, on the reorder buffer's
+  bank registers into RRESP. A reorder buffer that checks each bank before
+  the bank choice took those paths above +81.7 ps beyond the margin but
+  cost about 17,000 cells, and the worst path moved to a client port's W
+  ready (+17.2 ps), which waits for the write crossbar's choice among the
+  eight ports, so it was not kept. Before repair the data array's bank
+  choice into the enables and addresses of its 64 macros reaches about
+  -2,300 ps, and the trial block's synthesis estimate was -12.7 ps (quota
+  flags into the slice). Registering the macro inputs would add a cycle
+  to the hit path's credit loop and drop a slice to 0.80 hit reads a
+  cycle. The turn of the clients took the slice alone from +57.9 ps to
+  +26.1 ps (`make synth-unit UNIT=ia_slice UNIT_SIZE=full`), and the whole
+  block was not synthesized again after it or after the removal of dead
+  logic.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
   not seen). INVAL writes dirty data back, which the specification allows,
@@ -340,9 +363,7 @@ as a known issue without failing the run.
   DRSP promise of a following message is withheld for one cycle when a hold
   opens in the same cycle, or when a GO arrives beside a single waiting
   WbCmp, which can leave one link cycle idle, and no test measures DRSP
-  streaming. The directory engine accepts an answer from an agent whose
-  back-invalidate was decided but not yet sent, which only an agent that
-  breaks the agent rules can send (found by reading the formal harness).
+  streaming.
   Victim data is checked under traffic only where an agent forwards it, and
   occupancy is compared with a recount under traffic only for partitions
   without traffic, as the test plan explains.
@@ -355,10 +376,6 @@ as a known issue without failing the run.
 - Error logging: the bounds that keep the error gatherers and the tag error
   backlog from overflowing, and each source's batch limit, are argued and
   checked by simulation assertions only.
-- Client read side: its parity starvation logic cannot be reached, because
-  a refused line is never taken and a parity cannot be refused two cycles
-  in a row, so that logic is dead and its cover property is excluded
-  (found by the coverage work, not removed from the RTL).
 - Coverage: `make coverage-full` ran on the tree before the hit claim, the
   walker share and the retry queue's read order, and its report was
   written from the runs of `make coverage` of that tree with the six
@@ -368,28 +385,37 @@ as a known issue without failing the run.
   that tree. The counter unit's half-full accumulator, the data array's
   read and write waits and its read without a hint are reached only by
   their unit testbenches, and their cover properties are excluded at the
-  top level with that reason. The directory engine's eviction decision has
-  a locked arm and a no-sharer arm that its inputs can never select (found
-  from the coverage report, excluded, not removed from the RTL).
+  top level with that reason. `make coverage` runs the 50 tests that a
+  greedy set cover of a run of every reduced-build test chose
+  (`dv/coverage_tests.tsv`, `make coverage-select`), and tests added since
+  run until the selection is made again. The selection counts design
+  points and plan cover points only, so 34 harness event counters outside
+  the plan list (burst classes, the host.case counters and four checks
+  counters) are no longer reached by `make coverage`, while `make test`
+  still counts them. The 82 skip rows of earlier selections were not
+  judged again on this tree.
 - Formal: the client read side is proved only to 10 cycles from reset, so
   the wrap of its 64-slot ring, long bursts and stalls are checked only by
   the property simulation. Its order property lets a WRAP burst return to
   its first line, which every WRAP burst that starts inside a line now does.
   The deliberate test bugs of the proofs (`dv/formal/bugs.sh`) run outside
-  CI; their last run gave 24 as expected, 0 not.
+  CI. The full list last gave 24 as expected and 0 not; of the 25 now
+  listed, only those of the directory engine and the hold store were run
+  again (5 and 5 as expected).
 - Models: the maintenance runs of the host model keep one host or NIC
   operation outstanding, plus a CLEAN with two host operations and no NIC
   access. The walker lock and the host claim are checked together only by
   a CLEAN run by hand (3,703,616 states, 296 s). The pipeline model has no
   walker passes, and its default runs leave out CleanEvict, so a writeback
   from a shared copy is not checked there, and it does not model the order
-  of reads of one line against each other. Every default run took at most
-  115 s of processor time on one thread (see `dv/model/README.rst`), but
-  `dv/model/run.sh` limits each run to 300 s of wall time, and on a machine
-  at a load of about 24 the host model's CLEAN with two host operations
-  took 443 s of wall time for 99 s of processor time, so `make model` can
-  fail there on time alone. The host model's runs were repeated after the
-  hit claim; the pipeline and tracker models were not.
+  of reads of one line against each other. The host model never has a
+  client request waiting, so the client's wait behind host requests is
+  checked only by simulation. Every default run took at most 98 s of
+  search on one thread (see `dv/model/README.rst`), but `dv/model/run.sh`
+  limits each run to 300 s of wall time, and on a machine at a load of
+  about 24 the host model's CLEAN with two host operations took 443 s of
+  wall time for 99 s of processor time, so `make model` can fail there on
+  time alone.
 - CI time: `bash .ci/run` is not shown to finish within 60 minutes on two
   cores. The one two-core measurement, of an earlier tree, took 85.3
   minutes, and the final tree used 176.8 processor-minutes on six cores,
