@@ -1483,6 +1483,153 @@ of a host request was 11,721 to 14,894 cycles in host_victims, 13,587 to
 16,445 in host_victims_poison and 1,437 to 2,024 in host_victims_tight
 (seeds 24 to 49), against the 20,000 cycles of the host request watchdog.
 
+A fourth sweep ran seeds 50 to 200 on the design with the hit claim, the
+walker share and the read order of the retry queue, on the Verilator binary
+(HOST_SEEDS_VERILATE=verilator), whose runs take about a fifth of the
+simulator's processor time. The runs had the lowest scheduling priority,
+six at a time on all eight cores, on a machine with a load average of 5
+to 31 (the sweep's own runs included), and the sweep ran in chunks of 25
+seeds with a deadline.
+
+Each counter variant runs its base test from the test registry with the
+same seed and adds only a tally of the bursts handed to the clients and
+of the granted host requests, which draws no random number. Once the base
+test has drained, the variant reads the event counters and OCC over APB
+and compares them with the tally. A base test is therefore a strict subset
+of its variant, with the same stimulus and the same checks. The logs of
+seeds 50 to 59 of the four pairs agree: every line that a base test
+printed appears in its variant's log in the same order, the only cover
+count that differs is that of host.link_ready, which counts cycles, and
+every variant ended exactly 2,508 cycles after its base test, the time of
+its counter reads. The sweep therefore ran the four base tests with seeds
+50 to 59 only and their variants with every seed.
+
+All 1,550 runs passed, so no seed was added to the test list or the known
+issues. Only the three victim tests print the longest wait of a host
+request, sampled every 64 cycles from its queueing at the link. The
+longest, 17,509 cycles in host_victims_poison with seed 51, came within
+2,491 cycles of the 20,000 of the host request watchdog, and
+host_victims_tight reached 2,415 cycles with seed 90.
+
+.. list-table:: Fourth sweep, seeds 50 to 200
+   :header-rows: 1
+   :widths: 28 18 14 20 20
+
+   * - Test
+     - Seeds
+     - Failing seeds
+     - Wall time of a run, mean and longest, s
+     - Longest wait of a host request, cycles
+   * - host_rand_mix
+     - 50 to 59
+     - none
+     - 33, 41
+     - not printed
+   * - host_rand_bp
+     - 50 to 59
+     - none
+     - 37, 43
+     - not printed
+   * - host_rand_hot
+     - 50 to 59
+     - none
+     - 41, 48
+     - not printed
+   * - host_rand_evict
+     - 50 to 59
+     - none
+     - 41, 47
+     - not printed
+   * - host_rand_mix_counters
+     - 50 to 200
+     - none
+     - 23, 52
+     - not printed
+   * - host_rand_bp_counters
+     - 50 to 200
+     - none
+     - 26, 58
+     - not printed
+   * - host_rand_hot_counters
+     - 50 to 200
+     - none
+     - 28, 60
+     - not printed
+   * - host_rand_evict_counters
+     - 50 to 200
+     - none
+     - 28, 63
+     - not printed
+   * - host_reset_mid
+     - 50 to 200
+     - none
+     - 10, 24
+     - not printed
+   * - host_part_map
+     - 50 to 200
+     - none
+     - 19, 41
+     - not printed
+   * - host_victims
+     - 50 to 200
+     - none
+     - 39, 73
+     - 11,295 to 15,241
+   * - host_victims_tight
+     - 50 to 200
+     - none
+     - 22, 46
+     - 1,315 to 2,415
+   * - host_victims_poison
+     - 50 to 200
+     - none
+     - 41, 84
+     - 13,524 to 17,509
+   * - maint_host
+     - 50 to 200
+     - none
+     - 31, 63
+     - not printed
+
+The wall times above were taken at the lowest priority on a loaded machine,
+so they are longer than the processor time of a run. The time command
+measured the processor time of each chunk, the user and system time of
+every run in it:
+
+.. list-table:: Processor time of the fourth sweep
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Seeds and tests
+     - Processor time, s
+     - Per seed, s
+   * - 50 to 59, the four base tests
+     - 520
+     - 52
+   * - 50 to 74, the other ten tests
+     - 3,398
+     - 136
+   * - 75 to 99, the ten tests
+     - 3,092
+     - 124
+   * - 100 to 124, the ten tests
+     - 3,109
+     - 124
+   * - 125 to 149, the ten tests
+     - 2,810
+     - 112
+   * - 150 to 174, the ten tests
+     - 3,461
+     - 138
+   * - 175 to 200, the ten tests
+     - 3,794
+     - 146
+
+One seed of the ten tests thus took 112 to 146 s of processor time on the
+Verilator binary, and one seed of all fourteen 164 to 198 s. Because a
+base test is a strict subset of its variant, later sweeps can drop the
+four base tests (SWEEP_TESTS), which saves nearly 30% of the processor time.
+
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
