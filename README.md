@@ -201,7 +201,7 @@ most tests use.
 | Grant spacing with one credit per outbound channel returned the cycle after delivery, cycles | 4.00 | 4 | `make test` (host_stall_one_credit) |
 | Reorder buffer errors of all eight ports in the same cycles, cycles from a damaged beat to its count in ERR_COUNT | at most 4 (336 beats in 6 rounds) | at most 6 | `make test` (fe_err_all_ports) |
 | CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
-| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
+| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients); 1,315 to 2,415 over seeds 50 to 200 before the turn (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
 | Flops outside macros per slice, full build | 19,926 in each slice before the turn of the clients; 19,929 for the slice alone with the turn (19,919 on the same kind of run before it) | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
 | Flops of front end, host port and configuration unit, full build | 19,909 (14,483, 1,449 and 3,977), before the read side lost its dead starvation logic | at most 20,000 | `make synth` |
@@ -279,20 +279,24 @@ as a known issue without failing the run.
   other slices wait behind beats refused by the full slice (4,984
   port-cycles). The bound treats the slices as independent, which ports
   with in-order W channels do not give.
-- Host seed sweep: `make host-seeds` has run seeds 1 to 49 of each of its
-  14 tests, not the 200 seeds each it is made for. Seeds 23 to 49 ran on
-  the design with the owed tracker entries and before the hit claim, the
-  walker share and the retry queue's read order, seed 23 on the simulator
-  and seeds 24 to 49 on plain Verilator (`HOST_SEEDS_VERILATE=verilator`),
-  which took a fifth of the simulator's processor time for the same run.
-  Of those 378 runs 377 passed, and the one failure (host_victims_tight
-  seed 37, a FIXED read beat returning older data than the beat before it)
-  was fixed in the retry queue and is a test of `make test`. One seed of
-  all 14 tests takes about 335 s on the Verilator binary, so 200 seeds need
-  about 19 hours. host_victims and host_victims_poison queue host requests
+- Host seed sweep: `make host-seeds` has run seeds 1 to 200 of ten of its
+  14 tests, and seeds 1 to 59 of host_rand_mix, host_rand_bp,
+  host_rand_hot and host_rand_evict. Each of those four runs the same
+  stimulus and checks as the first part of its counter variant, so the
+  variants cover their seeds. Seeds 50 to 200 ran on the design with the
+  hit claim, the walker share and the retry queue's read order, before
+  the turn of the clients, on plain Verilator
+  (`HOST_SEEDS_VERILATE=verilator`, about a fifth of the simulator's
+  processor time), and all 1,550 of those runs passed. One seed of all 14
+  tests takes 164 to 198 s of processor time on the Verilator binary. The
+  harness starts seed n + 1 one draw after seed n, so neighbouring seeds
+  give related runs, and seeds 507 to 509 of a claim stress test gave the
+  same run. The 200 seeds are therefore fewer independent runs than their
+  number says. SEED_STRIDE=10000019 spaces the seeds of a sweep apart;
+  STRIDED_RESULT. host_victims and host_victims_poison queue host requests
   faster than the block grants them, and their longest waits reached
-  11,721 to 16,445 of the 20,000 cycles their watchdog allows (seeds 24 to
-  49).
+  15,241 (seed 199) and 17,509 (seed 51) of the 20,000 cycles their
+  watchdog allows.
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
   unread headers and the test no longer runs at the header maximum.
