@@ -6,6 +6,7 @@ module ia_pool_alloc_props
 ) (
   input logic                            clk_i,
   input logic                            rst_ni,
+  input logic      [WdLanes-1:0]         lane_offer_i,
   input logic      [WdLanes-1:0]         lane_fire_i,
   input logic      [WdLanes-1:0]         lane_last_i,
   input logic      [WdLanes-1:0][PoolBanks-1:0] lane_held_i,  // any banks, which only narrow the choice
@@ -28,6 +29,7 @@ module ia_pool_alloc_props
   ) u_dut (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .lane_offer_i     (lane_offer_i),
     .lane_fire_i      (lane_fire_i),
     .lane_last_i      (lane_last_i),
     .lane_entry_o     (lane_entry),

@@ -63,6 +63,7 @@ module ia_props_tb;
   );
 
   // POOL
+  logic      [WdLanes-1:0]   lane_offer;
   logic      [WdLanes-1:0]   lane_fire;
   logic      [WdLanes-1:0]   lane_last;
   logic      [WdLanes-1:0][PoolBanks-1:0] lane_held;
@@ -75,6 +76,7 @@ module ia_props_tb;
   ) u_pool (
     .clk_i          (clk),
     .rst_ni         (rst_n),
+    .lane_offer_i   (lane_offer),
     .lane_fire_i    (lane_fire),
     .lane_last_i    (lane_last),
     .lane_held_i    (lane_held),
@@ -291,6 +293,7 @@ module ia_props_tb;
     link_up        = 1'b0;
     arrive         = 1'b0;
     credit_return  = '0;
+    lane_offer     = '0;
     lane_fire      = '0;
     lane_last      = '0;
     lane_held      = '0;
@@ -384,6 +387,7 @@ module ia_props_tb;
         lane_fire[lane] = u_pool.lane_entry_ok[lane] && ($urandom_range(1) != 0);
         lane_last[lane] = 1'b0;
       end
+      lane_offer[lane] = lane_fire[lane] || ($urandom_range(1) != 0);
     end
     for (int unsigned lane = 0; lane < WdLanes; lane++) begin
       lane_held[lane] = ($urandom_range(3) == 0) ? PoolBanks'($urandom) : '0;

@@ -161,6 +161,7 @@ module ia_mem_if (
   ) u_alloc (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .lane_offer_i     (wd_valid_i),
     .lane_fire_i      (lane_fire),
     .lane_last_i      (lane_last),
     .lane_entry_o     (lane_entry),

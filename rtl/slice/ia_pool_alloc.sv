@@ -6,6 +6,7 @@ module ia_pool_alloc #(
   input  logic                                   rst_ni,
 
   // write-data lanes
+  input  logic [ia_llc_pkg::WdLanes-1:0]         lane_offer_i,  // a beat waits on the lane
   input  logic [ia_llc_pkg::WdLanes-1:0]         lane_fire_i,
   input  logic [ia_llc_pkg::WdLanes-1:0]         lane_last_i,
   output ia_llc_pkg::pool_idx_t [ia_llc_pkg::WdLanes-1:0] lane_entry_o,
@@ -55,6 +56,7 @@ module ia_pool_alloc #(
   logic [Slots-1:0]             cand_valid_q;
   pool_idx_t [Slots-1:0]        cand_q;
   logic [Lanes-1:0]             mid_q;     // lane between the two beats of a line
+  logic                         owed_q;    // lane 1 goes first at the cap
   pool_idx_t [Lanes-1:0]        cur_q;
   logic [PoolBankBits-1:0]          rotate_q;
   logic [PoolBankBits-1:0]          pipe_next_q;  // bank the next pipe candidate starts from
@@ -65,8 +67,14 @@ module ia_pool_alloc #(
   logic [Lanes-1:0] mid_d;
   pool_idx_t [Lanes-1:0] cur_d;
   logic             lane0_may_take;
+  logic             lane1_refused;
 
-  assign lane0_may_take = !mid_q[0] && cand_valid_q[0] && (client_count_q < ClientCap);
+  // At the cap lane 0 would take every entry given back, and the line held
+  // on lane 1 would never start. Lane 1 therefore goes first once lane 0 has
+  // started a line past it, and the lanes take turns while both wait.
+  assign lane0_may_take = !mid_q[0] && cand_valid_q[0]
+                          && ((client_count_q + PoolBits'(owed_q)) < ClientCap);
+  assign lane1_refused  = lane_offer_i[1] && !mid_q[1] && !lane_entry_ok_o[1];
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -206,6 +214,7 @@ module ia_pool_alloc #(
       cand_valid_q   <= '0;
       cand_q         <= '0;
       mid_q          <= '0;
+      owed_q         <= 1'b0;
       cur_q          <= '0;
       rotate_q       <= '0;
       pipe_next_q    <= '0;
@@ -217,6 +226,11 @@ module ia_pool_alloc #(
       cand_q       <= cand_d;
       mid_q        <= mid_d;
       cur_q        <= cur_d;
+      if (lane_take[1] || !lane_offer_i[1]) begin
+        owed_q <= 1'b0;
+      end else if (lane1_refused && (lane_take[0] || !lane_offer_i[0])) begin
+        owed_q <= 1'b1;
+      end
       rotate_q     <= rotate_q + 1'b1;
       freed_q      <= (freed != '0);
       client_count_q <= client_count_q + PoolBits'(lane_take[0]) + PoolBits'(lane_take[1]) -
@@ -257,6 +271,9 @@ module ia_pool_alloc #(
   end
 
   `IA_ASSERT(ClientShareCapped, client_count_q <= ClientCap)
+  `IA_ASSERT(OwedLaneFirst, owed_q && cand_valid_q[1] |-> !lane_take[0] || lane_entry_ok_o[1])
+  `IA_ASSERT_KNOWN(OwedKnown, owed_q)
+  `IA_COVER(CoverOwedStart, owed_q && lane_take[1])
   `IA_ASSERT(HostEntriesNeverFree, ((free_q | held) & HostMask) == '0)
   `IA_ASSERT(FreeNotHeld, (free_q & held) == '0)
   `IA_ASSERT(FreedWasBusy, (freed & (free_q | held)) == '0)
