@@ -135,7 +135,10 @@ in a register at the slice's pool (``ia_pool_lanes``), which holds the beat
 with its entry until the row is written. The register takes the next beat in
 the cycle its row is written, so a lane still carries a beat every cycle, and
 the front end's write registers reach no further than this register. Client data may
-hold at most 24 of the 64 pool entries. Two lanes per slice let both stash ports
+hold at most 24 of the 64 pool entries. At that cap lane 0 would take every
+entry given back and the line offered on lane 1 would never start, so a
+lane 1 that was refused a line while lane 0 started one, or while lane 0 was
+idle, takes the next entry (``owed_q`` of ``ia_pool_alloc``). Two lanes per slice let both stash ports
 write into one slice in the same cycle, because a single lane would cap the
 two ports at 0.875 lines per cycle against the 0.939 the stash target needs.
 

@@ -494,6 +494,12 @@ specification left unbounded, and was not part of the reviews.
        fails on it at its second grant. Model ``host.m`` with ``TURN``
        keeps its invariants and the host request's wait check, but cannot
        show the client's wait (see Protocol models in the test plan).
+       Top-level tests ``claim_stress_line`` (seed 401),
+       ``claim_stress_writes`` (402) and ``claim_stress_set`` (403, 511)
+       load the turn with eight ports. claim_stress_writes failed until
+       the write-data lanes took turns at the pool's client cap, because
+       the writes of one port never got a pool entry and so never reached
+       the slice.
    * - D9
      - low
      - An agent answers a back-invalidate that its slice has decided but

@@ -836,7 +836,10 @@ requester, whatever the directory records for it.
   each of the k + 1 turns that follow ends within G + S + 60 cycles of the
   grant that began it. The bound assumes the resources that the access needs
   (a tracker entry, buffers and a free hold entry for its back-invalidates)
-  and no walker lock or tag error on the set. A walker lock on the way adds
+  and no walker lock or tag error on the set. A write reaches its slice
+  only once its data holds a pool entry. While client data fills its share
+  of the pool, the slice's two write-data lanes take turns at the entries
+  given back, so the writes of every port keep reaching the slice. A walker lock on the way adds
   the walker's work on the set.
 - The wait of a host request whose line is resident or pending is bounded
   as follows. T is the time from the request's first pass in its slice to

@@ -2234,7 +2234,22 @@ the suite on seed 402 port 0 was held back in the same way with stashes
 left out and with partial writes left out too. With port 0 idle, port 4
 was held back instead. With three, two or one accesses queued per port on
 all eight ports, or four on ports 0 to 3 alone, no access waited more than
-1,376 cycles. claim_stress_writes is listed as a known issue.
+1,376 cycles.
+
+A probe of seed 402 that printed the slice's ingress, its passes and the
+write-data lanes found the cause outside the retry queue. The accesses of
+the line that reached the slice started in age order, but a write reaches
+its slice only after its data has a pool entry. Eight ports with four
+writes each outrun the client share of 24 entries, and at the cap lane 0
+took every entry given back. Port 0's line waited on lane 1 from cycle 1441
+to 9729, and its later writes waited behind it. The lanes now take turns
+at the cap. With that change, run with the simulator, claim_stress_writes
+passes on seeds 402 (longest access 1,852 cycles against a bound of 17,473,
+at most 32 grants during one access) and 501 to 504, and claim_stress_line
+seed 6089 and claim_stress_set seeds 403, 511 and 4057 pass too. The slice
+still keeps the record of waiting client passes for the line of its last
+host request pass only, so seeds 511 and 4057 pass because the timing of
+the run changed, not because the record changed.
 
 Seeds 505 to 512 of claim_stress_line and claim_stress_set gave five
 distinct runs of each test, because the testbench's generator started from
