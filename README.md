@@ -111,8 +111,9 @@ most tests use.
   request claims and none of the line is granted until a client access of
   the line starts or the line has been free for 63 cycles, so host agents
   that ask for a line one after another cannot hold its client accesses
-  back (see Known issues for two stress cases that still exceed the
-  stated client bound).
+  back. At the pool's cap on client write data the two write-data lanes
+  of a slice take turns, so no port's writes are held behind the other
+  lane's.
   Each slice can send a message on every outbound channel in every cycle
   (DBI and DRSP; a GO's two DDAT beats go out back to back), and a message
   that waits for a link credit goes out in the cycle after the credit
@@ -192,7 +193,8 @@ most tests use.
 | Host RdShared hitting a line that three ports write every 6 cycles each, cycles from sending to grant | at most 30 (not granted within 1,000 before the claim) | at most 1,000 (the case's bound) | `make test` (host_case_hit_wait) |
 | Granting pass of a host request hitting a line that eight ports write, cycles after the request reaches its slice; two agents in turn | 25 over 57 grants; 49 over 76 grants, 31 of which met a turn of the clients | at most T + 52 = 52; at most T + R + 86, or T + 149 after a turn, = 182 | `make test` (host_hit_claim_eight, host_hit_claim_turns) |
 | Client writes of eight ports to a line that three agents take in turn, 0 to 7 cycles after each grant, 60 grants | 59 writes complete beside the 60 grants, the slowest over 8 grants in 366 cycles; the first client start at most 22 cycles after a GO (on the design before the turn, 60 grants and no write in 1,731 cycles) | at most k + 2 = 9 grants; G + S + 60 cycles from the grant (Slice actions) | `make test` (host_claim_turn) |
-| Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 2,016 cycles through 38 grants (one line), 730 through 11 (four lines of a set); grants at most 75 and 177 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (447 and 824) | `make test` (claim_stress_line, claim_stress_set seed 403) |
+| Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 2,016 cycles through 38 grants (one line), 730 through 11 (four lines of a set); grants at most 75 and 177 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (447 and 824) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
+| Client accesses while eight ports keep four writes and stashes each in flight to a line that three agents take in turn | longest access 1,852 cycles, at most 32 grants of the line during one access, grants at most 72 cycles (before the lanes took turns at the pool's cap, two stashes of port 0 waited through all 150 grants) | at most 17 + 8(m + 1) + 2 grants; grants within 444 | `make test` (claim_stress_writes) |
 | Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 38, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
 | Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 321; 49 and 439 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
 | FIXED read bursts of one line while an agent stores it with RdOwn and gives it back, trials returning a beat of older data after a newer one | 0 of 41 (9 of 41 before the retry queue's read order) | none | `make test` (host_fixed_read_own) |
@@ -251,25 +253,19 @@ CI time in the test plan for where the time goes.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Client accesses on hot lines under host traffic: the turn of the
-  clients fixes the case of host_claim_turn, but two stress tests still
-  exceed the client bound of Slice actions, which says that an access
-  waits through at most k + 2 grants of its line. In claim_stress_writes
-  (seed 402), with eight ports keeping four accesses each in flight to a
-  line that three agents take in turn, two stashes of port 0 waited
-  through all 150 grants (AW at cycles 1,432 and 1,440, B at 10,061 and
-  10,075) while the other ports completed 155 and more later accesses of
-  the line. The same happens without stashes or partial writes, and to
-  port 4 when port 0 is idle, but not with three or fewer accesses a port.
-  In claim_stress_set (seed 511), with two chains of agents on four lines
-  of one set, a line was granted four times with no client access of it
-  starting in between, because the slice keeps the record of waiting
-  client passes only for the line of its last host request pass, which
-  the specification's one-grant sentence does not allow for. Seeds 4057
-  of claim_stress_set and 6089 of claim_stress_line fail the same way and
-  are not in the test list. Both are waits of one client far past the
-  stated bound, not hangs seen to last, and neither was probed to the
-  arbiter that picks the port.
+- Client accesses on hot lines under host traffic: the slice keeps the
+  record of waiting client passes, which starts a turn of the clients,
+  only for the line of its last host request pass. When host requests of
+  other lines of the set come in between, a line can therefore see more
+  than one grant between two starts of its client accesses, which the
+  specification's one-grant sentence does not allow for. claim_stress_set
+  seeds 511 and 4057 showed this (a read of port 5 waited through five
+  grants of its line, four of them with no client access of the line
+  starting) before the write-data lanes took turns, and pass now only
+  because their timing changed. The client bound of Slice actions also
+  counts only accesses already in the slice, and the time a write spends
+  getting its pool entry at the cap has no stated bound (claim_stress_writes
+  saw at most 32 grants of the line during one access, within its check).
 - Write rate: write_stream seed 40 took 1,728 cycles against a bound of
   1,711 derived from the busiest slice's 849 writes at 0.5 lines per cycle
   (1.871 lines per cycle in all, above the 1.8 of the specification). A
