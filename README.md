@@ -217,6 +217,7 @@ most tests use.
 | Longest default run of the models on one thread | 98 s of search (host model, CLEAN_INV with the turn), 651 s of user time for all 16 runs of the list; pipeline model 93 s of processor time, its run at the maximum 35 s, the tracker runs 2 to 3 s (`make model MODEL_RUNS="pipe trk"`) | at most 300 s | `make model` |
 | Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (790 of 790), 99.9% of branches (1,380 of 1,382), after 67 line and 54 branch points excluded by 17 rows; 132 of 132 plan cover points; 71 of 71 SV cover properties (5 more excluded) | at least 90% each, every plan cover point | `make coverage` |
 | The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
+| Equivalence of two units before and after the removal of logic that cannot run | `ia_slice_pipe` (51,321 cells) proved in 355 s; `ia_fe_rd` with its reorder buffer (7,784 cells) proved in 813 s with the synthesis stages as hints (undecided after 1,127 s without them, a failure) | proved | `tools/eq_revision.sh` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
 | Mutants: 48 rows (28 in control logic), caught or proved equivalent | 41 killed, 7 proved equivalent, 0 known survivors, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
