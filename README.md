@@ -289,8 +289,12 @@ as a known issue without failing the run.
   harness starts seed n + 1 one draw after seed n, so neighbouring seeds
   give related runs, and seeds 507 to 509 of a claim stress test gave the
   same run. The 200 seeds are therefore fewer independent runs than their
-  number says. SEED_STRIDE=10000019 spaces the seeds of a sweep apart;
-  STRIDED_RESULT. host_victims and host_victims_poison queue host requests
+  number says. SEED_STRIDE=10000019 spaces the seeds of a sweep apart, and
+  a sweep of 50 such seeds (10,000,019 to 500,000,950) of the ten tests,
+  on the design with the turn of the clients and before the write-data
+  lanes took turns, passed all 500 runs on plain Verilator, with longest
+  host request waits of 14,913 (host_victims), 16,796 (host_victims_poison)
+  and 1,976 cycles (host_victims_tight). host_victims and host_victims_poison queue host requests
   faster than the block grants them, and their longest waits reached
   15,241 (seed 199) and 17,509 (seed 51) of the 20,000 cycles their
   watchdog allows.
