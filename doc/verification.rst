@@ -1726,6 +1726,18 @@ Verilator binary, and one seed of all fourteen 164 to 198 s. Because a
 base test is a strict subset of its variant, later sweeps can drop the
 four base tests (SWEEP_TESTS), which saves nearly 30% of the processor time.
 
+The harness's generator starts seed n + 1 one draw after seed n, so
+neighbouring seeds give related runs, and a claim stress test gave the same
+run for seeds 507 to 509. The sweeps above therefore hold fewer independent
+runs than seeds. A fifth sweep spaced its seeds apart with
+``SEED_STRIDE=10000019`` (50 seeds from 10,000,019 to 500,000,950) and ran
+the ten tests on the design with the turn of the clients, before the
+write-data lanes took turns at the pool's cap, on plain Verilator at the
+lowest priority with five jobs. All 500 runs passed in 1,896 s of wall
+time. The longest host request waits were 12,500 to 14,913 cycles in
+host_victims, 13,830 to 16,796 in host_victims_poison and 1,362 to 1,976
+in host_victims_tight.
+
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
