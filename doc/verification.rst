@@ -4542,6 +4542,16 @@ time.
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
+The latest two-core run, of the tree with the turn of the clients and
+before the write-data lanes took turns, passed in 88.0 minutes with 175.0
+processor-minutes (10,330 s user, 172 s system) and closed with "202
+passed, 0 failed". ``make test`` took 6,911 s of user time and 80.5
+minutes of wall time, ``make coverage`` 2,700 s of user time (a 1,059-s
+build and 56 runs), ``make mutants`` 320 s and ``make formal`` 121 s. A
+six-core run of the final tree took 34.4 minutes and 191.1
+processor-minutes while the two-core run and a seed sweep shared the
+machine. The table below is from the run before.
+
 The last complete two-core run was made on the tree these changes start
 from. It passed in 85.3 minutes (5,117 s) and used 162.7 processor-minutes
 (9,574 s user, 188 s system). It closed with "178 passed, 0 failed", with

@@ -175,11 +175,11 @@ most tests use.
 | All-hit random reads on all eight ports, lines per cycle | 3.13 sustained over 1,942 cycles, 3.08 over the whole run | at least 3.0 | `make test` (throughput) |
 | All-hit random reads on all eight ports over a steady window of 20,000 cycles (cycles 2,283 to 22,283 of the run), lines per cycle | 3.087 (61,744 lines, 0 misses) | at least 3.0 | `make test` (perf_window) |
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.991 | at least 0.939 | `make test` (stash_rate) |
-| Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.968 | at least 0.939 | `make test` (stash_rate_steady) |
-| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.968; 100.0% of 21,313 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
+| Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.963 | at least 0.939 | `make test` (stash_rate_steady) |
+| Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.967; 100.0% of 21,294 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
 | Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles), measured on the tree before the turn of the clients and the removal of dead logic, neither of which acts without host traffic (33 minutes) | at least 98% | `make victim-partition` |
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.482 to 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
-| Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.871 in all (0.220 to 0.244 per port), 1,728 cycles against a bound of 1,711 from the busiest slice's 849 writes at 0.5 a cycle (seed 40) | 0.5 each; the busiest slice's bound (see Known issues) | `make test` (write_stream) |
+| Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.850 in all (0.220 to 0.246 per port), 1,743 cycles against a bound of 1,709 from the busiest slice's 848 writes at 0.5 a cycle (seed 40) | 0.5 each; the busiest slice's bound (see Known issues) | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
 | CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 325 to 328 | at most 2,210 (the bound of Maintenance operations with the test's measured host round trip of 12 cycles) | `make test` (maint_rerequest_bound) |
 | CLEAN_INV of 16 lines while all eight ports write one of them, cycles | 409 | at most 2,004 (the bound of Maintenance operations with the measured write spacing) | `make test` (maint_write_stream_bound) |
@@ -193,7 +193,7 @@ most tests use.
 | Host RdShared hitting a line that three ports write every 6 cycles each, cycles from sending to grant | at most 30 (not granted within 1,000 before the claim) | at most 1,000 (the case's bound) | `make test` (host_case_hit_wait) |
 | Granting pass of a host request hitting a line that eight ports write, cycles after the request reaches its slice; two agents in turn | 25 over 57 grants; 49 over 76 grants, 31 of which met a turn of the clients | at most T + 52 = 52; at most T + R + 86, or T + 149 after a turn, = 182 | `make test` (host_hit_claim_eight, host_hit_claim_turns) |
 | Client writes of eight ports to a line that three agents take in turn, 0 to 7 cycles after each grant, 60 grants | 59 writes complete beside the 60 grants, the slowest over 8 grants in 366 cycles; the first client start at most 22 cycles after a GO (on the design before the turn, 60 grants and no write in 1,731 cycles) | at most k + 2 = 9 grants; G + S + 60 cycles from the grant (Slice actions) | `make test` (host_claim_turn) |
-| Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 2,016 cycles through 38 grants (one line), 730 through 11 (four lines of a set); grants at most 75 and 177 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (447 and 824) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
+| Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 1,663 cycles with at most 31 grants of the line during one access (one line); 747 and 574 cycles with at most 12 and 8 grants (four lines of a set); grants at most 75, 145 and 122 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (429, 848 and 788) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
 | Client accesses while eight ports keep four writes and stashes each in flight to a line that three agents take in turn | longest access 1,852 cycles, at most 32 grants of the line during one access, grants at most 72 cycles (before the lanes took turns at the pool's cap, two stashes of port 0 waited through all 150 grants) | at most 17 + 8(m + 1) + 2 grants; grants within 444 | `make test` (claim_stress_writes) |
 | Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 38, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
 | Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 321; 49 and 439 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
@@ -215,7 +215,7 @@ most tests use.
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
 | Longest default run of the models on one thread | 98 s of search (host model, CLEAN_INV with the turn), 651 s of user time for all 16 runs of the list; pipeline model 93 s of processor time, its run at the maximum 35 s, the tracker runs 2 to 3 s (`make model MODEL_RUNS="pipe trk"`) | at most 300 s | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (790 of 790), 99.9% of branches (1,380 of 1,382), after 67 line and 54 branch points excluded by 17 rows; 132 of 132 plan cover points; 71 of 71 SV cover properties (5 more excluded) | at least 90% each, every plan cover point | `make coverage` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (797 of 797), 99.9% of branches (1,399 of 1,400), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 77 of 77 SV cover properties (4 more excluded); from the 50 runs of the selection and 6 tests added since | at least 90% each, every plan cover point | `make coverage` |
 | The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
 | Equivalence of two units before and after the removal of logic that cannot run | `ia_slice_pipe` (51,321 cells) proved in 355 s; `ia_fe_rd` with its reorder buffer (7,784 cells) proved in 813 s with the synthesis stages as hints (undecided after 1,127 s without them, a failure) | proved | `tools/eq_revision.sh` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
@@ -229,25 +229,25 @@ through `tools/pnr.sh`, which also checks the synthesized and routed
 netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
 (`ia_slice`) and the glue of the trial top.
 
-On a clean clone of the final tree, restricted to six of the machine's
-eight cores (`taskset -c 2-7`, so JOBS=6) while the other two ran three
-short tests for its first seven minutes and were then idle,
-`bash .ci/run` passed in 29.6 minutes and closed with "198 passed, 0
-failed", with one known issue failing (write_stream seed 40). It used 176.8
-processor-minutes (user and system time): `make test` 5,922 s of user time,
-of which 1,605 s of wall time were the 164 top-level runs, and
-`make coverage` 3,687 s (a 702-s build and 76 runs). The final commit
-changes only this README and the run order file `dv/top/run_cycles.tsv`.
+On a clean clone of the final tree less its last documentation commits,
+restricted to six of the machine's eight cores (`taskset -c 2-7`, so
+JOBS=6) while the other two ran the two-core run below and a seed sweep
+ran on the six at the lowest priority, `bash .ci/run` passed in 34.4
+minutes and closed with "204 passed, 0 failed", with one known issue
+failing (write_stream seed 40). It used 191.1 processor-minutes (user and
+system time): `make test` 7,456 s of user time, of which 1,734 s of wall
+time were the 170 top-level runs, and `make coverage` 2,810 s (a 932-s
+build and 56 runs in 588 s). The commits after it change only this README,
+the test plan, the tools notes and the reason text of a known issue.
 
-On two cores (`taskset -c 0,1`, JOBS=2) a clean clone of an earlier tree,
-before the hit claim, the walker share and the retry queue's read order,
-with the machine's other six cores busy, passed in
-85.3 minutes with "178 passed, 0 failed" and 162.7 processor-minutes, 58%
-of them in the top-level runs of `make test` and 36% in `make coverage`.
-The final tree has not been timed on two cores: a run of an intermediate
-tree was stopped after 57 minutes, when a case test that had come to pass
-was found to run past the script's time limit, and its stream was cut. See
-CI time in the test plan for where the time goes.
+On two cores (`taskset -c 0,1`, JOBS=2) a clean clone of an earlier tree
+of this round, with the turn of the clients but before the write-data
+lanes took turns at the pool's cap, passed in 88.0 minutes with "202
+passed, 0 failed" and three known issues failing, using 175.0
+processor-minutes: `make test` 6,911 s of user time over 80.5 minutes of
+wall time, and `make coverage` 2,700 s. For most of the run the other six
+cores were busy with the six-core run above and the seed sweep. See CI
+time in the test plan for where the time goes.
 
 ## Known issues
 
@@ -267,10 +267,11 @@ as a known issue without failing the run.
   counts only accesses already in the slice, and the time a write spends
   getting its pool entry at the cap has no stated bound (claim_stress_writes
   saw at most 32 grants of the line during one access, within its check).
-- Write rate: write_stream seed 40 took 1,728 cycles against a bound of
-  1,711 derived from the busiest slice's 849 writes at 0.5 lines per cycle
-  (1.871 lines per cycle in all, above the 1.8 of the specification). A
-  traced run shows the busiest slice acked its last write 1,710 cycles
+- Write rate: write_stream seed 40 took 1,743 cycles against a bound of
+  1,709 derived from the busiest slice's 848 writes at 0.5 lines per cycle
+  (1.850 lines per cycle in all, above the 1.8 of the specification; 1,728
+  against 1,711 before the write-data lanes took turns). A traced run of
+  the earlier tree showed the busiest slice acked its last write 1,710 cycles
   after the first AW, inside the bound. The run ends late because each
   port's W beats leave in AW order, as AXI4 requires, so writes for the
   other slices wait behind beats refused by the full slice (4,984
@@ -421,13 +422,16 @@ as a known issue without failing the run.
   about 24 the host model's CLEAN with two host operations took 443 s of
   wall time for 99 s of processor time, so `make model` can fail there on
   time alone.
-- CI time: `bash .ci/run` is not shown to finish within 60 minutes on two
-  cores. The one two-core measurement, of an earlier tree, took 85.3
-  minutes, and the final tree used 176.8 processor-minutes on six cores,
-  more than two cores give in 60 minutes. Most of it
-  is simulated cycles of the top-level tests (about 2.75 million) at 1.7
-  to 8 ms a cycle in the simulator, and their coverage runs under
-  Verilator. The changes made (word-wide pin access in the harness, the
-  coverage model compiled in 32 units, three coverage runs left out with
-  every point still hit, shorter streams in four case tests) did not close
-  the gap.
+- CI time: `bash .ci/run` does not finish within 60 minutes on two cores.
+  A clean clone of a tree of this round took 88.0 minutes on two cores
+  (85.3 on an earlier tree). The final tree used 191.1 processor-minutes on six cores,
+  more than two cores give in an hour. Most of it is the simulated cycles
+  of the top-level tests (about 3.0 million), and in the simulator 92 to
+  96% of a cycle is the model's own evaluation, which neither the build
+  options (harness at -O2 or -O3, the simulator's -O0 or -O3) nor the two
+  harness changes made reach; only fewer cycles or a faster simulator can
+  close the gap. `make test` alone on two jobs took 65.8 minutes on the
+  tree at the start of this round. The coverage step now runs a selection of its tests (37 to 49
+  processor-minutes in the runs measured, where it took about 61), and the earlier changes
+  (word-wide pin access, the coverage model in 32 units, shorter streams in
+  four case tests) remain.
