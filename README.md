@@ -158,7 +158,7 @@ most tests use.
   six cycles on every port at once.
 - Murphi models of the host protocol (with maintenance operations, the
   partition maximum, the host port's hold of HREQ, the walker lock, the
-  host claim at the maximum and the claim of a hit line), of the slice pipeline and of the sharing of tracker entries
+  host claim at the maximum, the claim of a hit line and the turn of the clients), of the slice pipeline and of the sharing of tracker entries
   (`make model`), whose counterexamples are replayed by top-level tests, SymbiYosys proofs of the FIFO, the round-robin
   arbiter, the host credit counters, the maintenance sequencer, the pool
   allocator, exclusive ownership in the directory engine's decisions and
