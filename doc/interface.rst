@@ -440,7 +440,9 @@ allowed, and the checker must accept either.
        same line
      - The writeback is absorbed by the transaction that sent the
        back-invalidate, or by the eviction, and answered with WbCmp. The
-       agent then answers the held back-invalidate with RspI
+       agent then answers the held back-invalidate with RspI. A
+       back-invalidate decided before the writeback arrived is still sent,
+       also after the WbCmp, and the agent answers it with RspI
    * - A miss in the set of a line that an older access still uses (a
        grant on its way to a host agent, a partial-write merge, a fill)
      - The miss never evicts that line. It takes another way or, with none
@@ -670,8 +672,11 @@ of its beats have arrived. Outbound, the block sends the two DDAT beats of a
 GO in the cycle of the GO or later, half 0 first.
 
 While the link grants credits, each outbound channel can carry a message in
-every cycle. A single slice can send back-invalidates, WbCmp messages and
-the two DDAT beats of a GO in consecutive cycles. It sends its next GO only
+every cycle. A single slice can send back-invalidates and the two DDAT
+beats of a GO in consecutive cycles. It decides one host writeback every
+three cycles at most and queues two WbCmp messages, so a stream of
+writebacks to one slice is answered at one WbCmp every three cycles, and the
+four slices together can fill the DRSP channel. A slice sends its next GO only
 after both beats of the previous one. The host port puts a slice's message
 on the link in the cycle after the slice offers it, and the slice offers
 the first beat only after its GO has gone, so with credits to spare one
@@ -699,8 +704,9 @@ initialized. No credit and no message moves in either direction until both
 levels are high. The two levels can rise in either order, and the later of
 them starts the credit grants of both directions, so no credit is granted
 to a side that is still in reset. The block drops inbound messages and
-credit pulses that arrive while either level is low, and logs them as
-ErrHostProto once it is initialized. The link holds its level high until it is reset, and the
+credit pulses that arrive while either level is low. It logs those that
+arrive after its initialization as ErrHostProto, and those that arrive
+before it are not logged. The link holds its level high until it is reset, and the
 link model is reset together with the block.
 
 Once both levels are high, each receiver grants its initial credits by
@@ -854,14 +860,20 @@ requester, whatever the directory records for it.
   that takes the last answer. The granting pass reaches the decision stage
   within T + 52 cycles of the request reaching its slice, which happens
   only after every earlier request of that slice has been granted, or
-  within T + R + 86 cycles when the request must snoop. A turn adds a
+  within T + R + 86 cycles when the request must snoop. A request reaches
+  its slice in the cycle after its HREQ at the port, or in the cycle after
+  the grant of the slice's previous request when that one was still
+  waiting, and the GO leaves on DRSP at most 4 cycles after the granting
+  pass reaches the decision stage, given a DRSP credit. A turn adds a
   replay of 34 cycles to the first pass that finds the line free and the
   turn's 63 cycles, so a request that meets a turn is granted within
   T + 149 cycles, or T + R + 183 when it must snoop. The 52 cycles are 18
   for the first pass (at most 16 cycles for a slot and 2 cycles to the
   decision stage) and 34 for the replay after the last release (one cycle
   in flight, the nap of 15 cycles, 16 cycles for a slot and 2 cycles). A
-  snoop adds R and a second replay of 34 cycles. The bound assumes a free
+  snoop adds R and a second replay of 34 cycles. Each slice has eight host
+  holds (grants awaiting GOAck, snoops and held victims), and a pass that
+  needs another waits for one to end. The bound assumes a free
   hold entry, room for the GO and back-invalidate credits at the passes
   that need them, and no tag error on the set. A walker lock on the way
   adds the walker's work on the set (see Maintenance operations). If the
@@ -900,9 +912,9 @@ requester, whatever the directory records for it.
   is set up and is then absorbed by it, so the eviction writes the data of
   a DirtyEvict to memory, and it is never logged as ErrOrphanWb.
 - A writeback of a line that is neither resident nor held can only follow a
-  lost tag entry. Its data (for DirtyEvict) is written to memory, it is
-  answered with WbCmp so that the agent does not hang, and ErrOrphanWb is
-  logged.
+  lost tag entry. Whichever agent sends it, its data (for DirtyEvict) is
+  written to memory, it is answered with WbCmp so that the agent does not
+  hang, and ErrOrphanWb is logged.
 - A message that the line's state does not expect (for example a GOAck with
   no grant pending, or a response with no back-invalidate outstanding) is
   logged as ErrHostProto and dropped. A writeback of this kind is still
@@ -934,8 +946,8 @@ stated otherwise, by the line's slice.
 
 - A writeback is expected only from an agent that the directory lists as a
   sharer of the resident or held line, and a DirtyEvict only from the owner.
-  Any other writeback is logged and answered with WbCmp, and its data is
-  discarded. The directory is not changed.
+  Any other writeback of a resident or held line is logged and answered
+  with WbCmp, and its data is discarded. The directory is not changed.
 - An answer is expected only from an agent with a back-invalidate of that
   line outstanding. Any other answer is logged and dropped with its data.
   A back-invalidate is outstanding from the cycle the block sends it on
@@ -956,7 +968,8 @@ stated otherwise, by the line's slice.
   back-invalidates were outstanding, forwarded data is written to memory in
   the same way.
 - Each slice has room for the beats of 16 data-carrying messages, as many as
-  the HWB and HRSP credits together. Because the credit of such a message
+  the HWB and HRSP credits together, with one slot per agent and line, so a
+  beat whose message has not arrived takes a slot of its own. Because the credit of such a message
   comes back only after its data has been used (see Link-ready levels and
   credits), a link that keeps to its credits never overruns it. A beat that
   finds no room anyway, which only a beat without its message can cause, is
@@ -991,9 +1004,15 @@ Among the eligible ways the order is:
 Within a class, ways that no host holds come first, then the highest
 re-reference value, then the lowest way number. The re-reference value is
 the usual 2-bit RRIP value. A line inserted by a read or a write starts at 2,
-a stashed line at 1, and a hit sets it to 0. When no candidate is at 3, all
-candidates in the set age by the same amount in the same row write, so that
-the oldest reaches 3.
+a stashed line at 1, and a hit sets it to 0. A stash that hits sets 0, and
+the grant of a host request sets 0, also on a line allocated for it. An
+invalid way keeps the value of the line it last held, and every way is at 0
+after reset.
+
+The candidates are the eligible ways that hold a line, or for a host request
+that overrides the quotas the ways it may take. When none is at 3, they all
+age by the same amount in the row write of the allocation, so that the
+oldest reaches 3. Taking an invalid way ages nothing.
 
 Stashed lines are the exception to the hit rule. A stash that allocates or
 overwrites a line sets the spare bit of its tag entry, and the first client
@@ -1331,8 +1350,8 @@ CLEAN_INV     The line leaves the cache after its dirty data, including data
 
 A line is in the scope of a range operation when FIRST <= LA <= LAST, with
 the line addresses of the MAINT_FIRST and MAINT_LAST registers. A line is in
-the scope of a partition operation when its tag entry names that partition,
-that is, when the partition allocated it. In the reduced build address bits
+the scope of a partition operation when its tag entry names that partition.
+In the reduced build address bits
 at PaWidth and above are taken as zero, as on the client ports.
 
 An operation starts in the cycle after the access phase of the write that
@@ -1344,6 +1363,7 @@ so is every earlier write to the line in the slice order. Memory holds that
 data for CLEAN and CLEAN_INV, no agent holds such a line as owner after
 CLEAN, and no agent holds it at all after INVAL or CLEAN_INV. The block may
 handle a line that is written or allocated while the operation runs, or
+one that a first read moves into or out of the partition while it runs, or
 leave it, and either outcome is correct. The same holds for a line that a
 host agent requests after the start, before or after the block's
 back-invalidate or downgrade of it for the operation. Such a line can stay
@@ -1698,8 +1718,12 @@ Bits    Field      Access Reset Meaning
 5:4     SLICE      RO     0     Reporting slice, zero for the other units
 7:6     SOURCE     RO     0     Reporting source within the slice, zero for
                                 the other units
-18:8    SET        RO     0     Set, where the source knows one
-23:20   WAY        RO     0     Way, where the source knows one
+18:8    SET        RO     0     Set, from the tag path, the data array and
+                                the host directory, and zero from the other
+                                sources
+23:20   WAY        RO     0     Way, from the tag path and the data array;
+                                not specified from the host directory and
+                                zero from the other sources
 25:24   UNIT       RO     0     Reporting unit (SLICE, HOST or FE)
 31      VALID      W1C    0     An event is captured
 ======= ========== ====== ===== ==============================================
@@ -1751,7 +1775,8 @@ Bits    Field      Access Reset  Meaning
                                  AxUSER
 ======= ========== ====== ====== =============================================
 
-A table entry changes in the cycle after the access phase of its write.
+A table entry changes in the cycle after the access phase of its write. A
+request takes its partition from the table at its AW or AR handshake.
 
 Quotas
 ~~~~~~

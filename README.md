@@ -114,10 +114,11 @@ most tests use.
   back. At the pool's cap on client write data the two write-data lanes
   of a slice take turns, so no port's writes are held behind the other
   lane's.
-  Each slice can send a message on every outbound channel in every cycle
-  (DBI and DRSP; a GO's two DDAT beats go out back to back), and a message
-  that waits for a link credit goes out in the cycle after the credit
-  arrives.
+  Each slice can send back-invalidates in consecutive cycles and a GO's
+  two DDAT beats back to back. It decides one host writeback every three
+  cycles at most and queues two WbCmp messages, so the four slices together
+  can fill the DRSP channel. A message that waits for a link credit goes
+  out in the cycle after the credit arrives.
 - Quotas: the quota unit adds the slice occupancy counters and broadcasts
   at-maximum and protected flags (guard band of 7 lines), victim choice
   follows the quota rules, and a host request that finds no eligible way
@@ -224,7 +225,12 @@ most tests use.
 `make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage-full`
 and `make victim-partition` run outside CI. `make pnr` places and routes one
 slice at 256 KiB with its macros and the front end
-(`rtl/top/ia_llc_pnr_top.sv`), from the same constraints as synthesis,
+(`rtl/top/ia_llc_pnr_top.sv`). It serves the lines of slice 0 only; an
+access to a line of another slice is never answered and must not be issued
+to it. It has no host port and no configuration unit: the queue table, the
+slice settings and the quota flags are inputs, and the slice's occupancy
+counts and error events are outputs. The layout uses the same constraints as
+synthesis,
 through `tools/pnr.sh`, which also checks the synthesized and routed
 netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
 (`ia_slice`) and the glue of the trial top.
