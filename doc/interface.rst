@@ -863,8 +863,10 @@ requester, whatever the directory records for it.
   within T + R + 86 cycles when the request must snoop. A request reaches
   its slice in the cycle after its HREQ at the port, or in the cycle after
   the grant of the slice's previous request when that one was still
-  waiting, and the GO leaves on DRSP at most 4 cycles after the granting
-  pass reaches the decision stage, given a DRSP credit. A turn adds a
+  waiting. The GO leaves on DRSP 4 cycles after the granting pass reaches
+  the decision stage, later only while it waits for a DRSP credit or behind
+  client read data queued ahead of it in the slice's response queue. A turn
+  adds a
   replay of 34 cycles to the first pass that finds the line free and the
   turn's 63 cycles, so a request that meets a turn is granted within
   T + 149 cycles, or T + R + 183 when it must snoop. The 52 cycles are 18
