@@ -11,7 +11,7 @@ namespace {
 
 // WRITE STREAMING
 constexpr double kWriteStreamTarget = 0.5;  // one single-line write every two cycles per port
-constexpr double kWriteStreamAllPorts = 1.8;  // lines per cycle of all eight ports together
+constexpr double kWriteStreamAllPorts = 1.9;  // lines per cycle of all eight ports together
 constexpr double kSliceWriteRate = 0.5;       // full-line writes per cycle one slice takes at most
 constexpr int kStreamWrites = 400;
 constexpr int kStreamSkip = 32;  // handshakes left out at each end of a run
