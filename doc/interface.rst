@@ -1986,7 +1986,7 @@ the victim partition target and fails when one is missed.
        its maximum, and at least 95% of the core reads hit. Measured with the
        header partition's maximum at 2 MiB
    * - Full-line write rate
-     - 0.5 lines per cycle for each port alone, 1.8 lines per cycle for the
+     - 0.5 lines per cycle for each port alone, 1.9 lines per cycle for the
        eight ports together
      - Single-line full writes (64-byte aligned, AxLEN 1, AxSIZE 5) to random
        resident lines, BREADY high, first on one port at a time and then on
@@ -2011,7 +2011,7 @@ pool to the data array holds three lines. The four slices therefore take at
 most 2.0 full-line writes per cycle together, and eight ports cannot all
 write at 0.5. The slice of each line follows from its address, so a port
 whose next line goes to a busy slice waits while another slice can be idle,
-and eight ports writing random lines get at least 1.8 lines per cycle
+and eight ports writing random lines get at least 1.9 lines per cycle
 together.
 
 The victim partition target needs the full build and a long run, so it is

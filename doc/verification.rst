@@ -656,7 +656,7 @@ client front end's capacity and ordering.
        32nd-last write. A port alone fails below one line every two cycles
        at AW, or when its AW-to-B time grows by more than 32 cycles over that
        span. The eight ports together fail when the sum of their rates at AW
-       or at B is below 1.8 lines per cycle, or when their run lasts longer
+       or at B is below 1.9 lines per cycle, or when their run lasts longer
        than the slice bound given under Measured targets. Prints a MEASURED
        line per port and run, one for the sums and one for the slice bound
    * - read_order
@@ -2848,23 +2848,27 @@ third is the write rate of the client ports.
      - 0.492 write lines and 0.983 read lines per cycle (seed 23)
      - dr2_write_aggressor
    * - Single-line full writes accepted per port alone (one every two cycles
-       required), and by all eight ports together (1.8 lines per cycle
+       required), and by all eight ports together (1.9 lines per cycle
        required)
-     - Alone, 0.500 lines per cycle on every port. All eight ports together,
-       1.897 to 1.957 over three seeds
+     - Alone, 0.500 lines per cycle on every port. All eight ports together
+       at AW, 1.850 (seed 40, missed), and 1.829 to 1.954 over seeds 41 to
+       45 (42 and 45 missed)
      - write_stream
    * - Eight ports writing together, from the first AW to the last B,
        against the slice bound
-     - 1,686 to 1,704 cycles against bounds of 1,625 to 1,670 (1.878 to
-       1.898 lines per cycle against floors of 1.916 to 1.969), seeds 40
-       to 42
+     - 1,673 to 1,748 cycles against bounds of 1,617 to 1,709 (1.831 to
+       1.913 lines per cycle against floors of 1.872 to 1.979), seeds 40
+       to 45, every seed missing its bound
      - write_stream
 
 The interface specification (Performance targets) states that each slice
 writes at most one full line into its data array every two cycles, so the
 four slices take at most 2.0 lines per cycle and eight ports cannot all
-write at 0.5. It also sets 1.8 lines per cycle for the eight ports together,
-and write_stream keeps that check on the sum of the port rates.
+write at 0.5. It also sets 1.9 lines per cycle for the eight ports together,
+and write_stream keeps that check on the sum of the port rates. The sum
+adds each port's rate over its own middle span, so it overstates the rate
+of the eight ports together when they progress unevenly (seed 44 sums to
+1.912, while the span that all eight ports share got 1.880).
 
 The run of the eight ports is also held to a bound derived from the slice
 limit and the test's own addresses:
