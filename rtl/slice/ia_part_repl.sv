@@ -152,24 +152,38 @@ module ia_part_repl
   assign own_ways_o     = own_line;
 
   // RRIP AGEING
-  // Every valid candidate moves up by the distance of the victim to the top
-  // value, saturating, which is what repeated ageing until a way reaches the
-  // top would do. An invalid victim ages nothing.
-  logic [RrpvBits-1:0] victim_rrpv;
-  logic                victim_invalid;
+  // The candidates that hold a line all move up by the distance of the
+  // oldest of them to the top value, so none moves while one is at the top.
+  // The oldest is taken over every candidate, the victim included, so the
+  // amount does not wait for the ranking. An invalid candidate is always
+  // the victim, and then nothing ages.
+  logic [RrpvBits-1:0] distance_quota;
+  logic [RrpvBits-1:0] distance_override;
+  logic                invalid_candidate;
 
-  always_comb begin
-    victim_rrpv    = '0;
-    victim_invalid = 1'b0;
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      if (pick[w]) begin
-        victim_rrpv    |= row_i[w].rrpv;
-        victim_invalid |= invalid[w];
+  // One OR across the ways per value, then a count of the values missed.
+  function automatic logic [RrpvBits-1:0] distance_to_top(input tag_row_t           row,
+                                                          input logic [NumWays-1:0] held);
+    logic [RrpvBits-1:0] distance;
+    logic                reached;
+    distance = '0;
+    for (int unsigned level = 1; level <= RrpvMax; level++) begin
+      reached = 1'b0;
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        reached |= held[w] && (row[w].rrpv >= RrpvBits'(level));
       end
+      distance += RrpvBits'(!reached);
     end
-  end
-  assign age_amount_o   = (victim_valid_o && !victim_invalid) ? RrpvTop - victim_rrpv : '0;
-  assign age_mask_o     = candidate & ~invalid & ~pick;
+    return distance;
+  endfunction
+
+  assign distance_quota    = distance_to_top(row_i, eligible & ~invalid);
+  assign distance_override = distance_to_top(row_i, override_candidate & ~invalid);
+  assign invalid_candidate = (candidate & invalid) != '0;
+
+  assign age_amount_o = (victim_valid_o && !invalid_candidate)
+                        ? (override ? distance_override : distance_quota) : '0;
+  assign age_mask_o   = candidate & ~invalid & ~pick;
 
   // OCCUPANCY COUNTERS
   // Several entries of one row can be lost to tag errors at once, each
@@ -230,6 +244,21 @@ module ia_part_repl
 
   assign choice_known = !$isunknown({row_i, part_i, excl_i, quota_i, host_req_i});
 
+  // aged values of the candidates that hold a line
+  logic age_reaches_top;
+  logic age_passes_top;
+
+  always_comb begin
+    age_reaches_top = 1'b0;
+    age_passes_top  = 1'b0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      if (candidate[w] && !invalid[w]) begin
+        age_reaches_top |= ({1'b0, row_i[w].rrpv} + {1'b0, age_amount_o}) == {1'b0, RrpvTop};
+        age_passes_top  |= ({1'b0, row_i[w].rrpv} + {1'b0, age_amount_o}) > {1'b0, RrpvTop};
+      end
+    end
+  end
+
   `IA_ASSERT(PickOneHot, choice_known |-> $onehot0(pick))
   `IA_ASSERT(PickWhenCandidate, choice_known |-> (candidate != '0) == (pick != '0))
   `IA_ASSERT(PickIsCandidate, choice_known |-> (pick & ~candidate) == '0)
@@ -241,6 +270,10 @@ module ia_part_repl
   `IA_ASSERT(ClientKeepsMinimum, choice_known && !host_req_i |-> (pick & shielded & ~own) == '0)
   `IA_ASSERT(OwnWaitHasNoVictim, choice_known && own_wait_o |-> !victim_valid_o)
   `IA_ASSERT(NoInvalidAtMaximum, choice_known && !below_max && !override_o |-> (pick & invalid) == '0)
+  `IA_ASSERT(InvalidCandidateIsVictim, choice_known && invalid_candidate |-> (pick & invalid) != '0)
+  `IA_ASSERT(InvalidVictimAgesNothing, choice_known && ((pick & invalid) != '0) |-> age_amount_o == '0)
+  `IA_ASSERT(AgeOldestToTop, choice_known && victim_valid_o && ((pick & invalid) == '0)
+                             |-> age_reaches_top && !age_passes_top)
 `endif
   `IA_ASSERT(NoCounterUnderflow,
              dec_valid_i && !(inc_valid_i && inc_part_i == dec_part_i)

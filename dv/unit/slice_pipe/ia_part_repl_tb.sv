@@ -57,6 +57,8 @@ module ia_part_repl_tb;
   int overrides_at_max_protected;
   int host_waits;
   int host_waits_own_busy;
+  int victims_below_oldest;
+  int victims_without_ageing;
 
   // REFERENCE
   // A way is a candidate when it is usable and the quota rules allow it.
@@ -115,6 +117,17 @@ module ia_part_repl_tb;
     return cls * 8 + ((e.sharers == '0) ? 4 : 0) + int'(e.rrpv);
   endfunction
 
+  // Ageing: the candidates that hold a line all age by one amount, so that
+  // the oldest of them reaches 3 (nothing when one is already there). A
+  // victim that is an invalid way ages nothing.
+  function automatic int ref_oldest();
+    int oldest = -1;
+    for (int w = 0; w < NumWays; w++) begin
+      if (ref_eligible(w) && row[w].state != StI && int'(row[w].rrpv) > oldest) oldest = int'(row[w].rrpv);
+    end
+    return oldest;
+  endfunction
+
   function automatic int ref_victim();
     int best = -1;
     int best_rank = -1;
@@ -167,7 +180,9 @@ module ia_part_repl_tb;
       errors++;
       $error("row %0d: victim way %0d expected %0d", n, victim_way, exp_way);
     end
-    exp_amount = (row[exp_way].state == StI) ? 0 : RrpvMax - int'(row[exp_way].rrpv);
+    exp_amount = (row[exp_way].state == StI) ? 0 : RrpvMax - ref_oldest();
+    if (row[exp_way].state != StI && int'(row[exp_way].rrpv) < ref_oldest()) victims_below_oldest++;
+    if (exp_amount == 0) victims_without_ageing++;
     exp_mask   = '0;
     for (int w = 0; w < NumWays; w++) begin
       exp_mask[w] = ref_eligible(w) && (row[w].state != StI) && (w != exp_way);
@@ -273,6 +288,8 @@ module ia_part_repl_tb;
     overrides_at_max_protected = 0;
     host_waits = 0;
     host_waits_own_busy = 0;
+    victims_below_oldest = 0;
+    victims_without_ageing = 0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -296,9 +313,12 @@ module ia_part_repl_tb;
              chosen_by_class[0], chosen_by_class[1], chosen_by_class[2], none_eligible);
     $display("host requests: %0d overrides (%0d at the maximum, %0d of them of a protected way), %0d without a victim (%0d at the maximum with only busy lines of their own)",
              overrides, overrides_at_max, overrides_at_max_protected, host_waits, host_waits_own_busy);
+    $display("ageing: %0d victims below the oldest candidate, %0d victims with no ageing",
+             victims_below_oldest, victims_without_ageing);
     if (chosen_by_class[0] == 0 || chosen_by_class[1] == 0 || chosen_by_class[2] == 0 || none_eligible == 0
         || overrides == 0 || overrides_at_max == 0 || overrides_at_max_protected == 0
-        || overrides_at_max == overrides_at_max_protected || host_waits == 0 || host_waits_own_busy == 0) begin
+        || overrides_at_max == overrides_at_max_protected || host_waits == 0 || host_waits_own_busy == 0
+        || victims_below_oldest == 0 || victims_without_ageing == 0) begin
       errors++;
       $error("a victim class was never exercised");
     end
