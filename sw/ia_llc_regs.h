@@ -49,7 +49,11 @@
 
 /* ERROR LOG */
 #define IA_LLC_ERR_STATUS_OFFSET            0x0100u
+#define IA_LLC_ERR_STATUS_SHIFT             1u
+#define IA_LLC_ERR_STATUS_MASK              0x00000FFEu
 #define IA_LLC_ERR_IRQ_EN_OFFSET            0x0104u
+#define IA_LLC_ERR_IRQ_EN_ENABLE_SHIFT      1u
+#define IA_LLC_ERR_IRQ_EN_ENABLE_MASK       0x00000FFEu
 #define IA_LLC_ERR_IRQ_EN_RESET             0x000009D4u
 
 #define IA_LLC_ERR_CAPTURE_OFFSET           0x0108u

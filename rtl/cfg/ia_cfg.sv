@@ -144,7 +144,7 @@ module ia_cfg
   logic scrub_enable_q;
   logic [15:0] scrub_interval_q;
   logic errset_clear_q;
-  kind_mask_t irq_enable_q;
+  logic [NumErrKinds-1:1] irq_enable_q;  // kind 0 is no error
 
   // ERROR LOG
   kind_mask_t err_status;
@@ -173,7 +173,7 @@ module ia_cfg
   assign access = apb_psel_i && apb_penable_i && apb_pready_o;
   assign word_addr = {apb_paddr_i[15:2], 2'b00};
   assign quota_mask = quota_t'({{8{apb_pstrb_i[2]}}, {8{apb_pstrb_i[1]}}, {8{apb_pstrb_i[0]}}});
-  assign write_mask = NumErrKinds'({{8{apb_pstrb_i[1]}}, {8{apb_pstrb_i[0]}}});
+  assign write_mask = NumErrKinds'({{8{apb_pstrb_i[1]}}, {7{apb_pstrb_i[0]}}, 1'b0});  // kinds only
 
   // Table windows
   assign hit_queue = (word_addr[15:10] == QueuePartBase[15:10]);
@@ -259,7 +259,7 @@ module ia_cfg
           read_data[NumErrKinds-1:0] = err_status;
         end
         ErrIrqEnOffset: begin
-          read_data[NumErrKinds-1:0] = irq_enable_q;
+          read_data[NumErrKinds-1:1] = irq_enable_q;
         end
         ErrCaptureOffset: begin
           if (capture_valid) begin
@@ -396,7 +396,7 @@ module ia_cfg
     if (!rst_ni) begin
       scrub_enable_q   <= 1'b1;
       scrub_interval_q <= ScrubIntervalReset;
-      irq_enable_q     <= IrqEnReset;
+      irq_enable_q     <= IrqEnReset[NumErrKinds-1:1];
       errset_clear_q   <= 1'b0;
     end else begin
       errset_clear_q <= write_access && (word_addr == ErrsetClearOffset) && apb_pstrb_i[0] &&
@@ -407,7 +407,8 @@ module ia_cfg
         if (apb_pstrb_i[3]) scrub_interval_q[15:8] <= apb_pwdata_i[CtrlIntervalLsb+8+:8];
       end
       if (write_access && (word_addr == ErrIrqEnOffset)) begin
-        irq_enable_q <= (irq_enable_q & ~write_mask) | (apb_pwdata_i[NumErrKinds-1:0] & write_mask);
+        irq_enable_q <= (irq_enable_q & ~write_mask[NumErrKinds-1:1]) |
+                        (apb_pwdata_i[NumErrKinds-1:1] & write_mask[NumErrKinds-1:1]);
       end
     end
   end
@@ -455,7 +456,7 @@ module ia_cfg
       .irq_o      (maint_irq)
   );
 
-  assign irq_o = |(err_status & irq_enable_q) || maint_irq;
+  assign irq_o = |(err_status[NumErrKinds-1:1] & irq_enable_q) || maint_irq;
 
   // ASSERTIONS
   `IA_ASSERT(AccessAfterSetup, access |-> $past(setup) || $past(counter_wait_q))

@@ -244,6 +244,15 @@ module ia_cfg_tb
       errors++;
     end
 
+    checks++;
+    if (kind_mask != (((64'd1 << NumErrKinds) - 1) & ~64'd1) ||
+        header("IA_LLC_ERR_STATUS_MASK") != kind_mask || header("IA_LLC_ERR_STATUS_SHIFT") != 1 ||
+        header("IA_LLC_ERR_IRQ_EN_ENABLE_MASK") != kind_mask ||
+        header("IA_LLC_ERR_IRQ_EN_ENABLE_SHIFT") != 1) begin
+      $error("the ERR_STATUS or ERR_IRQ_EN field of the header is not the kind mask");
+      errors++;
+    end
+
     // the header's kind numbers must be the package's
     kind_by_name["IA_LLC_ERR_TAG_CORR"]     = ErrTagCorr;
     kind_by_name["IA_LLC_ERR_TAG_UNCORR"]   = ErrTagUncorr;
@@ -624,9 +633,9 @@ module ia_cfg_tb
         if (strobe[3]) m_interval[15:8] = data[31:24];
       end
       if (word == irq_en_offset) begin
-        m_irq_en = (m_irq_en & ~NumErrKinds'(mask)) | (NumErrKinds'(data) & NumErrKinds'(mask));
+        m_irq_en = (m_irq_en & ~NumErrKinds'(mask & kind_mask)) | NumErrKinds'(data & mask & kind_mask);
       end
-      if (word == err_status_offset) m_status &= ~(NumErrKinds'(data) & NumErrKinds'(mask));
+      if (word == err_status_offset) m_status &= ~NumErrKinds'(data & mask & kind_mask);
       for (int unsigned kind = 1; kind < NumErrKinds; kind++) begin
         if (word == count_offset[kind] && strobe[1:0] != 0) begin
           m_count[kind] = 0;
@@ -1399,7 +1408,9 @@ module ia_cfg_tb
     repeat (3) push(DoIdle);
     push_all_registers();
 
-    // interrupt enables and status clears
+    // interrupt enables and status clears, reserved bits written as ones
+    push_write(irq_en_offset, 32'hFFFF_FFFF);
+    push_read(irq_en_offset);
     push_write(irq_en_offset, 32'(kind_mask));
     push_write(err_status_offset, 32'(kind_mask), 4'b0001);
     push_write(err_status_offset, 32'(kind_mask));
