@@ -123,6 +123,7 @@ run_one() {
     +verilator+rand+reset+2 +verilator+seed+"$seed" +case_dir="$ROOT/dv/tests/cases" \
     +verilator+coverage+file+"$BUILD_DIR/logs/$build.$test.$seed.dat") > "$log" 2>&1
   local rc=$?
+  echo $rc > "$BUILD_DIR/logs/$build.$test.$seed.rc"
   if [ $rc -ne 0 ] && ! grep -q '^TEST .*: FAIL' "$log"; then
     echo "TEST $test seed $seed build $build: FAIL exit code $rc" >> "$log"
   fi
@@ -153,6 +154,137 @@ if [ "$STAGE" = build ] || [ "$STAGE" = all ]; then
   fi
 fi
 
+# KNOWN ISSUES
+# A failing run is a known issue only when the harness ended it by itself (exit code 1 after its closing TEST line),
+# printed every error it counted, and each error line is waived by a row for that run. The RTL's assertions, the
+# watchdogs and any message of the simulator are never waived.
+known_rows='
+function parse_row(line,    rest, c, i, n, pattern) {
+  if (!match(line, /^[^ \t]+[ \t]+[^ \t]+[ \t]+/)) return 0
+  row_build = line
+  sub(/[ \t].*/, "", row_build)
+  row_name = substr(line, 1, RLENGTH)
+  sub(/^[^ \t]+[ \t]+/, "", row_name)
+  sub(/[ \t]+$/, "", row_name)
+  rest = substr(line, RLENGTH + 1)
+  c = substr(rest, 1, 1)
+  if (c == "\"") {
+    i = index(substr(rest, 2), "\"")
+    if (i < 2) return 0
+    row_kind = "text"
+    row_pattern = substr(rest, 2, i - 1)
+    rest = substr(rest, i + 2)
+  } else if (c == "/") {
+    pattern = ""
+    n = length(rest)
+    for (i = 2; i <= n; i++) {
+      c = substr(rest, i, 1)
+      if (c == "\\" && substr(rest, i + 1, 1) == "/") {
+        pattern = pattern "/"
+        i++
+      } else if (c == "\\") {
+        pattern = pattern c substr(rest, i + 1, 1)
+        i++
+      } else if (c == "/") {
+        break
+      } else {
+        pattern = pattern c
+      }
+    }
+    if (i > n || pattern == "") return 0
+    row_kind = "regex"
+    row_pattern = pattern
+    rest = substr(rest, i + 1)
+  } else {
+    return 0
+  }
+  return rest ~ /^[ \t]+[^ \t]/
+}
+'
+
+# Rows that do not parse fail the run, each as one failure.
+check_known() {
+  awk "$known_rows"'
+    /^[ \t]*(#|$)/ { next }
+    !parse_row($0) { print "known issues: line " FNR " does not parse: " $0 }' "$KNOWN"
+}
+
+# judge BUILD TEST SEED: prints pass, known or fail, then the notes that go under the TEST line
+judge() {
+  local build=$1 test=$2 seed=$3
+  local log=$BUILD_DIR/logs/$build.$test.$seed.log
+  local rc
+  rc=$(cat "$BUILD_DIR/logs/$build.$test.$seed.rc" 2>/dev/null)
+  [ -f "$log" ] || log=/dev/null
+  awk -v build="$build" -v test="$test" -v seed="$seed" -v rc="$rc" "$known_rows"'
+    FNR == NR {
+      if ($0 ~ /^[ \t]*(#|$)/ || !parse_row($0)) next
+      if (row_build != build || (row_name != test && row_name != test ":" seed)) next
+      rows++
+      kind[rows] = row_kind
+      pattern[rows] = row_pattern
+      label[rows] = build " " row_name " (known_issues.list line " FNR ")"
+      next
+    }
+    /^TEST / { summary = $0 }
+    /^ERROR @[0-9]+: / {
+      errors++
+      line[errors] = $0
+      message[errors] = $0
+      sub(/^ERROR @[0-9]+: /, "", message[errors])
+      next
+    }
+    /%Error|%Fatal|Assertion failed|^(ERROR|FATAL): / { if (!simulator++) simulator_line = $0 }
+    END {
+      if (summary ~ /: PASS( |$)/) {
+        print "pass"
+        for (r = 1; r <= rows; r++) print "  note: " label[r] " is listed as a known issue but the run passes"
+        exit
+      }
+      if (rows == 0) {
+        print "fail"
+        exit
+      }
+
+      # the run ended by itself and printed every error it counted
+      split(summary, word, " ")
+      if (rc == "") {
+        why = "no exit code was recorded"
+      } else if (rc != 1) {
+        why = "exit code " rc
+      } else if (summary !~ /^TEST [^ ]+ seed [0-9]+ build [0-9]+\/[0-9]+: FAIL cycles [0-9]+ errors [0-9]+/ ||
+                 word[2] != test || word[4] != seed) {
+        why = "no closing TEST line of the harness"
+      } else if (word[11] + 0 != errors) {
+        why = word[11] " errors counted, " errors + 0 " printed"
+      } else if (errors == 0) {
+        why = "no error line"
+      } else if (simulator) {
+        why = "the simulator reported " simulator_line
+      }
+
+      # every error line waived by a row
+      for (e = 1; e <= errors; e++) {
+        waived = 0
+        if (message[e] !~ /^(RTL |cycle watchdog|watchdog:|drain:|run stopped by)/) {
+          for (r = 1; r <= rows; r++) {
+            if ((kind[r] == "text" && message[e] == pattern[r]) || (kind[r] == "regex" && message[e] ~ pattern[r])) {
+              hits[r]++
+              waived = 1
+            }
+          }
+        }
+        if (!waived) unwaived[++open] = line[e]
+      }
+      verdict = (why == "" && open == 0) ? "known" : "fail"
+      print verdict
+      for (r = 1; r <= rows; r++) print "  known issue " label[r] ": waives " hits[r] + 0 " of " errors + 0 " error lines"
+      if (why != "") print "  not waived: " why
+      for (e = 1; e <= open && e <= 5; e++) print "  not waived: " unwaived[e]
+      if (open > 5) print "  not waived: " open - 5 " more error lines"
+    }' "$KNOWN" "$log" 2>&1
+}
+
 # RUN ORDER
 # The runs start longest first, by the simulated cycles of an earlier run in run_cycles.tsv, so that the last
 # runs to end are short ones. A row without a count there may be long and starts ahead of them all.
@@ -167,7 +299,7 @@ run_order() {
 if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   mkdir -p "$BUILD_DIR/logs"
   if [ "$RESUME" != 1 ]; then
-    rm -f "$BUILD_DIR"/logs/*.log "$BUILD_DIR"/logs/*.dat "$BUILD_DIR"/logs/*.seconds
+    rm -f "$BUILD_DIR"/logs/*.log "$BUILD_DIR"/logs/*.dat "$BUILD_DIR"/logs/*.seconds "$BUILD_DIR"/logs/*.rc
   fi
   run_start=$SECONDS
   run_order | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2"'
@@ -182,26 +314,37 @@ if [ "$STAGE" = run ] || [ "$STAGE" = all ]; then
   passed=0
   failed=0
   known=0
+  while read -r row; do
+    echo "$row"
+    failed=$((failed + 1))
+  done < <(check_known)
   while read -r build test seed; do
     log=$BUILD_DIR/logs/$build.$test.$seed.log
     line=$(grep -E '^TEST ' "$log" 2>/dev/null | tail -1)
+    [ -z "$line" ] && line="TEST $test seed $seed build $build: FAIL no result"
     grep -E '^(hit_latency|throughput|reset_mid|mem_err):|^MEASURED ' "$log" 2>/dev/null
-    if echo "$line" | grep -q ': PASS'; then
-      passed=$((passed + 1))
-      echo "$line"
-      if grep -qE "^$build ($test|$test:$seed) " "$KNOWN"; then
-        echo "  note: $build $test is listed as a known issue but passes"
-      fi
-    else
-      [ -z "$line" ] && line="TEST $test seed $seed build $build: FAIL no result"
-      if grep -qE "^$build ($test|$test:$seed) " "$KNOWN"; then
+    verdict=$(judge "$build" "$test" "$seed")
+    notes=$(echo "$verdict" | sed 1d)
+    case $(echo "$verdict" | head -1) in
+      pass)
+        passed=$((passed + 1))
+        echo "$line"
+        ;;
+      known)
         known=$((known + 1))
         echo "$line (known issue)"
-      else
+        ;;
+      fail)
         failed=$((failed + 1))
         echo "$line"
-      fi
-    fi
+        ;;
+      *)
+        failed=$((failed + 1))
+        echo "$line"
+        notes=$verdict
+        ;;
+    esac
+    [ -n "$notes" ] && echo "$notes"
   done < <(grep -vE '^\s*(#|$)' "$TESTS")
   # cover points are collected, not gating
   points=$ROOT/dv/top/cover_points.list
