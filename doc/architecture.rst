@@ -284,6 +284,17 @@ always empty, because such ways would have been eligible. The pipeline
 counts an override only when the pass allocates, through the same
 QUOTA_OVERRIDE event in both cases.
 
+The row write of an allocation ages the candidates that hold a line
+(``age_mask_o``) by ``age_amount_o``, which is 3 minus the highest
+re-reference value among them, the victim included. Nothing ages when a
+candidate is already at 3 or when the victim is an invalid way. The highest
+value is one OR across the ways for each of the values 1 to 3, formed beside
+the ranking for the eligible ways and for the override candidates, and
+``override_o`` selects between the two amounts as it does between the picks.
+An invalid candidate is always the victim, so its presence alone zeroes the
+amount. A victim chosen by its class or by having no holder therefore
+leaves the order of the other lines as it was.
+
 A pass that meets tag errors writes back the corrected row with every
 uncorrectable way disabled. The ways with correctable and uncorrectable
 errors go to S2 as two 16-bit masks. ``ia_part_repl`` takes the lost ways of
