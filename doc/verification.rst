@@ -300,10 +300,33 @@ counter tests is in ``ia_count_model.h``, the per-cycle host checks are in
 ``host_checks``, and ``ia_main.cpp`` holds only the entry point.
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
-(build, test and seed on each line). Tests listed in
-``dv/top/known_issues.list`` are reported but do not fail the run. A line
-there names a test, or one seed of a test as ``test:seed``. The script
-takes its settings from the environment:
+(build, test and seed on each line). A row of ``dv/top/known_issues.list``
+names a build, a test or one seed of it (``test:seed``), and the error it
+waives, either as the whole message of an ERROR line in quotes or as an
+extended regular expression between slashes searched in that message,
+followed by its reason. A failing run is reported as a known issue only when
+the harness ended it by itself with exit code 1 after its closing TEST line,
+the error count of that line equals the ERROR lines printed (the harness
+prints the first 20), no message of the simulator is in the log, and every
+ERROR line is waived by a row for that run. RTL assertions, the watchdogs,
+the drain limit and ``+stop_cycle`` are never waived. Every other failing
+run counts as failed, and each row's share of the errors and the errors not
+waived are printed under its TEST line. A test marked known in the unit
+suite (``dv/suite.txt``) waives only the errors named by its ``waive``
+lines, by the same rules.
+
+We checked the rule on write_stream seed 40 of the reduced build, which
+fails on the slice bound and the eight-port rate and is reported as a known
+issue with both rows. ``dv/top/waiver_bugs.sh`` (outside CI) applies two
+deliberate test bugs to a copy of the RTL and runs the same test. With port
+3 taking an AW only while its burst stepper was empty, port 3 reached 0.250
+lines per cycle against 0.500 and the run counted as failed ("0 passed, 1
+failed"). With port 5 dropping the B of every burst at its B queue entry 3,
+the run stopped on the client watchdog at cycle 22,195 and counted as
+failed. Both were run with the slice-bound row alone, before the eight-port
+row was added, directly with ``dv/top/run.sh`` and the bug script.
+
+The script takes its settings from the environment:
 
 .. list-table::
    :header-rows: 1
@@ -2886,10 +2909,14 @@ limit and the test's own addresses:
   number of writes over the bound.
 
 The bound assumes that the busiest slice is never without a write to take.
-It fails in all three seeds measured, by 16 to 75 cycles, so write_stream is
-listed as a known issue. The specification notes that a port whose next line
-goes to a busy slice waits while another slice can be idle, which is the
-likely cause, but that was not probed.
+It fails in all six seeds measured (40 to 45), by 34 to 81 cycles, and seed
+40 of the suite is listed as a known issue on this check and on the
+eight-port rate. From the handshake records of those runs, a port whose next
+line goes to a full slice holds every W beat behind it, because W beats
+leave in AW order, and that costs 2 to 5% against the busiest slice's cap.
+At seeds 40 and 45 the busiest slice takes 848 and 846 of the 3,200 writes,
+which caps the run at 1.872 and 1.877 lines per cycle even with no loss in
+the front end.
 
 Synthesis
 ~~~~~~~~~
