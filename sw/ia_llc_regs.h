@@ -73,11 +73,15 @@
 #define IA_LLC_ERR_CAPTURE_VALID_MASK       0x80000000u
 
 #define IA_LLC_ERR_ADDR_LO_OFFSET           0x010Cu
+#define IA_LLC_ERR_ADDR_LO_SHIFT            6u
+#define IA_LLC_ERR_ADDR_LO_MASK             0xFFFFFFC0u
 #define IA_LLC_ERR_ADDR_HI_OFFSET           0x0110u
+#define IA_LLC_ERR_ADDR_HI_SHIFT            0u
 #define IA_LLC_ERR_ADDR_HI_MASK             0x000000FFu
 
 #define IA_LLC_ERR_COUNT_BASE               0x0140u
 #define IA_LLC_ERR_COUNT_OFFSET(kind)       (IA_LLC_ERR_COUNT_BASE + 4u * (unsigned)(kind))
+#define IA_LLC_ERR_COUNT_SHIFT              0u
 #define IA_LLC_ERR_COUNT_MASK               0x0000FFFFu
 
 /* ERROR SOURCES within a slice, as reported in ERR_CAPTURE */
@@ -95,12 +99,14 @@
 #define IA_LLC_AGENTS                       8u
 #define IA_LLC_AGENT_PART_BASE              0x0200u
 #define IA_LLC_AGENT_PART_OFFSET(agent)     (IA_LLC_AGENT_PART_BASE + 4u * (unsigned)(agent))
+#define IA_LLC_AGENT_PART_SHIFT             0u
 #define IA_LLC_AGENT_PART_MASK              0x0000001Fu
 
 /* OCCUPANCY, lines of each partition summed over the slices */
 #define IA_LLC_PARTS                        32u
 #define IA_LLC_OCC_BASE                     0x0300u
 #define IA_LLC_OCC_OFFSET(part)             (IA_LLC_OCC_BASE + 4u * (unsigned)(part))
+#define IA_LLC_OCC_SHIFT                    0u
 #define IA_LLC_OCC_MASK                     0x0003FFFFu
 
 /* QUOTAS, in lines of the whole cache */
@@ -108,6 +114,7 @@
 #define IA_LLC_QUOTA_MIN_OFFSET(part)       (IA_LLC_QUOTA_MIN_BASE + 4u * (unsigned)(part))
 #define IA_LLC_QUOTA_MAX_BASE               0x0480u
 #define IA_LLC_QUOTA_MAX_OFFSET(part)       (IA_LLC_QUOTA_MAX_BASE + 4u * (unsigned)(part))
+#define IA_LLC_QUOTA_SHIFT                  0u
 #define IA_LLC_QUOTA_MASK                   0x0003FFFFu
 #define IA_LLC_QUOTA_MIN_RESET              0x00000000u
 #define IA_LLC_QUOTA_MAX_RESET              0x00020000u
@@ -178,6 +185,9 @@
 #define IA_LLC_CNT_BASE                     0x0800u
 #define IA_LLC_CNT_LO_OFFSET(kind, part)    (IA_LLC_CNT_BASE + 0x100u * (unsigned)(kind) + 8u * (unsigned)(part))
 #define IA_LLC_CNT_HI_OFFSET(kind, part)    (IA_LLC_CNT_LO_OFFSET(kind, part) + 4u)
+#define IA_LLC_CNT_LO_SHIFT                 0u
+#define IA_LLC_CNT_LO_MASK                  0xFFFFFFFFu
+#define IA_LLC_CNT_HI_SHIFT                 0u
 #define IA_LLC_CNT_HI_MASK                  0x0000FFFFu
 #define IA_LLC_CNT_BITS                     48u
 #define IA_LLC_CNT_CLEAR_OFFSET             0x0D00u
@@ -188,6 +198,7 @@
 #define IA_LLC_QUEUES                       256u
 #define IA_LLC_QUEUE_PART_BASE              0x1000u
 #define IA_LLC_QUEUE_PART_OFFSET(queue)     (IA_LLC_QUEUE_PART_BASE + 4u * (unsigned)(queue))
+#define IA_LLC_QUEUE_PART_SHIFT             0u
 #define IA_LLC_QUEUE_PART_MASK              0x0000001Fu
 
 #endif
