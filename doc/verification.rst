@@ -654,6 +654,18 @@ simulator, and Verilator serves the coverage run (see Line and branch coverage).
        reset, reset values, read and write of tables, byte strobes, PSLVERR
        on unmapped and read-only addresses, no wait states, and a second
        reset that restores CTRL
+   * - reg_reserved
+     - reduced
+     - 127
+     - Reset values and reserved and write-only bits of every register
+       (arrays at their first, a middle and their last entry), all ones and
+       zeros written to each, PSLVERR on read-only registers, the byte
+       strobes of ERR_IRQ_EN, and reserved bits written to the interrupt
+       enables, the W1C, WC and W1P registers, table entries, quotas and
+       MAINT_CTRL, each checked against ``irq_o``, counts, poison,
+       partitions, allocation or a one-line CLEAN_INV beside a positive
+       control in the same run. The register table is the test's own,
+       written from the specification, not taken from the C header
    * - full_smoke
      - full
      - 18
