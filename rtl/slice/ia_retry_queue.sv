@@ -48,6 +48,7 @@ module ia_retry_queue
   input  logic                query_write_i,
   output logic                query_match_o,
   output logic [SlotBits-1:0] query_behind_o,
+  output logic                query_waits_o,     // a slot holds the line, for a host request pass
 
   // oldest entry, for the withhold rule
   output logic                oldest_valid_o,
@@ -161,6 +162,8 @@ module ia_retry_queue
   // because the beats of a FIXED burst and same-ID bursts are separate line
   // accesses, and a younger one that passed a waiting older one could return
   // older data. The pass in S1 holds its slot, so its port is read from there.
+  // A host request pass in S1 asks only whether any slot holds its line.
+  logic [Entries-1:0] query_same;
   logic [Entries-1:0] query_hits;
   port_t              query_port;
 
@@ -168,13 +171,15 @@ module ia_retry_queue
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      query_hits[e] = query_valid_i && valid_q[e] && (SlotBits'(e) != query_slot_i)
-                      && older_q[e][query_slot_i] && (req_q[e].line == query_line_i)
+      query_same[e] = valid_q[e] && (req_q[e].line == query_line_i);
+      query_hits[e] = query_valid_i && query_same[e] && (SlotBits'(e) != query_slot_i)
+                      && older_q[e][query_slot_i]
                       && (query_write_i || write_q[e] || (req_q[e].port == query_port));
     end
   end
 
   assign query_match_o = (query_hits != '0);
+  assign query_waits_o = (query_same != '0);
 
   always_comb begin
     query_behind_o = '0;

@@ -152,6 +152,7 @@ module ia_slice_pipe
   logic                rq_query_valid;
   logic                rq_query_match;
   logic [SlotBits-1:0] rq_query_behind;
+  logic                rq_query_waits;
   logic                rq_oldest_valid;
   logic [SlotBits-1:0] rq_oldest_slot;
   logic [SlotBits:0]   rq_count;
@@ -199,6 +200,7 @@ module ia_slice_pipe
   logic [NumWays-1:0]  p2_excl;
   logic                p2_order;
   logic [SlotBits-1:0] p2_behind;
+  logic                p2_waits;
   logic                p2_poison;
   logic [NumWays-1:0]  p2_scope;
   logic [NumWays-1:0]  p2_held;
@@ -354,6 +356,7 @@ module ia_slice_pipe
     .rq_query_valid_o (rq_query_valid),
     .rq_query_match_i (rq_query_match),
     .rq_query_behind_i(rq_query_behind),
+    .rq_query_waits_i (rq_query_waits),
     .errset_hit_i     (errset_hit),
     .maint_i          (cfg_i.maint),
     .do_alloc_i       (do_alloc),
@@ -383,6 +386,7 @@ module ia_slice_pipe
     .p2_excl_o        (p2_excl),
     .p2_order_o       (p2_order),
     .p2_behind_o      (p2_behind),
+    .p2_waits_o       (p2_waits),
     .p2_poison_o      (p2_poison),
     .p2_scope_o       (p2_scope),
     .p2_held_o        (p2_held)
@@ -413,6 +417,7 @@ module ia_slice_pipe
     .p2_excl_i           (p2_excl),
     .p2_order_i          (p2_order),
     .p2_behind_i         (p2_behind),
+    .p2_waits_i          (p2_waits),
     .p2_poison_i         (p2_poison),
     .p2_scope_i          (p2_scope),
     .p2_held_i           (p2_held),
@@ -607,6 +612,7 @@ module ia_slice_pipe
     .query_write_i  (p1_req.op != OpRead),
     .query_match_o  (rq_query_match),
     .query_behind_o (rq_query_behind),
+    .query_waits_o  (rq_query_waits),
     .oldest_valid_o (rq_oldest_valid),
     .oldest_slot_o  (rq_oldest_slot),
     .count_o        (rq_count)

@@ -32,6 +32,7 @@ module ia_slice_pipe_dec
   input  logic          [NumWays-1:0]           p2_excl_i,
   input  logic                                  p2_order_i,
   input  logic          [SlotBits-1:0]          p2_behind_i,
+  input  logic                                  p2_waits_i,     // client accesses of the line wait
   input  logic                                  p2_poison_i,
   input  logic          [NumWays-1:0]           p2_scope_i,
   input  logic          [NumWays-1:0]           p2_held_i,
@@ -630,8 +631,8 @@ module ia_slice_pipe_dec
   // ===========================================================================
   // TURN OF THE CLIENTS
   // ===========================================================================
-  // A grant that made client accesses of its line wait hands the line to
-  // them. Host requests keep clear of it until one of them starts.
+  // A grant of a line whose client accesses wait in the retry queue hands
+  // the line to them. Host requests keep clear of it until one of them starts.
   ia_slice_pipe_turn #(
     .SetsPerSlice(SetsPerSlice)
   ) u_turn (
@@ -645,6 +646,7 @@ module ia_slice_pipe_dec
     .set_i       (p2_set_i[SetBits-1:0]),
     .line_i      (claim_line),
     .line_way_i  (line_way),
+    .waits_i     (p2_waits_i),
     .held_i      (host_held_i || walk_locked),
     .success_i   (success),
     .granted_i   (host_done_i),

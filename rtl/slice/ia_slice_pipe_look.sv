@@ -33,6 +33,7 @@ module ia_slice_pipe_look
   output logic                                  rq_query_valid_o,
   input  logic                                  rq_query_match_i,
   input  logic          [SlotBits-1:0]          rq_query_behind_i,
+  input  logic                                  rq_query_waits_i,
   input  logic                                  errset_hit_i,
   input  maint_cmd_t                            maint_i,
 
@@ -66,6 +67,7 @@ module ia_slice_pipe_look
   output logic          [NumWays-1:0]           p2_excl_o,
   output logic                                  p2_order_o,
   output logic          [SlotBits-1:0]          p2_behind_o,
+  output logic                                  p2_waits_o,     // client accesses of the line wait
   output logic                                  p2_poison_o,
   output logic          [NumWays-1:0]           p2_scope_o,
   output logic          [NumWays-1:0]           p2_held_o
@@ -111,6 +113,7 @@ module ia_slice_pipe_look
   logic [NumWays-1:0]  p2_excl_q;
   logic                p2_order_q;
   logic [SlotBits-1:0] p2_behind_q;
+  logic                p2_waits_q;
   logic                p2_poison_q;
   logic [NumWays-1:0]  p2_scope_q;
   logic [NumWays-1:0]  p2_held_q;
@@ -234,6 +237,7 @@ module ia_slice_pipe_look
       p2_excl_q        <= excl;
       p2_order_q       <= rq_query_match_i;
       p2_behind_q      <= rq_query_behind_i;
+      p2_waits_q       <= rq_query_waits_i;
       p2_poison_q      <= errset_hit_i;
       p2_scope_q       <= scope;
       p2_held_q        <= excl & ~cam_rsp_i.wb_ways;
@@ -289,6 +293,7 @@ module ia_slice_pipe_look
   assign p2_excl_o        = p2_excl_q;
   assign p2_order_o       = p2_order_q;
   assign p2_behind_o      = p2_behind_q;
+  assign p2_waits_o       = p2_waits_q;
   assign p2_poison_o      = p2_poison_q;
   assign p2_scope_o       = p2_scope_q;
   assign p2_held_o        = p2_held_q;

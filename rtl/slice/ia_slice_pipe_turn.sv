@@ -17,6 +17,7 @@ module ia_slice_pipe_turn
   input  logic [SetBits-1:0]       set_i,
   input  logic                     line_i,        // the pass's line is resident or pending
   input  way_t                     line_way_i,
+  input  logic                     waits_i,       // client accesses of the line hold retry slots
   input  logic                     held_i,        // host hold or walker lock on the line
   input  logic                     success_i,     // the client pass started
   input  logic                     granted_i,     // the host request pass granted
@@ -24,7 +25,7 @@ module ia_slice_pipe_turn
   input  way_t                     victim_way_i,
   input  logic [NumWays-1:0]       clear_ways_i,  // ways the walker removes
 
-  // line of the host request's last pass, kept by the claim
+  // line of the host request's last pass, kept by the claim and held in a turn
   input  logic [SetBits-1:0]       claim_set_i,
   input  logic [NumWays-1:0]       claim_ways_i,
 
@@ -37,8 +38,6 @@ module ia_slice_pipe_turn
   localparam int unsigned TurnCycles = 63;
   localparam int unsigned CountBits  = $clog2(TurnCycles + 1);
 
-  logic                 line_q;   // the claim names one line
-  logic                 wait_q;   // a client pass of that line waited since its last turn began
   logic                 turn_q;
   logic                 free_q;   // a pass found the line free, so the count runs
   logic [CountBits-1:0] count_q;
@@ -54,9 +53,13 @@ module ia_slice_pipe_turn
   logic line_pass;
 
   assign on_set  = (set_i == claim_set_i);
-  assign on_line = on_set && line_q && line_i && claim_ways_i[line_way_i];
+  assign on_line = on_set && line_i && claim_ways_i[line_way_i];
 
-  assign begin_turn  = hreq_i && !turn_q && on_line && granted_i && wait_q;
+  // The retry queue holds every client access of the line that has not
+  // started, so no host request pass of another line in between can hide
+  // them. An access whose first pass is still in the pipeline also counts,
+  // because it will find the grant's lock.
+  assign begin_turn  = hreq_i && !turn_q && line_i && granted_i && waits_i;
   assign end_start   = client_i && success_i && on_line;
   assign end_alloc   = alloc_i && on_set && claim_ways_i[victim_way_i];
   assign end_removed = (maint_i && on_set && ((clear_ways_i & claim_ways_i) != '0)) || (err_i && on_set);
@@ -66,22 +69,10 @@ module ia_slice_pipe_turn
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_q  <= 1'b0;
-      wait_q  <= 1'b0;
       turn_q  <= 1'b0;
       free_q  <= 1'b0;
       count_q <= '0;
     end else begin
-      // owed line
-      if (hreq_i && !turn_q) line_q <= line_i;
-      if (begin_turn) begin
-        wait_q <= 1'b0;
-      end else if (client_i && on_line && !success_i) begin
-        wait_q <= 1'b1;
-      end else if (hreq_i && !turn_q && !on_line) begin
-        wait_q <= 1'b0;
-      end
-
       // turn and its count
       if (begin_turn) begin
         turn_q  <= 1'b1;
@@ -106,12 +97,14 @@ module ia_slice_pipe_turn
   assign turn_pass_o = hreq_i && turn_q && on_line;
 
   // ASSERTIONS
-  `IA_ASSERT(TurnAfterWait, $rose(turn_q) |-> $past(wait_q && granted_i))
-  `IA_ASSERT(TurnNamesLine, turn_q |-> line_q)
+  `IA_ASSERT(TurnAfterWait, $rose(turn_q) |-> $past(hreq_i && granted_i && waits_i))
+  `IA_ASSERT(WaitingGrantBegins, hreq_i && !turn_q && line_i && granted_i && waits_i |=> turn_q)
+  `IA_ASSERT(TurnNamesLine, turn_q |-> $onehot(claim_ways_i))
   `IA_ASSERT(TurnCountRange, count_q <= CountBits'(TurnCycles - 1))
   `IA_ASSERT(FreeOnlyInTurn, free_q |-> turn_q)
   `IA_ASSERT_KNOWN(TurnKnown, turn_q)
   `IA_COVER(CoverTurn, begin_turn)
+  `IA_COVER(CoverTurnAfterOtherLine, begin_turn && !on_line)
   `IA_COVER(CoverTurnRefused, turn_pass_o)
   `IA_COVER(CoverTurnHeld, turn_q && line_pass && held_i)
   `IA_COVER(CoverTurnClientStart, turn_q && end_start)

@@ -49,6 +49,7 @@ module ia_retry_queue_tb;
   logic                query_write;
   logic                query_match;
   logic [SlotBits-1:0] query_behind;
+  logic                query_waits;
   logic                oldest_valid;
   logic [SlotBits-1:0] oldest_slot;
   logic [SlotBits:0]   count;
@@ -88,6 +89,7 @@ module ia_retry_queue_tb;
     .query_write_i  (query_write),
     .query_match_o  (query_match),
     .query_behind_o (query_behind),
+    .query_waits_o  (query_waits),
     .oldest_valid_o (oldest_valid),
     .oldest_slot_o  (oldest_slot),
     .count_o        (count)
@@ -116,6 +118,7 @@ module ia_retry_queue_tb;
   int                  errors;
   int                  completed;
   int                  issued;
+  int                  waits_seen;
   bit                  id_live[4096];
 
   // passes in the two stages after acceptance
@@ -169,6 +172,14 @@ module ia_retry_queue_tb;
                || (m_req[k].port == m_req[slot].port));
   endfunction
 
+  function automatic bit model_line_waits(la_t line);
+    bit found = 1'b0;
+    for (int k = 0; k < Entries; k++) begin
+      found |= (m_state[k] != SlotFree) && (m_req[k].line == line);
+    end
+    return found;
+  endfunction
+
   // CHECKS BEFORE THE EDGE
   task automatic check_outputs();
     int exp_free;
@@ -185,6 +196,8 @@ module ia_retry_queue_tb;
     if (oldest_valid !== (exp_oldest >= 0)) fail("oldest_valid");
     if (exp_oldest >= 0 && oldest_slot !== SlotBits'(exp_oldest)) fail($sformatf("oldest_slot %0d expected %0d", oldest_slot, exp_oldest));
     if (count !== (SlotBits + 1)'(model_count())) fail($sformatf("count %0d expected %0d", count, model_count()));
+    if (query_waits !== model_line_waits(query_line)) fail($sformatf("query_waits %0b", query_waits));
+    if (query_waits === 1'b1) waits_seen++;
   endtask
 
   task automatic check_query(int slot, output bit blocked, output int behind);
@@ -380,6 +393,9 @@ module ia_retry_queue_tb;
       query_line  = m_req[st1_slot].line;
       query_slot  = SlotBits'(st1_slot);
       query_write = (m_req[st1_slot].op != OpRead);
+    end else begin
+      // host request pass, which asks only whether a slot holds its line
+      query_line = lines[$urandom_range(NumLines - 1)];
     end
     #1;
     check_outputs();
@@ -491,6 +507,7 @@ module ia_retry_queue_tb;
     errors    = 0;
     completed = 0;
     issued    = 0;
+    waits_seen = 0;
     next_id   = 0;
     // +seed=N reseeds; otherwise the simulator's own seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -501,6 +518,8 @@ module ia_retry_queue_tb;
     test_random(20000);
     $display("requests issued %0d, completed %0d", issued, completed);
     if (issued != completed) fail("issued and completed differ");
+    $display("line queries that found a slot %0d", waits_seen);
+    if (waits_seen == 0) fail("no line query found a slot");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
