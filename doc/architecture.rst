@@ -925,26 +925,46 @@ block was not run again.
 Host agents that ask for one line one after another could keep it claimed
 for as long as they went on, since each request reached its slice while
 the previous grant's GO lock held the line and claimed it at its first
-pass. A grant that ends a claim after client passes of the line have
-waited therefore begins a turn of the clients (Slice actions in the
-specification). ``ia_slice_pipe_turn`` keeps it beside the claim, and the
-claim's set and way name the owed line while it lasts. While the turn is
-up, host request passes set no claim, and a pass of the owed line reports
-its line locked to the directory engine, so it is neither granted nor
-snoops. The turn ends at a client start on the line's way, at a miss
-allocation into it, at a walker clear of it or a tag error in the set, or
-when a 6-bit count of 63 cycles runs out. The count is loaded at every pass
-of the line that finds a host hold or a walker lock and runs once a pass
-finds the line free. The turn costs 10 flops: the record of a waiting
-client pass, whether the claim names one line, the turn, the running flag
-and the count.
+pass. A grant of a resident or pending line whose client accesses wait in
+the slice therefore begins a turn of the clients (Slice actions in the
+specification). We take the waiting accesses from the retry queue, which
+holds every client access from its acceptance to its start. A host request
+pass in S1 asks the queue whether any slot holds its line, with the line
+comparators of the order check, and the answer goes to S2 in one flop
+beside the other lookup results. No record of earlier passes is kept, so
+host request passes of other lines in between cannot clear it, and the
+decision stage only adds the registered answer to the grant. An access
+whose first pass is still in S0 counts as waiting, because it will find
+the grant's lock. The answer also counts a client pass that starts in S2
+in the cycle of the host pass's lookup, which can begin a turn that no
+access needs. That turn ends at the next client start on the line or after
+its 63 cycles, which the host bounds already allow for.
 
-In the same kind of run ``make synth-unit UNIT=ia_slice UNIT_SIZE=full``
-counted 19,929 flops with the turn and 19,919 on the tree before it, with
-an estimated setup slack of +26.1 ps (from ``quota_i`` to
-``hrsp_ready_o``) against +57.9 ps (from ``quota_i`` to ``hwb_ready_o``).
-The earlier count of 19,923 with the hit claim came from another run of
-the same target.
+``ia_slice_pipe_turn`` keeps the turn beside the claim, and the claim's set
+and way name the owed line while it lasts. While the turn is up, host
+request passes set no claim, and a pass of the owed line reports its line
+locked to the directory engine, so it is neither granted nor snoops. The
+turn ends at a client start on the line's way, at a miss allocation into
+it, at a walker clear of it or a tag error in the set, or when a 6-bit
+count of 63 cycles runs out. The count is loaded at every pass of the line
+that finds a host hold or a walker lock and runs once a pass finds the line
+free. The turn costs 9 flops: the turn, the running flag and the count in
+``ia_slice_pipe_turn``, and the retry queue's answer in the lookup stage.
+
+The slice keeps one turn. A grant of another line while a turn is up begins
+none, even when client accesses of its line wait, so such a line can see a
+second grant before one of its accesses starts. Traced runs of
+claim_stress_set seeds 403 and 511 had 55 and 76 such grants against 109
+and 98 turns begun.
+
+``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,929 flops with
+the turn taken from the retry queue, the same as with the earlier record of
+one line, and estimated +44.3 ps of setup slack (from ``quota_i`` to
+``hreq_ready_o``). With ``UNIT_KEEP="ia_slice_pipe_turn ia_slice_pipe_look
+ia_retry_queue"`` the same target counted 8, 979 and 1,446 flops in those
+modules (19,942 in the slice) against 10, 978 and 1,446 (19,944) with the
+earlier record. The earlier count of 19,923 with the hit claim
+came from another run of the same target.
 
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,
