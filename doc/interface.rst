@@ -1000,7 +1000,7 @@ pending a fill are not eligible.
 Among the eligible ways the order is:
 
 1. invalid ways (only when the partition is below its maximum),
-2. ways of partitions over their maximum,
+2. ways of partitions at their maximum,
 3. the rest.
 
 Within a class, ways that no host holds come first, then the highest

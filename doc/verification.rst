@@ -2471,6 +2471,53 @@ port 1 waited 2,879 cycles (1850 to 4729) through 52 grants of its line,
 one more than its three older accesses of port 1 allow, while 22 later
 accesses of the line completed. These two seeds are not in the suite.
 
+Ageing of replacement candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive one access at a time into one set of one slice, chosen
+from the seed, and keep a reference of that set: line, partition,
+re-reference value, spare bit and host hold of every way, under the rules
+of Replacement and of Partitions and quotas. An invalid way keeps the value
+of its last line, so the reference also predicts which invalid way a miss
+takes. After every step we compare the whole tag row by backdoor with the
+reference. The lines written to memory in that step must be exactly the
+reference's dirty victim, with data that the golden model gives. Each case
+fails if ageing raises a line that must not move.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Test
+     - Build and seed
+     - What it drives and checks
+   * - repl_age_header
+     - reduced 611, full 614
+     - Four lines of partition 9 and eleven of partition 10 fill the set
+       around a stashed header of partition 10. The lines of 9 are hit and
+       the header is read once, which puts it at 3. With QUOTA_MAX[9] at
+       4 a miss of 10 takes a way of partition 9 and ages nothing. With
+       QUOTA_MIN[9] = 64 the next miss of 10 must write back the header
+   * - repl_age_holder
+     - reduced 612
+     - Six lines held by agents through RdShared, at 0 from their grants,
+       and ten client lines hit to 0. A miss ages all sixteen to 3 and
+       takes the lowest way that no host holds. After the client lines are
+       hit again, the next miss must take the new line at 2 ahead of the
+       held lines at 3 and leave the client lines at 0
+   * - repl_age_invalid
+     - reduced 613
+     - Eight lines hit to 0 and eight at 2 fill the set through invalid
+       ways with nothing aged. CLEAN_INV of a line at 0 and a line at 2
+       must write both to memory. The next two misses must take the
+       invalid way at 2 and then the one at 0 without ageing, and a third
+       miss must age the full set by one and take the lowest way at 3
+
+The model of checks_stash_full_set ages only the candidates of the first
+class, which the Replacement rules no longer say. That test never puts a
+partition at its maximum, so its outcome does not depend on it, and its
+model was left as it is.
+
 Counters against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
