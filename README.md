@@ -180,7 +180,7 @@ most tests use.
 | Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.967; 100.0% of 21,294 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
 | Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles), measured on the tree before the turn of the clients and the removal of dead logic, neither of which acts without host traffic (33 minutes) | at least 98% | `make victim-partition` |
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.482 to 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
-| Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.850 in all (0.220 to 0.246 per port), 1,743 cycles against a bound of 1,709 from the busiest slice's 848 writes at 0.5 a cycle (seed 40) | 0.5 each; the busiest slice's bound (see Known issues) | `make test` (write_stream) |
+| Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.850 at AW and 1.854 at B (0.220 to 0.246 per port), 1,743 cycles against the slice bound of 1,709 (seed 40, both missed, see Known issues) | 0.5 each; 1.9 together | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
 | CLEAN_INV over 16 host-held lines, 12 of them asked for again after every BISnpInv, reduced build, cycles | 325 to 328 | at most 2,210 (the bound of Maintenance operations with the test's measured host round trip of 12 cycles) | `make test` (maint_rerequest_bound) |
 | CLEAN_INV of 16 lines while all eight ports write one of them, cycles | 409 | at most 2,004 (the bound of Maintenance operations with the measured write spacing) | `make test` (maint_write_stream_bound) |
@@ -273,16 +273,25 @@ as a known issue without failing the run.
   counts only accesses already in the slice, and the time a write spends
   getting its pool entry at the cap has no stated bound (claim_stress_writes
   saw at most 32 grants of the line during one access, within its check).
-- Write rate: write_stream seed 40 took 1,743 cycles against a bound of
-  1,709 derived from the busiest slice's 848 writes at 0.5 lines per cycle
-  (1.850 lines per cycle in all, above the 1.8 of the specification; 1,728
-  against 1,711 before the write-data lanes took turns). A traced run of
-  the earlier tree showed the busiest slice acked its last write 1,710 cycles
-  after the first AW, inside the bound. The run ends late because each
-  port's W beats leave in AW order, as AXI4 requires, so writes for the
-  other slices wait behind beats refused by the full slice (4,984
-  port-cycles). The bound treats the slices as independent, which ports
-  with in-order W channels do not give.
+- Write rate: write_stream misses the 1.9 lines per cycle that the
+  specification sets for eight ports writing together. At seed 40 of the
+  suite (`make test`) the sums were 1.850 at AW and 1.854 at B. Run by the
+  top-level script at seeds 41 to 45, seeds 42 and 45 missed (1.874 and
+  1.829 at AW) and seeds 41, 43 and 44 met it (1.912 to 1.954). At seeds 40
+  and 45 the busiest slice takes 848 and 846 of the 3,200 writes, which caps
+  the run at 1.872 and 1.877 lines per cycle with no loss in the front end.
+  The ports lose 2 to 5% more because each port's W beats leave in AW
+  order, so lines for other slices wait behind beats the full slice
+  refuses. Every seed also misses the test's slice bound (seed 40: 1,743
+  cycles against 1,709). Per-port write-data buffering that lets lines go
+  to the slices out of order would need at least a line per port (4,608
+  flops against the 91 left in the front-end group, or two single-ported
+  macros per port) and would still leave seeds 40 and 45 below 1.9. The
+  known-issue rows of seed 40 waive only these two errors, with their
+  figures, so every other check of the run gates. The test's sum adds each
+  port's rate over its own middle span, which overstates the rate of the
+  eight ports together when they progress unevenly (seed 44 sums to 1.912,
+  while the span that all eight share got 1.880).
 - Host seed sweep: `make host-seeds` has run seeds 1 to 200 of ten of its
   14 tests, and seeds 1 to 59 of host_rand_mix, host_rand_bp,
   host_rand_hot and host_rand_evict. Each of those four runs the same
