@@ -26,6 +26,7 @@ void HostModel::reset() {
   hreq_q_.clear();
   hwb_q_.clear();
   hrsp_q_.clear();
+  goacks_due_.clear();
   hdat_q_.clear();
   open_beats_.clear();
   open_per_slice_.fill(0);
@@ -61,7 +62,9 @@ bool HostModel::busy(int agent, uint64_t line) const {
 }
 
 bool HostModel::idle() const {
-  if (!hreq_q_.empty() || !hwb_q_.empty() || !hrsp_q_.empty() || !hdat_q_.empty()) return false;
+  if (!hreq_q_.empty() || !hwb_q_.empty() || !hrsp_q_.empty() || !hdat_q_.empty() || !goacks_due_.empty()) {
+    return false;
+  }
   if (!dbi_in_.empty() || !drsp_in_.empty() || !forced_.empty()) return false;
   for (const auto& a : agents_) {
     for (const auto& kv : a) {
@@ -412,7 +415,12 @@ void HostModel::finish_go(int agent, uint64_t line, uint64_t cycle) {
   l.req = false;
   l.ack_queued = true;
   golden_.host_hold(line << 6, agent, exclusive, cycle);
-  hrsp_q_.push_back({{agent, kGoAck, line}, {}, true});
+  int delay = draw_delay(cfg.goack_delay_min, cfg.goack_delay_max);
+  if (delay > 1) {
+    goacks_due_.push_back({cycle + static_cast<uint64_t>(delay), {{agent, kGoAck, line}, {}, true}});
+  } else {
+    hrsp_q_.push_back({{agent, kGoAck, line}, {}, true});
+  }
   requests_done++;
   if (on_grant) on_grant(agent, line);
   cover_.hit(exclusive ? "host.go_e" : "host.go_s");
@@ -653,7 +661,10 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
     }
   }
   pin_checks(in, cycle);
-  if (in.dbi_valid) dbi_in_.push_back({0, in.dbi, {}});
+  if (in.dbi_valid) {
+    int delay = draw_delay(cfg.answer_delay_min, cfg.answer_delay_max);
+    dbi_in_.push_back({0, in.dbi, {}, cycle + static_cast<uint64_t>(delay - 1)});
+  }
   if (in.drsp_valid) drsp_in_.push_back({1, in.drsp, {}});
   if (in.ddat_valid) drsp_in_.push_back({2, {}, in.ddat});
 
@@ -664,7 +675,7 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
     while (!queue.empty()) {
       const Inbound& head = queue.front();
       int agent = head.kind == 2 ? head.data.agent : head.msg.agent;
-      if (hold_delivery[agent] || !rng_.chance(cfg.p_deliver)) break;
+      if (head.due > cycle || hold_delivery[agent] || !rng_.chance(cfg.p_deliver)) break;
       Inbound item = head;
       queue.pop_front();
       deliver(item, cycle);
@@ -686,6 +697,14 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
     return;
   }
   if (link_up_) {
+    for (auto it = goacks_due_.begin(); it != goacks_due_.end();) {
+      if (it->first <= cycle) {
+        hrsp_q_.push_back(it->second);
+        it = goacks_due_.erase(it);
+      } else {
+        ++it;
+      }
+    }
     if (!hreq_q_.empty() && credits_[0] > 0 && rng_.chance(cfg.p_send)) {
       OutMsg msg = hreq_q_.front();
       hreq_q_.pop_front();

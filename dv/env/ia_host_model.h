@@ -75,6 +75,10 @@ struct HostLinkCfg {
   bool dbi_first = false;   // back-invalidates are delivered ahead of waiting DRSP and DDAT
   bool drsp_first = false;  // DRSP and DDAT are delivered ahead of waiting back-invalidates
   double p_keep = 0.5;      // a holder keeps a shared copy on BISnpData
+  // Cycles from a back-invalidate at the pins to its answer, and from the second beat of a GO to its GOAck, drawn
+  // for each message from [min, max]. At 1 the agent answers in the next cycle.
+  int answer_delay_min = 1, answer_delay_max = 1;
+  int goack_delay_min = 1, goack_delay_max = 1;
 };
 
 class HostModel {
@@ -207,6 +211,7 @@ class HostModel {
     int kind;  // 0 DBI, 1 DRSP, 2 DDAT
     HostMsg msg;
     HostData data;
+    uint64_t due = 0;  // first cycle in which the agent may take it
   };
 
   struct TimedData {
@@ -228,6 +233,7 @@ class HostModel {
   void queue_beats(const std::vector<HostData>& beats, uint64_t cycle, bool writeback);
   void close_write(Line& l, uint64_t line);
   void release(int agent, uint64_t line, Line& l);
+  int draw_delay(int low, int high) { return high > low ? rng_.range(low, high) : low; }
 
   Golden& golden_;
   Rng& rng_;
@@ -243,6 +249,7 @@ class HostModel {
   std::array<int, 3> owed_{};     // DBI, DRSP, DDAT credits still to return to the block
   std::array<int, 3> given_{};    // credits the block holds
   std::deque<OutMsg> hreq_q_, hwb_q_, hrsp_q_;
+  std::deque<std::pair<uint64_t, OutMsg>> goacks_due_;  // GOAcks held back, by the cycle they join hrsp_q_
   std::deque<TimedData> hdat_q_;
   std::map<std::pair<int, uint64_t>, int> open_beats_;  // agent and line of a message with one beat sent
   std::array<int, kNumSlices> open_per_slice_{};
