@@ -1,0 +1,359 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <set>
+#include <utility>
+#include <vector>
+
+#include "ia_llc_regs.h"
+#include "ia_test_util.h"
+
+namespace ia {
+namespace {
+
+unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+// CASE
+// Eight ports keep full-line writes of line L waiting while agents 0 to 2 take L in turn with RdOwn, and agents 3
+// to 5 move the slice's host request passes to three other lines of L's set. The turn of the clients (Slice actions
+// under Host coherence port) allows at most one grant of L between two starts of client accesses of L while they
+// wait, and a client access with k older accesses of L waiting starts after at most k + 2 grants of L.
+constexpr uint64_t kRunCycles = 12000;
+constexpr int kSlice = 2;
+constexpr uint64_t kSet = 77;
+constexpr uint64_t kFirstTag = 0x5100;
+constexpr size_t kWritesPerPort = 2;
+constexpr int kIds = 4;
+constexpr int kUser = (1 << kUserDirectBit) | 1;  // partition 1
+constexpr int kTurnAgents = 3;
+constexpr int kOtherAgents = 3;
+constexpr double kAskOwn = 0.20;
+constexpr double kCleanEvict = 0.05;
+constexpr double kOtherAction = 0.03;
+constexpr int kMostOlder = 15;
+// Below these the run does not load the turn as the case needs.
+constexpr size_t kMinGrants = 100;
+constexpr size_t kMinWrites = 200;
+
+// WRITE TAGS
+// Every 32-bit word of a client write of L holds the write's serial above the word index, so the data of a GO names
+// the newest client write ordered before its grant.
+void tag_write(AxiBurst& b, uint32_t serial) {
+  for (int beat = 0; beat < 2; beat++) {
+    for (int word = 0; word < 8; word++) {
+      uint32_t value = (serial << 8) | static_cast<uint32_t>(beat * 8 + word);
+      for (int byte = 0; byte < 4; byte++) b.wdata[beat][4 * word + byte] = static_cast<uint8_t>(value >> (8 * byte));
+    }
+    b.wstrb[beat] = 0xFFFFFFFFU;
+  }
+}
+
+// Serial of the write whose data the line holds, 0 when the words disagree.
+uint32_t serial_of(const uint8_t* line_bytes) {
+  uint32_t serial = 0;
+  for (int word = 0; word < 16; word++) {
+    uint32_t value = 0;
+    for (int byte = 0; byte < 4; byte++) value |= static_cast<uint32_t>(line_bytes[4 * word + byte]) << (8 * byte);
+    if ((value & 0xFF) != static_cast<uint32_t>(word)) return 0;
+    if (word == 0) serial = value >> 8;
+    if (value >> 8 != serial) return 0;
+  }
+  return serial;
+}
+
+struct Write {
+  int port = -1;
+  uint64_t aw = 0;  // AW handshake, 0 until accepted
+  uint64_t b = 0;   // B handshake, 0 until returned
+};
+
+struct Grant {
+  int agent;
+  uint64_t go;      // GO at the pins
+  uint64_t beat;    // second data beat at the pins
+  uint64_t ack;     // GOAck at the pins, 0 until it leaves
+  uint32_t newest;  // serial of the client write its data carries
+};
+
+void run_turn_lines(Tb& tb, bool other_agents, const char* name) {
+  if (!bring_up(tb)) return;
+  tb.host.cfg.answer_delay_min = 1;
+  tb.host.cfg.answer_delay_max = 6;
+  tb.host.cfg.goack_delay_min = 1;
+  tb.host.cfg.goack_delay_max = 4;
+
+  const std::vector<uint64_t> lines = set_lines(tb, kSlice, kSet, 1 + kOtherAgents, kFirstTag);
+  const uint64_t hot = lines[0];
+  const std::vector<uint64_t> others(lines.begin() + 1, lines.end());
+
+  // WRITES OF L
+  // Serial 0 stands for data that no write of the test made, so serials start at 1.
+  std::vector<Write> writes(1);
+  auto push_write = [&](int port) {
+    uint32_t serial = static_cast<uint32_t>(writes.size());
+    AxiBurst b = tb.traffic.full_line(true, hot, static_cast<int>(tb.rng.below(kIds)), kUser);
+    tag_write(b, serial);
+    writes.push_back(Write{});
+    writes.back().port = port;
+    tb.client[port]->push(b);
+    return serial;
+  };
+  push_write(0);
+  tb.drain(20000);
+  for (size_t i = 0; i < others.size(); i++) write_line(tb, static_cast<int>(i + 1), others[i], kUser);
+  if (tb.stop) return;
+
+  std::array<std::deque<uint32_t>, kNumPorts> awaiting_aw;
+  std::array<size_t, kNumPorts> aw_seen{};
+  for (int p = 0; p < kNumPorts; p++) {
+    tb.client[p]->record_handshakes = true;
+    aw_seen[p] = tb.client[p]->aw_handshakes.size();
+    tb.client[p]->on_done = [&](int port, const AxiBurst& b, uint64_t cycle) {
+      if (!b.write) return;
+      std::array<uint8_t, kLineBytes> data{};
+      std::copy(b.wdata[0].begin(), b.wdata[0].end(), data.begin());
+      std::copy(b.wdata[1].begin(), b.wdata[1].end(), data.begin() + kBeatBytes);
+      uint32_t serial = serial_of(data.data());
+      if (serial == 0 || serial >= writes.size() || writes[serial].port != port) {
+        Log::get().error("%s: port %d returned B for a write the test cannot name", name, port);
+        return;
+      }
+      writes[serial].b = cycle;
+      if (writes[serial].aw != b.handshake_cycle) {
+        Log::get().error("%s: write %u of port %d has its AW at %llu, the test recorded %llu", name, serial, port,
+                         ull(b.handshake_cycle), ull(writes[serial].aw));
+      }
+    };
+  }
+  auto note_handshakes = [&]() {
+    for (int p = 0; p < kNumPorts; p++) {
+      const auto& seen = tb.client[p]->aw_handshakes;
+      while (aw_seen[p] < seen.size() && !awaiting_aw[p].empty()) {
+        writes[awaiting_aw[p].front()].aw = seen[aw_seen[p]];
+        awaiting_aw[p].pop_front();
+        aw_seen[p]++;
+      }
+    }
+  };
+
+  // GRANTS
+  std::vector<Grant> grants;
+  uint64_t other_grants = 0;
+  uint64_t undecoded = 0;
+  tb.host.on_grant = [&](int agent, uint64_t line) {
+    if (line != hot) {
+      other_grants++;
+      return;
+    }
+    std::array<uint8_t, kLineBytes> data{};
+    uint32_t newest = tb.host.copy_of(agent, line, &data) ? serial_of(data.data()) : 0;
+    if (newest == 0 && undecoded++ < 5) {
+      Log::get().error("%s: GO of L to agent %d carries data of no client write of the test", name, agent);
+    }
+    grants.push_back({agent, tb.host.go_cycle(agent, line), tb.cycle, 0, newest});
+  };
+
+  size_t acked = 0;
+  auto note_acks = [&]() {
+    for (size_t i = acked; i < grants.size(); i++) {
+      Grant& g = grants[i];
+      if (g.ack == 0 && tb.host.goack_cycle(g.agent, hot) > g.beat) g.ack = tb.host.goack_cycle(g.agent, hot);
+    }
+    while (acked < grants.size() && grants[acked].ack != 0) acked++;
+  };
+
+  // A back-invalidate answered in the next cycle is never seen open between two steps, so only longer holds count.
+  std::map<std::pair<int, uint64_t>, uint64_t> open_since;
+  uint64_t longest_answer = 1;
+  auto note_answers = [&]() {
+    const auto& open = tb.host.open_back_invalidates();
+    for (auto it = open_since.begin(); it != open_since.end();) {
+      if (open.count(it->first) == 0) {
+        longest_answer = std::max(longest_answer, tb.cycle - it->second + 1);
+        it = open_since.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    for (const auto& key : open) open_since.emplace(key, tb.cycle);
+  };
+
+  // DRIVEN PHASE
+  const uint64_t start = tb.cycle;
+  auto agents_act = [&]() {
+    for (int a = 0; a < kTurnAgents; a++) {
+      if (tb.host.busy(a, hot) || tb.host.bi_outstanding(a, hot)) continue;
+      HostState s = tb.host.state(a, hot);
+      if (s == HostState::kI && tb.rng.chance(kAskOwn)) {
+        tb.host.read_own(a, hot);
+      } else if (s == HostState::kE && tb.rng.chance(kCleanEvict)) {
+        tb.host.evict(a, hot);
+      }
+    }
+    if (!other_agents) return;
+    for (int a = kTurnAgents; a < kTurnAgents + kOtherAgents; a++) {
+      if (!tb.rng.chance(kOtherAction)) continue;
+      uint64_t line = others[tb.rng.below(others.size())];
+      if (tb.host.busy(a, line) || tb.host.bi_outstanding(a, line)) continue;
+      if (tb.host.state(a, line) != HostState::kI) {
+        tb.host.evict(a, line);
+      } else if (tb.rng.chance(0.5)) {
+        tb.host.read_own(a, line);
+      } else {
+        tb.host.read_shared(a, line);
+      }
+    }
+  };
+  while (!tb.stop && tb.cycle - start < kRunCycles) {
+    for (int p = 0; p < kNumPorts; p++) {
+      while (tb.client[p]->pending() < kWritesPerPort) awaiting_aw[p].push_back(push_write(p));
+    }
+    agents_act();
+    tb.step();
+    note_handshakes();
+    note_acks();
+    note_answers();
+  }
+  uint64_t drain_start = tb.cycle;
+  while (!tb.stop && !(tb.idle() && tb.host.idle()) && tb.cycle - drain_start < 20000) {
+    tb.step();
+    note_handshakes();
+    note_acks();
+    note_answers();
+  }
+  tb.host.on_grant = nullptr;
+  for (auto& c : tb.client) {
+    c->on_done = nullptr;
+    c->record_handshakes = false;
+  }
+  if (tb.stop) return;
+  if (!tb.idle() || !tb.host.idle()) {
+    Log::get().error("%s: traffic still outstanding %llu cycles after the driven phase", name,
+                     ull(tb.cycle - drain_start));
+    return;
+  }
+
+  // DATA AND ERRORS
+  // Checked ahead of the figures, because the testbench stops at its first error.
+  tb.host.check_single_writer();
+  tb.host.check_copies(tb.cycle);
+  for (size_t i = 0; i < lines.size(); i++) read_line(tb, static_cast<int>(4 + i), lines[i]);
+  for (uint32_t kind = 1; kind < IA_LLC_ERR_KINDS && !tb.stop; kind++) {
+    uint32_t count = err_count(tb, kind);
+    if (count != 0) Log::get().error("%s: error kind %u logged %u times", name, kind, count);
+  }
+
+  // ONE GRANT BETWEEN TWO STARTS
+  // Every client write of L rewrites the whole line, so two consecutive grants whose GOs carry the same newest write
+  // have no client start between them. A write waited in the slice across both grants when its AW came before the
+  // GO of the grant ahead of the pair, its B came after the second GO, and no GO up to the first carried it. The
+  // earlier AW leaves the write a whole grant to reach its slice, which the specification gives no time for, so the
+  // first pair of the run is not judged.
+  std::set<uint32_t> carried;
+  uint64_t quiet_pairs = 0, judged_pairs = 0, failed_pairs = 0;
+  int run = 1, longest_run = grants.empty() ? 0 : 1;
+  for (size_t i = 0; i < grants.size(); i++) {
+    const Grant& second = grants[i];
+    if (i > 0 && second.newest == grants[i - 1].newest) {
+      const Grant& first = grants[i - 1];
+      quiet_pairs++;
+      run++;
+      longest_run = std::max(longest_run, run);
+      judged_pairs += i >= 2;
+      uint32_t waiter = 0;
+      for (uint32_t s = 1; s < writes.size() && waiter == 0 && i >= 2; s++) {
+        const Write& w = writes[s];
+        bool waited = w.aw != 0 && w.aw < grants[i - 2].go && (w.b == 0 || w.b > second.go) && carried.count(s) == 0;
+        if (waited) waiter = s;
+      }
+      if (waiter != 0 && failed_pairs++ < 10) {
+        const Write& w = writes[waiter];
+        Log::get().error("%s: grants %zu and %zu of L (agents %d and %d, GO at %llu and %llu) both carry write %u, "
+                         "while write %u of port %d (AW at %llu, B at %llu) waited",
+                         name, i, i + 1, first.agent, second.agent, ull(first.go), ull(second.go), second.newest,
+                         waiter, w.port, ull(w.aw), ull(w.b));
+      }
+    } else {
+      run = 1;
+    }
+    carried.insert(second.newest);
+  }
+
+  // GRANTS DURING ONE WRITE
+  // k counts the other writes of L that may be older in the slice: those outstanding at the write's AW (an AW in the
+  // same cycle included), and those with a later AW whose B came first, which may have reached the slice ahead of it.
+  // It is capped at the specification's 15. Two grants more than k + 2 can show between AW and B at the pins: one
+  // granted before the write reached its slice with its GO after the AW, and one granted after the write started
+  // with its GO before the B.
+  uint64_t checked = 0, over = 0, most_grants = 0, most_k = 0;
+  int64_t least_slack = INT64_MAX;
+  for (uint32_t s = 1; s < writes.size(); s++) {
+    const Write& w = writes[s];
+    if (w.aw == 0 || w.b == 0 || w.aw < start) continue;
+    uint64_t k = 0;
+    for (uint32_t t = 1; t < writes.size(); t++) {
+      const Write& o = writes[t];
+      if (t == s || o.aw == 0 || o.b == 0) continue;
+      if (o.aw <= w.aw && o.b > w.aw) k++;
+      if (o.aw > w.aw && o.b < w.b) k++;
+    }
+    k = std::min<uint64_t>(k, kMostOlder);
+    uint64_t seen = 0;
+    for (const Grant& g : grants) seen += g.go > w.aw && g.go < w.b;
+    uint64_t bound = k + 2 + 2;
+    checked++;
+    if (seen > most_grants) {
+      most_grants = seen;
+      most_k = k;
+    }
+    least_slack = std::min(least_slack, static_cast<int64_t>(bound) - static_cast<int64_t>(seen));
+    if (seen > bound && over++ < 10) {
+      Log::get().error("%s: write %u of port %d (AW at %llu, B at %llu) saw %llu grants of L, bound %llu with k %llu",
+                       name, s, w.port, ull(w.aw), ull(w.b), ull(seen), ull(bound), ull(k));
+    }
+  }
+
+  uint64_t ack_least = UINT64_MAX, ack_most = 0;
+  for (const Grant& g : grants) {
+    if (g.ack == 0) {
+      Log::get().error("%s: the GO of L to agent %d at %llu has no GOAck", name, g.agent, ull(g.go));
+      continue;
+    }
+    ack_least = std::min(ack_least, g.ack - g.beat);
+    ack_most = std::max(ack_most, g.ack - g.beat);
+  }
+  uint64_t writes_done = 0;
+  for (uint32_t s = 1; s < writes.size(); s++) writes_done += writes[s].aw >= start && writes[s].b != 0;
+  std::printf("%s: %zu grants of L and %llu of the other lines, %llu client writes of L in %llu driven cycles\n",
+              name, grants.size(), ull(other_grants), ull(writes_done), ull(kRunCycles));
+  std::printf("%s: GOAck of L %llu to %llu cycles after the second beat of its GO, answers at most %llu cycles after "
+              "their back-invalidate (those held for a WbCmp included)\n",
+              name, ull(ack_least), ull(ack_most), ull(longest_answer));
+  std::printf("MEASURED %s grants %zu\n", name, grants.size());
+  std::printf("MEASURED %s pairs_without_client_start %llu judged %llu with_write_waiting %llu\n", name,
+              ull(quiet_pairs), ull(judged_pairs), ull(failed_pairs));
+  std::printf("MEASURED %s longest_run_without_client_start %d grants\n", name, longest_run);
+  std::printf("MEASURED %s writes_checked %llu most_grants_during_write %llu k %llu least_slack %lld over_bound %llu\n",
+              name, ull(checked), ull(most_grants), ull(most_k), static_cast<long long>(least_slack), ull(over));
+
+  if (grants.size() < kMinGrants || writes_done < kMinWrites) {
+    Log::get().error("%s: invalid load, %zu grants of L and %llu client writes, at least %zu and %zu expected", name,
+                     grants.size(), ull(writes_done), kMinGrants, kMinWrites);
+  }
+  if (other_agents && other_grants == 0) Log::get().error("%s: invalid load, no grant of the other lines", name);
+}
+
+void test_host_turn_lines(Tb& tb) { run_turn_lines(tb, true, "host_turn_lines"); }
+
+void test_host_turn_lines_idle(Tb& tb) { run_turn_lines(tb, false, "host_turn_lines_idle"); }
+
+const TestTable kTests = {
+    {"host_turn_lines", test_host_turn_lines},
+    {"host_turn_lines_idle", test_host_turn_lines_idle},
+};
+
+}  // namespace
+}  // namespace ia
