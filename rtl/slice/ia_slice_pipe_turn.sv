@@ -30,7 +30,7 @@ module ia_slice_pipe_turn
   input  logic [NumWays-1:0]       claim_ways_i,
 
   output logic                     turn_o,
-  output logic                     turn_pass_o    // host request of the owed line, held off
+  output logic                     turn_pass_o    // host request held off by the turn
 );
 
   `include "ia_assert.svh"
@@ -51,6 +51,7 @@ module ia_slice_pipe_turn
   logic end_count;
   logic end_turn;
   logic line_pass;
+  logic other_pass;
 
   assign on_set  = (set_i == claim_set_i);
   assign on_line = on_set && line_i && claim_ways_i[line_way_i];
@@ -66,6 +67,11 @@ module ia_slice_pipe_turn
   assign end_count   = free_q && (count_q == '0);
   assign end_turn    = turn_q && (end_start || end_alloc || end_removed || end_count);
   assign line_pass   = (client_i || host_i) && on_line;
+
+  // A grant of another line with waiting client accesses would need a turn
+  // of its own, and the slice has one. Its pass is held off like a pass of
+  // the turn's line and is granted after the turn ends, when it begins one.
+  assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,18 +100,20 @@ module ia_slice_pipe_turn
   end
 
   assign turn_o      = turn_q;
-  assign turn_pass_o = hreq_i && turn_q && on_line;
+  assign turn_pass_o = hreq_i && turn_q && line_i && (on_line || waits_i);
 
   // ASSERTIONS
   `IA_ASSERT(TurnAfterWait, $rose(turn_q) |-> $past(hreq_i && granted_i && waits_i))
   `IA_ASSERT(WaitingGrantBegins, hreq_i && !turn_q && line_i && granted_i && waits_i |=> turn_q)
   `IA_ASSERT(TurnNamesLine, turn_q |-> $onehot(claim_ways_i))
+  `IA_ASSERT(OtherLineHeldOff, other_pass |-> !granted_i)
   `IA_ASSERT(TurnCountRange, count_q <= CountBits'(TurnCycles - 1))
   `IA_ASSERT(FreeOnlyInTurn, free_q |-> turn_q)
   `IA_ASSERT_KNOWN(TurnKnown, turn_q)
   `IA_COVER(CoverTurn, begin_turn)
   `IA_COVER(CoverTurnAfterOtherLine, begin_turn && !on_line)
   `IA_COVER(CoverTurnRefused, turn_pass_o)
+  `IA_COVER(CoverTurnOtherLineRefused, other_pass)
   `IA_COVER(CoverTurnHeld, turn_q && line_pass && held_i)
   `IA_COVER(CoverTurnClientStart, turn_q && end_start)
   `IA_COVER(CoverTurnCount, turn_q && end_count)
