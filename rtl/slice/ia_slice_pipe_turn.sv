@@ -39,7 +39,7 @@ module ia_slice_pipe_turn
   localparam int unsigned CountBits  = $clog2(TurnCycles + 1);
 
   logic                 turn_q;
-  logic                 free_q;   // a pass found the line free, so the count runs
+  logic                 free_q;   // the line was found free or another request waits, so the count runs
   logic [CountBits-1:0] count_q;
 
   logic on_set;
@@ -71,6 +71,8 @@ module ia_slice_pipe_turn
   // A grant of another line with waiting client accesses would need a turn
   // of its own, and the slice has one. Its pass is held off like a pass of
   // the turn's line and is granted after the turn ends, when it begins one.
+  // It also starts the count, because a turn that no access needed may see
+  // no pass of its own line again.
   assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,7 +94,7 @@ module ia_slice_pipe_turn
           free_q  <= 1'b0;
           count_q <= CountBits'(TurnCycles - 1);
         end else begin
-          if (line_pass) free_q <= 1'b1;
+          if (line_pass || other_pass) free_q <= 1'b1;
           if (free_q && (count_q != '0)) count_q <= count_q - 1'b1;
         end
       end
