@@ -5,6 +5,7 @@
 #include <deque>
 #include <map>
 #include <set>
+#include <string>
 #include <utility>
 #include <vector>
 
@@ -66,6 +67,7 @@ uint32_t serial_of(const uint8_t* line_bytes) {
 
 struct Write {
   int port = -1;
+  int line = 0;     // index of the line it writes
   uint64_t aw = 0;  // AW handshake, 0 until accepted
   uint64_t b = 0;   // B handshake, 0 until returned
 };
@@ -77,6 +79,120 @@ struct Grant {
   uint64_t ack;     // GOAck at the pins, 0 until it leaves
   uint32_t newest;  // serial of the client write its data carries
 };
+
+struct Judged {
+  size_t grants = 0;
+  uint64_t quiet_pairs = 0, judged_pairs = 0, failed_pairs = 0;
+  int longest_run = 0;
+  uint64_t checked = 0, over = 0, most_grants = 0, most_k = 0;
+  int64_t least_slack = INT64_MAX;
+  uint64_t ack_least = UINT64_MAX, ack_most = 0;
+  uint64_t writes_done = 0;
+  // second grant of every failed pair, and the failed pairs whose waiting write had its AW a grant earlier still
+  std::vector<size_t> failed_at;
+  uint64_t failed_early = 0;
+
+  void print(const char* prefix) const {
+    std::printf("MEASURED %s grants %zu\n", prefix, grants);
+    std::printf("MEASURED %s pairs_without_client_start %llu judged %llu with_write_waiting %llu\n", prefix,
+                ull(quiet_pairs), ull(judged_pairs), ull(failed_pairs));
+    std::printf("MEASURED %s longest_run_without_client_start %d grants\n", prefix, longest_run);
+    std::printf("MEASURED %s writes_checked %llu most_grants_during_write %llu k %llu least_slack %lld "
+                "over_bound %llu\n",
+                prefix, ull(checked), ull(most_grants), ull(most_k), static_cast<long long>(least_slack), ull(over));
+  }
+};
+
+// Judges the grants of one line (named by letter in messages) against the client writes of that line.
+Judged judge_line(const char* name, const char* letter, int line, const std::vector<Grant>& grants,
+                  const std::vector<Write>& writes, uint64_t start) {
+  Judged j;
+  j.grants = grants.size();
+
+  // ONE GRANT BETWEEN TWO STARTS
+  // Every client write of the line rewrites all of it, so two consecutive grants whose GOs carry the same newest
+  // write have no client start between them. A write waited in the slice across both grants when its AW came before
+  // the GO of the grant ahead of the pair, its B came after the second GO, and no GO up to the first carried it. The
+  // earlier AW leaves the write a whole grant to reach its slice, which the specification gives no time for, so the
+  // first pair of the run is not judged.
+  std::set<uint32_t> carried;
+  int run = 1;
+  j.longest_run = grants.empty() ? 0 : 1;
+  for (size_t i = 0; i < grants.size(); i++) {
+    const Grant& second = grants[i];
+    if (i > 0 && second.newest == grants[i - 1].newest) {
+      const Grant& first = grants[i - 1];
+      j.quiet_pairs++;
+      run++;
+      j.longest_run = std::max(j.longest_run, run);
+      j.judged_pairs += i >= 2;
+      uint32_t waiter = 0;
+      for (uint32_t s = 1; s < writes.size() && waiter == 0 && i >= 2; s++) {
+        const Write& w = writes[s];
+        bool waited = w.line == line && w.aw != 0 && w.aw < grants[i - 2].go && (w.b == 0 || w.b > second.go) &&
+                      carried.count(s) == 0;
+        if (waited) waiter = s;
+      }
+      if (waiter != 0) {
+        j.failed_at.push_back(i);
+        j.failed_early += i >= 3 && writes[waiter].aw < grants[i - 3].go;
+      }
+      if (waiter != 0 && j.failed_pairs++ < 10) {
+        const Write& w = writes[waiter];
+        Log::get().error("%s: grants %zu and %zu of %s (agents %d and %d, GO at %llu and %llu) both carry write %u, "
+                         "while write %u of port %d (AW at %llu, B at %llu) waited",
+                         name, i, i + 1, letter, first.agent, second.agent, ull(first.go), ull(second.go),
+                         second.newest, waiter, w.port, ull(w.aw), ull(w.b));
+      }
+    } else {
+      run = 1;
+    }
+    carried.insert(second.newest);
+  }
+
+  // GRANTS DURING ONE WRITE
+  // k counts the other writes of the line that may be older in the slice: those outstanding at the write's AW (an AW
+  // in the same cycle included), and those with a later AW whose B came first, which may have reached the slice ahead
+  // of it. It is capped at the specification's 15. Two grants more than k + 2 can show between AW and B at the pins:
+  // one granted before the write reached its slice with its GO after the AW, and one granted after the write started
+  // with its GO before the B.
+  for (uint32_t s = 1; s < writes.size(); s++) {
+    const Write& w = writes[s];
+    if (w.line != line || w.aw == 0 || w.b == 0 || w.aw < start) continue;
+    j.writes_done++;
+    uint64_t k = 0;
+    for (uint32_t t = 1; t < writes.size(); t++) {
+      const Write& o = writes[t];
+      if (t == s || o.line != line || o.aw == 0 || o.b == 0) continue;
+      if (o.aw <= w.aw && o.b > w.aw) k++;
+      if (o.aw > w.aw && o.b < w.b) k++;
+    }
+    k = std::min<uint64_t>(k, kMostOlder);
+    uint64_t seen = 0;
+    for (const Grant& g : grants) seen += g.go > w.aw && g.go < w.b;
+    uint64_t bound = k + 2 + 2;
+    j.checked++;
+    if (seen > j.most_grants) {
+      j.most_grants = seen;
+      j.most_k = k;
+    }
+    j.least_slack = std::min(j.least_slack, static_cast<int64_t>(bound) - static_cast<int64_t>(seen));
+    if (seen > bound && j.over++ < 10) {
+      Log::get().error("%s: write %u of port %d (AW at %llu, B at %llu) saw %llu grants of %s, bound %llu with k %llu",
+                       name, s, w.port, ull(w.aw), ull(w.b), ull(seen), letter, ull(bound), ull(k));
+    }
+  }
+
+  for (const Grant& g : grants) {
+    if (g.ack == 0) {
+      Log::get().error("%s: the GO of %s to agent %d at %llu has no GOAck", name, letter, g.agent, ull(g.go));
+      continue;
+    }
+    j.ack_least = std::min(j.ack_least, g.ack - g.beat);
+    j.ack_most = std::max(j.ack_most, g.ack - g.beat);
+  }
+  return j;
+}
 
 void run_turn_lines(Tb& tb, bool other_agents, const char* name) {
   if (!bring_up(tb)) return;
@@ -246,113 +362,258 @@ void run_turn_lines(Tb& tb, bool other_agents, const char* name) {
     if (count != 0) Log::get().error("%s: error kind %u logged %u times", name, kind, count);
   }
 
-  // ONE GRANT BETWEEN TWO STARTS
-  // Every client write of L rewrites the whole line, so two consecutive grants whose GOs carry the same newest write
-  // have no client start between them. A write waited in the slice across both grants when its AW came before the
-  // GO of the grant ahead of the pair, its B came after the second GO, and no GO up to the first carried it. The
-  // earlier AW leaves the write a whole grant to reach its slice, which the specification gives no time for, so the
-  // first pair of the run is not judged.
-  std::set<uint32_t> carried;
-  uint64_t quiet_pairs = 0, judged_pairs = 0, failed_pairs = 0;
-  int run = 1, longest_run = grants.empty() ? 0 : 1;
-  for (size_t i = 0; i < grants.size(); i++) {
-    const Grant& second = grants[i];
-    if (i > 0 && second.newest == grants[i - 1].newest) {
-      const Grant& first = grants[i - 1];
-      quiet_pairs++;
-      run++;
-      longest_run = std::max(longest_run, run);
-      judged_pairs += i >= 2;
-      uint32_t waiter = 0;
-      for (uint32_t s = 1; s < writes.size() && waiter == 0 && i >= 2; s++) {
-        const Write& w = writes[s];
-        bool waited = w.aw != 0 && w.aw < grants[i - 2].go && (w.b == 0 || w.b > second.go) && carried.count(s) == 0;
-        if (waited) waiter = s;
-      }
-      if (waiter != 0 && failed_pairs++ < 10) {
-        const Write& w = writes[waiter];
-        Log::get().error("%s: grants %zu and %zu of L (agents %d and %d, GO at %llu and %llu) both carry write %u, "
-                         "while write %u of port %d (AW at %llu, B at %llu) waited",
-                         name, i, i + 1, first.agent, second.agent, ull(first.go), ull(second.go), second.newest,
-                         waiter, w.port, ull(w.aw), ull(w.b));
-      }
-    } else {
-      run = 1;
-    }
-    carried.insert(second.newest);
-  }
-
-  // GRANTS DURING ONE WRITE
-  // k counts the other writes of L that may be older in the slice: those outstanding at the write's AW (an AW in the
-  // same cycle included), and those with a later AW whose B came first, which may have reached the slice ahead of it.
-  // It is capped at the specification's 15. Two grants more than k + 2 can show between AW and B at the pins: one
-  // granted before the write reached its slice with its GO after the AW, and one granted after the write started
-  // with its GO before the B.
-  uint64_t checked = 0, over = 0, most_grants = 0, most_k = 0;
-  int64_t least_slack = INT64_MAX;
-  for (uint32_t s = 1; s < writes.size(); s++) {
-    const Write& w = writes[s];
-    if (w.aw == 0 || w.b == 0 || w.aw < start) continue;
-    uint64_t k = 0;
-    for (uint32_t t = 1; t < writes.size(); t++) {
-      const Write& o = writes[t];
-      if (t == s || o.aw == 0 || o.b == 0) continue;
-      if (o.aw <= w.aw && o.b > w.aw) k++;
-      if (o.aw > w.aw && o.b < w.b) k++;
-    }
-    k = std::min<uint64_t>(k, kMostOlder);
-    uint64_t seen = 0;
-    for (const Grant& g : grants) seen += g.go > w.aw && g.go < w.b;
-    uint64_t bound = k + 2 + 2;
-    checked++;
-    if (seen > most_grants) {
-      most_grants = seen;
-      most_k = k;
-    }
-    least_slack = std::min(least_slack, static_cast<int64_t>(bound) - static_cast<int64_t>(seen));
-    if (seen > bound && over++ < 10) {
-      Log::get().error("%s: write %u of port %d (AW at %llu, B at %llu) saw %llu grants of L, bound %llu with k %llu",
-                       name, s, w.port, ull(w.aw), ull(w.b), ull(seen), ull(bound), ull(k));
-    }
-  }
-
-  uint64_t ack_least = UINT64_MAX, ack_most = 0;
-  for (const Grant& g : grants) {
-    if (g.ack == 0) {
-      Log::get().error("%s: the GO of L to agent %d at %llu has no GOAck", name, g.agent, ull(g.go));
-      continue;
-    }
-    ack_least = std::min(ack_least, g.ack - g.beat);
-    ack_most = std::max(ack_most, g.ack - g.beat);
-  }
-  uint64_t writes_done = 0;
-  for (uint32_t s = 1; s < writes.size(); s++) writes_done += writes[s].aw >= start && writes[s].b != 0;
+  const Judged judged = judge_line(name, "L", 0, grants, writes, start);
   std::printf("%s: %zu grants of L and %llu of the other lines, %llu client writes of L in %llu driven cycles\n",
-              name, grants.size(), ull(other_grants), ull(writes_done), ull(kRunCycles));
+              name, grants.size(), ull(other_grants), ull(judged.writes_done), ull(kRunCycles));
   std::printf("%s: GOAck of L %llu to %llu cycles after the second beat of its GO, answers at most %llu cycles after "
               "their back-invalidate (those held for a WbCmp included)\n",
-              name, ull(ack_least), ull(ack_most), ull(longest_answer));
-  std::printf("MEASURED %s grants %zu\n", name, grants.size());
-  std::printf("MEASURED %s pairs_without_client_start %llu judged %llu with_write_waiting %llu\n", name,
-              ull(quiet_pairs), ull(judged_pairs), ull(failed_pairs));
-  std::printf("MEASURED %s longest_run_without_client_start %d grants\n", name, longest_run);
-  std::printf("MEASURED %s writes_checked %llu most_grants_during_write %llu k %llu least_slack %lld over_bound %llu\n",
-              name, ull(checked), ull(most_grants), ull(most_k), static_cast<long long>(least_slack), ull(over));
+              name, ull(judged.ack_least), ull(judged.ack_most), ull(longest_answer));
+  judged.print(name);
 
-  if (grants.size() < kMinGrants || writes_done < kMinWrites) {
+  if (grants.size() < kMinGrants || judged.writes_done < kMinWrites) {
     Log::get().error("%s: invalid load, %zu grants of L and %llu client writes, at least %zu and %zu expected", name,
-                     grants.size(), ull(writes_done), kMinGrants, kMinWrites);
+                     grants.size(), ull(judged.writes_done), kMinGrants, kMinWrites);
   }
   if (other_agents && other_grants == 0) Log::get().error("%s: invalid load, no grant of the other lines", name);
+}
+
+// CASE WITH TWO HOT LINES
+// Lines L and M of one slice, each kept waiting by full-line writes of four ports, while agents 0 to 2 take L in turn
+// with RdOwn and agents 3 to 5 take M. The host request passes of the slice often move between L and M, and the slice
+// keeps one turn of the clients at a time, so a grant of one line can come while a turn of the other lasts. Both lines
+// are judged by the rule of the single line above.
+constexpr uint64_t kOtherSet = 141;
+constexpr int kPortsPerLine = kNumPorts / 2;
+constexpr int kAgentsPerLine = 3;
+// A grant of one line this close to a grant of the other counts as interleaved.
+constexpr uint64_t kNearCycles = 100;
+constexpr size_t kMinWritesPerLine = 100;
+constexpr size_t kMinNear = 50;
+
+void run_turn_two_lines(Tb& tb, bool same_set, const char* name) {
+  if (!bring_up(tb)) return;
+  tb.host.cfg.answer_delay_min = 1;
+  tb.host.cfg.answer_delay_max = 6;
+  tb.host.cfg.goack_delay_min = 1;
+  tb.host.cfg.goack_delay_max = 4;
+
+  const std::vector<uint64_t> first_set = set_lines(tb, kSlice, kSet, 2, kFirstTag);
+  const std::array<uint64_t, 2> hot = {
+      first_set[0], same_set ? first_set[1] : set_lines(tb, kSlice, kOtherSet, 1, kFirstTag + 1)[0]};
+  const char* letters[2] = {"L", "M"};
+
+  // WRITES
+  std::vector<Write> writes(1);
+  auto push_write = [&](int port) {
+    int line = port / kPortsPerLine;
+    uint32_t serial = static_cast<uint32_t>(writes.size());
+    AxiBurst b = tb.traffic.full_line(true, hot[line], static_cast<int>(tb.rng.below(kIds)), kUser);
+    tag_write(b, serial);
+    writes.push_back(Write{});
+    writes.back().port = port;
+    writes.back().line = line;
+    tb.client[port]->push(b);
+    return serial;
+  };
+  push_write(0);
+  push_write(kPortsPerLine);
+  tb.drain(20000);
+  if (tb.stop) return;
+
+  std::array<std::deque<uint32_t>, kNumPorts> awaiting_aw;
+  std::array<size_t, kNumPorts> aw_seen{};
+  for (int p = 0; p < kNumPorts; p++) {
+    tb.client[p]->record_handshakes = true;
+    aw_seen[p] = tb.client[p]->aw_handshakes.size();
+    tb.client[p]->on_done = [&](int port, const AxiBurst& b, uint64_t cycle) {
+      if (!b.write) return;
+      std::array<uint8_t, kLineBytes> data{};
+      std::copy(b.wdata[0].begin(), b.wdata[0].end(), data.begin());
+      std::copy(b.wdata[1].begin(), b.wdata[1].end(), data.begin() + kBeatBytes);
+      uint32_t serial = serial_of(data.data());
+      if (serial == 0 || serial >= writes.size() || writes[serial].port != port) {
+        Log::get().error("%s: port %d returned B for a write the test cannot name", name, port);
+        return;
+      }
+      writes[serial].b = cycle;
+      if (writes[serial].aw != b.handshake_cycle) {
+        Log::get().error("%s: write %u of port %d has its AW at %llu, the test recorded %llu", name, serial, port,
+                         ull(b.handshake_cycle), ull(writes[serial].aw));
+      }
+    };
+  }
+  auto note_handshakes = [&]() {
+    for (int p = 0; p < kNumPorts; p++) {
+      const auto& seen = tb.client[p]->aw_handshakes;
+      while (aw_seen[p] < seen.size() && !awaiting_aw[p].empty()) {
+        writes[awaiting_aw[p].front()].aw = seen[aw_seen[p]];
+        awaiting_aw[p].pop_front();
+        aw_seen[p]++;
+      }
+    }
+  };
+
+  // GRANTS
+  std::array<std::vector<Grant>, 2> grants;
+  uint64_t undecoded = 0;
+  tb.host.on_grant = [&](int agent, uint64_t granted) {
+    int line = granted == hot[0] ? 0 : granted == hot[1] ? 1 : -1;
+    if (line < 0) {
+      Log::get().error("%s: agent %d was granted line %09llx, which no agent asked for", name, agent, ull(granted));
+      return;
+    }
+    std::array<uint8_t, kLineBytes> data{};
+    uint32_t newest = tb.host.copy_of(agent, granted, &data) ? serial_of(data.data()) : 0;
+    if (newest != 0 && (newest >= writes.size() || writes[newest].line != line)) newest = 0;
+    if (newest == 0 && undecoded++ < 5) {
+      Log::get().error("%s: GO of %s to agent %d carries data of no client write of the line", name, letters[line],
+                       agent);
+    }
+    grants[line].push_back({agent, tb.host.go_cycle(agent, granted), tb.cycle, 0, newest});
+  };
+
+  std::array<size_t, 2> acked{};
+  auto note_acks = [&]() {
+    for (int line = 0; line < 2; line++) {
+      for (size_t i = acked[line]; i < grants[line].size(); i++) {
+        Grant& g = grants[line][i];
+        uint64_t ack = tb.host.goack_cycle(g.agent, hot[line]);
+        if (g.ack == 0 && ack > g.beat) g.ack = ack;
+      }
+      while (acked[line] < grants[line].size() && grants[line][acked[line]].ack != 0) acked[line]++;
+    }
+  };
+
+  // DRIVEN PHASE
+  const uint64_t start = tb.cycle;
+  auto agents_act = [&]() {
+    for (int a = 0; a < 2 * kAgentsPerLine; a++) {
+      uint64_t line = hot[a / kAgentsPerLine];
+      if (tb.host.busy(a, line) || tb.host.bi_outstanding(a, line)) continue;
+      HostState s = tb.host.state(a, line);
+      if (s == HostState::kI && tb.rng.chance(kAskOwn)) {
+        tb.host.read_own(a, line);
+      } else if (s == HostState::kE && tb.rng.chance(kCleanEvict)) {
+        tb.host.evict(a, line);
+      }
+    }
+  };
+  while (!tb.stop && tb.cycle - start < kRunCycles) {
+    for (int p = 0; p < kNumPorts; p++) {
+      while (tb.client[p]->pending() < kWritesPerPort) awaiting_aw[p].push_back(push_write(p));
+    }
+    agents_act();
+    tb.step();
+    note_handshakes();
+    note_acks();
+  }
+  uint64_t drain_start = tb.cycle;
+  while (!tb.stop && !(tb.idle() && tb.host.idle()) && tb.cycle - drain_start < 20000) {
+    tb.step();
+    note_handshakes();
+    note_acks();
+  }
+  tb.host.on_grant = nullptr;
+  for (auto& c : tb.client) {
+    c->on_done = nullptr;
+    c->record_handshakes = false;
+  }
+  if (tb.stop) return;
+  if (!tb.idle() || !tb.host.idle()) {
+    Log::get().error("%s: traffic still outstanding %llu cycles after the driven phase", name,
+                     ull(tb.cycle - drain_start));
+    return;
+  }
+
+  // DATA AND ERRORS
+  tb.host.check_single_writer();
+  tb.host.check_copies(tb.cycle);
+  read_line(tb, 0, hot[0]);
+  read_line(tb, kPortsPerLine, hot[1]);
+  for (uint32_t kind = 1; kind < IA_LLC_ERR_KINDS && !tb.stop; kind++) {
+    uint32_t count = err_count(tb, kind);
+    if (count != 0) Log::get().error("%s: error kind %u logged %u times", name, kind, count);
+  }
+
+  // INTERLEAVING
+  std::array<size_t, 2> near{};
+  for (int line = 0; line < 2; line++) {
+    for (const Grant& g : grants[line]) {
+      for (const Grant& o : grants[1 - line]) {
+        if (o.go + kNearCycles >= g.go && o.go <= g.go + kNearCycles) {
+          near[line]++;
+          break;
+        }
+      }
+    }
+  }
+
+  // Consecutive grants of the slice, in GO order, that move from one line to the other.
+  std::vector<std::pair<uint64_t, int>> order;
+  for (int line = 0; line < 2; line++) {
+    for (const Grant& g : grants[line]) order.emplace_back(g.go, line);
+  }
+  std::sort(order.begin(), order.end());
+  uint64_t switches = 0;
+  for (size_t i = 1; i < order.size(); i++) switches += order[i].second != order[i - 1].second;
+
+  std::array<Judged, 2> judged;
+  for (int line = 0; line < 2; line++) {
+    judged[line] = judge_line(name, letters[line], line, grants[line], writes, start);
+    std::printf("%s: %zu grants of %s, %zu of them within %llu cycles of a grant of %s, %llu client writes of %s in "
+                "%llu driven cycles, GOAck %llu to %llu cycles after the second beat of its GO\n",
+                name, grants[line].size(), letters[line], near[line], ull(kNearCycles), letters[1 - line],
+                ull(judged[line].writes_done), letters[line], ull(kRunCycles), ull(judged[line].ack_least),
+                ull(judged[line].ack_most));
+  }
+
+  // A failed pair whose first grant came shortly after a grant of the other line fits a turn of the other line that
+  // was still open at that grant.
+  for (int line = 0; line < 2; line++) {
+    uint64_t after_other = 0;
+    for (size_t i : judged[line].failed_at) {
+      const Grant& first = grants[line][i - 1];
+      for (const Grant& o : grants[1 - line]) {
+        if (o.go <= first.go && first.go - o.go <= kNearCycles) {
+          after_other++;
+          break;
+        }
+      }
+    }
+    std::string prefix = std::string(name) + " " + letters[line];
+    judged[line].print(prefix.c_str());
+    std::printf("MEASURED %s grants_near_other_line %zu within %llu cycles\n", prefix.c_str(), near[line],
+                ull(kNearCycles));
+    std::printf("MEASURED %s failed_pairs %zu first_grant_after_other_line %llu waiter_two_grants_early %llu\n",
+                prefix.c_str(), judged[line].failed_at.size(), ull(after_other), ull(judged[line].failed_early));
+  }
+  std::printf("MEASURED %s line_switches %llu of %zu consecutive grants\n", name, ull(switches),
+              order.empty() ? size_t{0} : order.size() - 1);
+
+  for (int line = 0; line < 2; line++) {
+    if (grants[line].size() < kMinGrants || judged[line].writes_done < kMinWritesPerLine ||
+        near[line] < kMinNear) {
+      Log::get().error("%s: invalid load, %zu grants of %s (%zu near a grant of %s) and %llu client writes, at least "
+                       "%zu (%zu) and %zu expected",
+                       name, grants[line].size(), letters[line], near[line], letters[1 - line],
+                       ull(judged[line].writes_done), kMinGrants, kMinNear, kMinWritesPerLine);
+    }
+  }
 }
 
 void test_host_turn_lines(Tb& tb) { run_turn_lines(tb, true, "host_turn_lines"); }
 
 void test_host_turn_lines_idle(Tb& tb) { run_turn_lines(tb, false, "host_turn_lines_idle"); }
 
+void test_host_turn_two_lines(Tb& tb) { run_turn_two_lines(tb, false, "host_turn_two_lines"); }
+
+void test_host_turn_two_lines_set(Tb& tb) { run_turn_two_lines(tb, true, "host_turn_two_lines_set"); }
+
 const TestTable kTests = {
     {"host_turn_lines", test_host_turn_lines},
     {"host_turn_lines_idle", test_host_turn_lines_idle},
+    {"host_turn_two_lines", test_host_turn_two_lines},
+    {"host_turn_two_lines_set", test_host_turn_two_lines_set},
 };
 
 }  // namespace
