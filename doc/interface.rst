@@ -808,23 +808,28 @@ requester, whatever the directory records for it.
   allow. Writes that wait keep their order among themselves, same-ID order
   included, and the GO carries every write ordered before the grant.
 - The grant of a host request begins a turn of its line for the clients
-  when a client pass of the line has waited (for the claim, for a lock or for
-  any other reason) since the line's last turn began and since the slice's
-  host request passes came to the line from another line. The slice keeps
-  this record for the line of its last host request pass only. While the
-  turn lasts, no host request of the slice claims, and a host request of
-  the line is neither granted nor sends back-invalidates. Its passes wait as
-  for a line locked by a client transaction.
+  when the line is resident or pending and a client access of the line
+  waits in the slice when the granting pass is looked up, that is, the
+  slice has accepted the access and it has not started. What the access
+  waits for (the claim, a lock or any other reason) makes no difference,
+  and neither do the lines of the slice's earlier host requests. The slice
+  has one turn at a time. While the turn lasts, no host request of the
+  slice claims, and neither a host request of the line nor one of another
+  resident or pending line whose client accesses wait in the slice is
+  granted or sends back-invalidates. Their passes wait as for a line locked
+  by a client transaction, and the request of the other line begins a turn
+  of its own with its grant after the turn ends.
 - The turn ends when a client access of the line starts (a read hit, a
   write or a stash), when a miss allocates into the line's way, when the
   walker removes the line, or when a pass finds a tag error in the set. It
   also ends once the line has been free for 63 cycles. The count starts at
   the first pass of the line that finds neither a host hold nor a walker
-  lock on it, and starts again after every pass that finds one. While a
-  host request of the line waits, its passes find the GO lock, the snoop of
-  a client access or a walker lock, so these keep the turn open however
-  long they last. A host request of a line that no client takes waits at
-  most the 63 cycles.
+  lock on it, or at the first pass of a request of another line that the
+  turn holds off, and starts again after every pass of the line that finds
+  a hold or a lock. While a host request of the line waits, its passes find
+  the GO lock, the snoop of a client access or a walker lock, so these keep
+  the turn open however long they last. A host request of a line that no
+  client takes waits at most the 63 cycles.
 - The turn bounds the wait of a client access behind host requests of its
   line. The oldest waiting client access of the line starts within
   G + S + 60 cycles of the grant that began the turn, where G is the time from
@@ -855,7 +860,10 @@ requester, whatever the directory records for it.
   writeback of an agent that held the line then and the answers to
   back-invalidates already sent. Under a turn the request claims from its
   first pass after the turn ends, so T also covers the host holds of the
-  turn and the client accesses that start before that pass. R is the time
+  turn and the client accesses that start before that pass. A request that
+  a turn of another line holds off counts the rest of that turn in T, which
+  ends within G + S + 60 cycles of the grant that began it, or 63 cycles
+  after the request's first pass when no pass of that line finds a hold. R is the time
   from the pass that sends the request's own back-invalidates to the pass
   that takes the last answer. The granting pass reaches the decision stage
   within T + 52 cycles of the request reaching its slice, which happens
