@@ -60,8 +60,13 @@ edits = {
     # a design fault: a grant that made client accesses wait begins no turn, so agents that ask for a line one
     # after another keep its client writes out
     'no_turn': ('rtl/slice/ia_slice_pipe_turn.sv',
-                '  assign begin_turn  = hreq_i && !turn_q && on_line && granted_i && wait_q;\n',
+                '  assign begin_turn  = hreq_i && !turn_q && line_i && granted_i && waits_i;\n',
                 "  assign begin_turn  = 1'b0;\n"),
+    # a design fault: a turn holds off only the requests of its own line, so a grant of another line whose client
+    # accesses wait comes during the turn and begins none
+    'one_turn': ('rtl/slice/ia_slice_pipe_turn.sv',
+                 '  assign turn_pass_o = hreq_i && turn_q && line_i && (on_line || waits_i);\n',
+                 '  assign turn_pass_o = hreq_i && turn_q && on_line;\n'),
 }
 path, old, new = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -79,7 +84,8 @@ fault_tests() {
     lost_sharer) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_victims 92\nchecks_sharer_kept 12\n' ;;
     no_claim) printf 'cov_claim_wait 115\n' ;;
     no_hit_claim) printf 'host_case_hit_wait 122\nhost_hit_claim_eight 125\n' ;;
-    no_turn) printf 'host_claim_turn 241\n' ;;
+    no_turn) printf 'host_claim_turn 241\nhost_turn_lines 611\n' ;;
+    one_turn) printf 'host_turn_two_lines 621\nhost_turn_two_lines_set 622\n' ;;
     *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
@@ -91,10 +97,11 @@ first_check() {
     no_claim) echo "cov_claim_wait|cov_claim_wait: round [0-9]+: the RdShared at the maximum was not granted" ;;
     no_hit_claim) echo "host_hit_claim_eight|host_hit_claim_eight: shift -?[0-9]+, ([0-9]+ client transactions started|agent [0-9] Rd[A-Za-z]+ of line A not granted)" ;;
     no_turn) echo "host_claim_turn|host_claim_turn: grant [0-9]+ of the line came with no client access started" ;;
+    one_turn) echo "host_turn_two_lines|host_turn_two_lines: grants [0-9]+ and [0-9]+ of [LM] " ;;
   esac
 }
 
-FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn}
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn one_turn}
 status=0
 for fault in $FAULTS; do
   list=$BUILD_DIR/$fault.list
