@@ -520,6 +520,50 @@ specification left unbounded, and was not part of the reviews.
        438 with no ErrHostProto logged. The hold proof checks that the
        engine reads exactly the back-invalidates still owed, and fails
        with the deliberate test bug that hides them.
+   * - D10
+     - high
+     - Eight ports keep two writes each of line L in flight while three
+       agents take L in turn with RdOwn and three more agents work on
+       other lines of its set. The slice kept its record of waiting client
+       passes for the line of its last host request pass only, so a host
+       request of another line cleared it, and the next grant of L began
+       no turn. Two or three grants of L came in a row with no client write
+       of L starting between them, against the one grant that Slice
+       actions allows. With one turn at a time, a grant of L while a turn
+       of another hot line lasted began none either.
+     - A grant begins a turn when the retry queue holds a client access of
+       its line at the granting pass, which the queue's line compare
+       already gives. Every client access holds a slot from its acceptance
+       until it starts, so nothing in between can hide it. While a turn
+       lasts, a host request of another resident line whose client
+       accesses wait is held off as a request of the turn's line is, and
+       it begins its own turn when it is granted after the turn ends. Its
+       held-off passes start the turn's count, and the specification
+       counts the rest of that turn in the request's T.
+     - Top-level tests ``host_turn_lines`` (seeds 611 and 612, with
+       ``host_turn_lines_idle`` as the control) and
+       ``host_turn_two_lines`` and ``host_turn_two_lines_set`` (621 and
+       622), which fail two grants of a line with no client start between
+       them while a write of the line waited. Assertions
+       ``WaitingGrantBegins`` and ``OtherLineHeldOff`` in
+       ``ia_slice_pipe_turn``. The deliberate bugs ``no_turn`` and
+       ``one_turn`` of the host fault script.
+   * - D11
+     - medium
+     - A set holds a read header at 3, lines of a partition at its
+       maximum and younger lines at 0 to 2. A miss takes a way of the
+       partition at its maximum, so its victim is not the oldest candidate,
+       and every candidate was aged by the victim's distance to 3, which
+       raised the younger lines to 3 beside the header. The next miss then
+       took the lowest way at 3 instead of the header.
+     - Every candidate that holds a line ages by 3 minus the highest value
+       among them, so nothing moves while one is at 3, and taking an
+       invalid way ages nothing. The specification says which ways are
+       candidates.
+     - Top-level tests ``repl_age_header`` (reduced and full build),
+       ``repl_age_holder`` and ``repl_age_invalid``. Assertion
+       ``AgeOldestToTop`` in ``ia_part_repl``, and the unit testbench of
+       the unit.
 
 Two pieces of logic that could never run were taken out of the RTL after
 the coverage work had excluded them. The client read side let a parity's
