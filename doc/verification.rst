@@ -2441,9 +2441,10 @@ at the cap. With that change, run with the simulator, claim_stress_writes
 passes on seeds 402 (longest access 1,852 cycles against a bound of 17,473,
 at most 32 grants during one access) and 501 to 504, and claim_stress_line
 seed 6089 and claim_stress_set seeds 403, 511 and 4057 pass too. The slice
-still keeps the record of waiting client passes for the line of its last
-host request pass only, so seeds 511 and 4057 pass because the timing of
-the run changed, not because the record changed.
+then kept the record of waiting client passes for the line of its last host
+request pass only, so seeds 511 and 4057 passed because the timing of the
+run changed. The turn now follows the client accesses waiting in the slice
+(see One grant between two client starts below).
 
 Seeds 505 to 512 of claim_stress_line and claim_stress_set gave five
 distinct runs of each test, because the testbench's generator started from
@@ -2454,13 +2455,10 @@ failed on seed 511. A read of port 5 with its AR at cycle 7151 and its data
 at 7406 waited through five grants of its line, and four of them were
 RdShared GOs (at 7276, 7330, 7356 and 7384) while no client access of the
 line completed from cycle 7147 to 7406, though seven ports had accesses of
-it waiting. The same seed passes on this tree. We added it to the suite
-and listed it as a known issue. The specification keeps the record of
-waiting client passes only for the line of the slice's last host request
-pass, so the two chains' requests for other lines of the set may have
-cleared it before these grants, but its rule of at most one grant between
-two starts of waiting client accesses is stated without that condition.
-Either the rule or the record has to change for this seed to pass.
+it waiting. The same seed passes on this tree and is in the suite. The
+record of waiting client passes was then kept for the line of the slice's
+last host request pass only, so the two chains' requests for other lines
+of the set could clear it before these grants.
 
 Eight more seeds far apart (1013, 2029, 3041, 4057, 5077, 6089, 7103 and
 8117) of the same two tests gave two more failures and 14 passes.
@@ -2470,6 +2468,66 @@ other access of it completed. In claim_stress_line seed 6089 a stash of
 port 1 waited 2,879 cycles (1850 to 4729) through 52 grants of its line,
 one more than its three older accesses of port 1 allow, while 22 later
 accesses of the line completed. These two seeds are not in the suite.
+
+One grant between two client starts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the rule of Slice actions that at most one host request
+of a line is granted between two starts of client accesses of the line
+while they wait, with the slice's host requests moving between lines.
+Every word of a client write carries the write's serial, so the data of
+each GO names the newest write ordered before its grant. Two consecutive
+grants of a line that carry the same write fail when a write of the line,
+accepted before the GO of the grant ahead of them and carried by no GO up
+to the first of them, still had no B at the second GO. The first pair of a
+run is not judged, because its writes may not yet have reached the slice.
+Each write must also see at most k + 4 grants of its line between its AW
+and its B, the k + 2 of Slice actions plus one grant on each edge of the
+window, where k counts the other writes of the line outstanding at its AW
+and the later ones that completed before it, at most 15. Agents answer
+back-invalidates 1 to 6 cycles after them and send GOAck 1 to 4 cycles
+after the second beat of the GO, and the driven phase lasts 12,000 cycles.
+The golden model checks every GO, and at the end the test checks the
+single writer, the agents' copies, a read-back of the lines and the error
+counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Seed
+     - What it drives
+   * - host_turn_lines
+     - 611, 612
+     - Line L in set 77 of slice 2. Each port keeps two full-line writes of
+       L in flight (IDs 0 to 3, partition 1). Agents 0 to 2 send RdOwn of L
+       with 20% a cycle when they neither hold it nor have anything
+       outstanding on it, and CleanEvict with 5% when they hold it in E.
+       Agents 3 to 5 send, at 3% a cycle each, RdShared or RdOwn of one of
+       three other lines of the set or the writeback of what they hold
+   * - host_turn_lines_idle
+     - 613
+     - The same with agents 3 to 5 idle
+   * - host_turn_two_lines
+     - 621
+     - Lines L in set 77 and M in set 141 of slice 2. Ports 0 to 3 keep two
+       writes of L in flight and ports 4 to 7 two of M. Agents 0 to 2 take
+       L and agents 3 to 5 take M as agents 0 to 2 do above, and both
+       lines are judged. It fails as an invalid load with fewer than 100
+       grants or writes of a line or fewer than 50 grants near a grant of
+       the other line
+   * - host_turn_two_lines_set
+     - 622
+     - The same with M in set 77 too
+
+With the simulator on the merged design, host_turn_lines had 218 and 212
+grants of L, no failing pair and at most 16 grants during one write, and
+the control 265. The two-line tests had 141 and 140 grants of L and M
+(seed 621) and 123 and 123 (seed 622), no failing pair and no write over
+its bound, and consecutive grants switched line in 187 of 280 and 163 of
+245. These figures were taken on the branches of the change, whose RTL is
+the merged RTL, with ``dv/top/run.sh``.
 
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
