@@ -106,12 +106,12 @@ most tests use.
   request that must snoop keeps its line locked from the snoop to its grant,
   and a host request that finds its line resident or pending but cannot be
   granted claims the line's way until its grant, so client writes that keep
-  the line busy cannot hold it back. A grant that made client accesses of
-  its line wait gives that line a turn of the clients, in which no host
-  request claims and none of the line is granted until a client access of
-  the line starts or the line has been free for 63 cycles, so host agents
-  that ask for a line one after another cannot hold its client accesses
-  back. At the pool's cap on client write data the two write-data lanes
+  the line busy cannot hold it back. A grant of a line whose client
+  accesses wait in the slice gives that line a turn of the clients, in
+  which no host request claims and none of the line, nor of another line
+  whose client accesses wait, is granted until a client access of the line
+  starts or the line has been free for 63 cycles, so host agents that ask
+  for lines one after another cannot hold their client accesses back. At the pool's cap on client write data the two write-data lanes
   of a slice take turns, so no port's writes are held behind the other
   lane's.
   Each slice can send back-invalidates in consecutive cycles and a GO's
@@ -260,19 +260,11 @@ time in the test plan for where the time goes.
 Each failing test below stays in the test list and is reported by `make test`
 as a known issue without failing the run.
 
-- Client accesses on hot lines under host traffic: the slice keeps the
-  record of waiting client passes, which starts a turn of the clients,
-  only for the line of its last host request pass. When host requests of
-  other lines of the set come in between, a line can therefore see more
-  than one grant between two starts of its client accesses, which the
-  specification's one-grant sentence does not allow for. claim_stress_set
-  seeds 511 and 4057 showed this (a read of port 5 waited through five
-  grants of its line, four of them with no client access of the line
-  starting) before the write-data lanes took turns, and pass now only
-  because their timing changed. The client bound of Slice actions also
-  counts only accesses already in the slice, and the time a write spends
-  getting its pool entry at the cap has no stated bound (claim_stress_writes
-  saw at most 32 grants of the line during one access, within its check).
+- Client accesses on hot lines under host traffic: the client bound of
+  Slice actions counts only accesses already in the slice, and the time a
+  write spends getting its pool entry at the cap has no stated bound
+  (claim_stress_writes saw at most 32 grants of the line during one access,
+  within its check).
 - Write rate: write_stream misses the 1.9 lines per cycle that the
   specification sets for eight ports writing together. At seed 40 of the
   suite (`make test`) the sums were 1.850 at AW and 1.854 at B. Run by the
