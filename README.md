@@ -178,7 +178,7 @@ most tests use.
 | Stash lines per cycle on ports 0 and 1, while the cache fills | 0.991 | at least 0.939 | `make test` (stash_rate) |
 | Stash lines per cycle on ports 0 and 1, every stash evicting a dirty line | 0.963 | at least 0.939 | `make test` (stash_rate_steady) |
 | Stash lines per cycle with cores on ports 4 to 7 reading each header within 2,000 packets, header partition maximum 2 MiB scaled to the reduced build; share of core reads that hit | 0.967; 100.0% of 21,294 | at least 0.939; at least 95% | `make test` (stash_rate_loaded) |
-| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles), measured on a tree before the turn of the clients, the removal of dead logic and the ageing change; the first two do not act without host traffic, and the victim partition's lines are protected and so never candidates, but the run was not repeated (33 minutes) | at least 98% | `make victim-partition` |
+| Victim partition, share of its standalone hit rate kept under an aggressor | 100% (hit share 1.0000 alone over 40,063 reads and 1.0000 over 516,074 reads under 524,288 aggressor write misses in 473,655 cycles), measured on a tree before the turn of the clients, the removal of dead logic and the ageing change; the first two do not act without host traffic, and the aggressor's misses never take the victim partition's protected lines, but the run was not repeated (33 minutes) | at least 98% | `make victim-partition` |
 | Read misses per cycle per slice, 0.5 offered, 45-cycle memory, through the whole block | 0.482 to 0.483 | 0.5 offered, at least 95% taken | `make test` (pool_bandwidth) |
 | Single-line full writes per port, each port alone; all eight ports together | 0.500; 1.850 at AW and 1.854 at B (0.220 to 0.246 per port), 1,743 cycles against the slice bound of 1,709 (seed 40, both missed, see Known issues) | 0.5 each; 1.9 together | `make test` (write_stream) |
 | Maintenance operation on an idle reduced build with nothing to write back, cycles | 259 to 265 | at most 2 x SetsPerSlice + 64 = 576 | `make test` (maint_idle_bound) |
