@@ -962,11 +962,29 @@ that finds a host hold or a walker lock and runs once a pass finds the line
 free. The turn costs 9 flops: the turn, the running flag and the count in
 ``ia_slice_pipe_turn``, and the retry queue's answer in the lookup stage.
 
-The slice keeps one turn. A grant of another line while a turn is up begins
-none, even when client accesses of its line wait, so such a line can see a
-second grant before one of its accesses starts. Traced runs of
-claim_stress_set seeds 403 and 511 had 55 and 76 such grants against 109
-and 98 turns begun.
+The slice keeps one turn, so a grant of another line during a turn could
+not begin one for that line, and the line could see a second grant before
+any of its waiting accesses started. While a turn is up, a host request
+pass whose line is resident or pending and has client accesses in the
+retry queue, the condition that would begin a turn, is therefore held off
+in the same way as a pass of the owed line. It replays and is granted after
+the turn ends, and that grant begins the turn of its own line. The slice
+holds one host request at a time, so no request of the owed line can be
+granted in between. Holding the pass off adds one gate to the lock that
+goes to the directory engine, beside the registered answer of the retry
+queue.
+
+A held-off pass of another line also starts the count. A turn begun by a
+host pass whose counted access started in the cycle of its lookup may see
+no pass of its own line again, and without this a request of another line
+could wait for as long as its own client accesses kept arriving. A pass of
+the owed line that finds a host hold or a walker lock still loads the
+count again, so the turn lasts through every hold that a pass meets. Client
+accesses of the owed line that sleep on its GO lock make no pass, however,
+so a GOAck that comes more than 63 cycles after a held-off pass has started
+the count lets the turn end before they start. A request of the owed line
+that arrives after the other line's grant can then be granted ahead of
+them.
 
 ``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,929 flops with
 the turn taken from the retry queue, the same as with the earlier record of
@@ -975,7 +993,9 @@ one line, and estimated +44.3 ps of setup slack (from ``quota_i`` to
 ia_retry_queue"`` the same target counted 8, 979 and 1,446 flops in those
 modules (19,942 in the slice) against 10, 978 and 1,446 (19,944) with the
 earlier record. The earlier count of 19,923 with the hit claim
-came from another run of the same target.
+came from another run of the same target. With requests of other lines
+held off during a turn, the same target counted 19,929 flops and estimated
++25.8 ps of setup slack, again from ``quota_i`` to ``hreq_ready_o``.
 
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,
