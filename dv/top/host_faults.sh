@@ -59,20 +59,24 @@ edits = {
                      "      claim_q      <= claim_line ? 1'b0 : !victim_valid;\n"),
     # a design fault: a grant that made client accesses wait begins no turn, so agents that ask for a line one
     # after another keep its client writes out
-    'no_turn': ('rtl/slice/ia_slice_pipe_turn.sv',
-                '  assign begin_turn  = hreq_i && !turn_q && line_i && granted_i && waits_i;\n',
-                "  assign begin_turn  = 1'b0;\n"),
+    'no_turn': ('rtl/slice/ia_slice_pipe_dec.sv',
+                '    .waits_i     (p2_waits_i),\n',
+                "    .waits_i     (1'b0),\n"),
     # a design fault: a turn holds off only the requests of its own line, so a grant of another line whose client
-    # accesses wait comes during the turn and begins none
+    # accesses wait comes during the turn and begins none (two edits in one file)
     'one_turn': ('rtl/slice/ia_slice_pipe_turn.sv',
                  '  assign turn_pass_o = hreq_i && turn_q && line_i && (on_line || waits_i);\n',
-                 '  assign turn_pass_o = hreq_i && turn_q && on_line;\n'),
+                 '  assign turn_pass_o = hreq_i && turn_q && on_line;\n',
+                 '  assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;\n',
+                 "  assign other_pass  = 1'b0;\n"),
 }
-path, old, new = edits[fault]
+path, *pairs = edits[fault]
 text = open(f'{src}/{path}').read()
-if text.count(old) != 1:
-    sys.exit(f'{fault}: the text to change is not found once in {path}')
-open(f'{src}/{path}', 'w').write(text.replace(old, new))
+for old, new in zip(pairs[0::2], pairs[1::2]):
+    if text.count(old) != 1:
+        sys.exit(f'{fault}: the text to change is not found once in {path}')
+    text = text.replace(old, new)
+open(f'{src}/{path}', 'w').write(text)
 PY
 }
 
