@@ -264,7 +264,14 @@ as a known issue without failing the run.
   Slice actions counts only accesses already in the slice, and the time a
   write spends getting its pool entry at the cap has no stated bound
   (claim_stress_writes saw at most 32 grants of the line during one access,
-  within its check).
+  within its check). By reasoning, not seen in a run: a turn of the clients
+  can end while its line's GO lock lasts. When a held-off host request of
+  another line has started the turn's count and the GOAck comes more than
+  63 cycles later, the line's client accesses that sleep on the lock make
+  no pass that restarts the count, so after the other line's grant a
+  request of the turn's line can be granted before they start.
+  claim_stress_set seeds 403 and 511 and host_turn_two_lines(_set) show no
+  such grant.
 - Write rate: write_stream misses the 1.9 lines per cycle that the
   specification sets for eight ports writing together. At seed 40 of the
   suite (`make test`) the sums were 1.850 at AW and 1.854 at B. Run by the
