@@ -39,21 +39,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
 # The 214 macros take about 209,000 um2, 385,000 um2 with their halos, and
-# the standard cells about 50,000 um2. The macros are fenced into the left
-# 675 um, about as wide as the macro placer packed them unfenced, and the
-# pins stay off the edges beside them. Unfenced in a 760 um die, the pins
-# sat along the macros on the left and top edges, and their wires over the
-# macros and through one passage to the top edge left global routing with
-# an overflow it could not clear. The strip on the right, free of macros,
-# takes the pins and the logic behind them.
+# the standard cells about 50,000 um2. fe_macros.tcl places the front end's
+# 104 macros in a column of one tile per client port between x = 600 and
+# 783 um, and the macro placer packs the slice's 110 macros into the left
+# 555 um, 40 um clear of the column. The pins take the right edge and the
+# ends of the top and bottom edges beside the column. With all the macros
+# left to the placer, the reorder banks of several ports packed together
+# and shared the passages beside their pin edges, and global routing
+# overflowed there.
 export DIE_AREA      = 0 0 860 760
 export CORE_AREA     = 5 5 855 755
 export PLACE_DENSITY = 0.60
+export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)fe_macros.tcl
 export RTLMP_FENCE_LX = 5
 export RTLMP_FENCE_LY = 5
-export RTLMP_FENCE_UX = 680
+export RTLMP_FENCE_UX = 560
 export RTLMP_FENCE_UY = 755
-export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-690 -exclude bottom:0-690
+export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-590 -exclude bottom:0-590
 
 # RESET TIMING
 # The reset tree is built by the first repair after global placement, so the
