@@ -88,7 +88,12 @@ if {[file exists $drc_report]} {
 # PORT DELAYS
 # Every port but the clock needs its own minimum and maximum delay.
 # check_setup lists each port that lacks either, and prints nothing when
-# all have both.
+# all have both. Timing is updated at every corner first, because the
+# library warnings of the first update would otherwise land in its report.
+foreach corner $::env(CORNERS) {
+  worst_slack -corner $corner -max
+  worst_slack -corner $corner -min
+}
 set port_report $::env(REPORTS_DIR)/7_port_delays.rpt
 check_setup -verbose -no_input_delay -no_output_delay > $port_report
 set channel [open $port_report r]
