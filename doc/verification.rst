@@ -300,10 +300,33 @@ counter tests is in ``ia_count_model.h``, the per-cycle host checks are in
 ``host_checks``, and ``ia_main.cpp`` holds only the entry point.
 
 ``dv/top/run.sh`` builds both configurations and runs ``dv/top/tests.list``
-(build, test and seed on each line). Tests listed in
-``dv/top/known_issues.list`` are reported but do not fail the run. A line
-there names a test, or one seed of a test as ``test:seed``. The script
-takes its settings from the environment:
+(build, test and seed on each line). A row of ``dv/top/known_issues.list``
+names a build, a test or one seed of it (``test:seed``), and the error it
+waives, either as the whole message of an ERROR line in quotes or as an
+extended regular expression between slashes searched in that message,
+followed by its reason. A failing run is reported as a known issue only when
+the harness ended it by itself with exit code 1 after its closing TEST line,
+the error count of that line equals the ERROR lines printed (the harness
+prints the first 20), no message of the simulator is in the log, and every
+ERROR line is waived by a row for that run. RTL assertions, the watchdogs,
+the drain limit and ``+stop_cycle`` are never waived. Every other failing
+run counts as failed, and each row's share of the errors and the errors not
+waived are printed under its TEST line. A test marked known in the unit
+suite (``dv/suite.txt``) waives only the errors named by its ``waive``
+lines, by the same rules.
+
+We checked the rule on write_stream seed 40 of the reduced build, which
+fails on the slice bound and the eight-port rate and is reported as a known
+issue with both rows. ``dv/top/waiver_bugs.sh`` (outside CI) applies two
+deliberate test bugs to a copy of the RTL and runs the same test. With port
+3 taking an AW only while its burst stepper was empty, port 3 reached 0.250
+lines per cycle against 0.500 and the run counted as failed ("0 passed, 1
+failed"). With port 5 dropping the B of every burst at its B queue entry 3,
+the run stopped on the client watchdog at cycle 22,195 and counted as
+failed. Both were run with the slice-bound row alone, before the eight-port
+row was added, directly with ``dv/top/run.sh`` and the bug script.
+
+The script takes its settings from the environment:
 
 .. list-table::
    :header-rows: 1
@@ -631,6 +654,18 @@ simulator, and Verilator serves the coverage run (see Line and branch coverage).
        reset, reset values, read and write of tables, byte strobes, PSLVERR
        on unmapped and read-only addresses, no wait states, and a second
        reset that restores CTRL
+   * - reg_reserved
+     - reduced
+     - 127
+     - Reset values and reserved and write-only bits of every register
+       (arrays at their first, a middle and their last entry), all ones and
+       zeros written to each, PSLVERR on read-only registers, the byte
+       strobes of ERR_IRQ_EN, and reserved bits written to the interrupt
+       enables, the W1C, WC and W1P registers, table entries, quotas and
+       MAINT_CTRL, each checked against ``irq_o``, counts, poison,
+       partitions, allocation or a one-line CLEAN_INV beside a positive
+       control in the same run. The register table is the test's own,
+       written from the specification, not taken from the C header
    * - full_smoke
      - full
      - 18
@@ -656,7 +691,7 @@ client front end's capacity and ordering.
        32nd-last write. A port alone fails below one line every two cycles
        at AW, or when its AW-to-B time grows by more than 32 cycles over that
        span. The eight ports together fail when the sum of their rates at AW
-       or at B is below 1.8 lines per cycle, or when their run lasts longer
+       or at B is below 1.9 lines per cycle, or when their run lasts longer
        than the slice bound given under Measured targets. Prints a MEASURED
        line per port and run, one for the sums and one for the slice bound
    * - read_order
@@ -2848,23 +2883,27 @@ third is the write rate of the client ports.
      - 0.492 write lines and 0.983 read lines per cycle (seed 23)
      - dr2_write_aggressor
    * - Single-line full writes accepted per port alone (one every two cycles
-       required), and by all eight ports together (1.8 lines per cycle
+       required), and by all eight ports together (1.9 lines per cycle
        required)
-     - Alone, 0.500 lines per cycle on every port. All eight ports together,
-       1.897 to 1.957 over three seeds
+     - Alone, 0.500 lines per cycle on every port. All eight ports together
+       at AW, 1.850 (seed 40, missed), and 1.829 to 1.954 over seeds 41 to
+       45 (42 and 45 missed)
      - write_stream
    * - Eight ports writing together, from the first AW to the last B,
        against the slice bound
-     - 1,686 to 1,704 cycles against bounds of 1,625 to 1,670 (1.878 to
-       1.898 lines per cycle against floors of 1.916 to 1.969), seeds 40
-       to 42
+     - 1,673 to 1,748 cycles against bounds of 1,617 to 1,709 (1.831 to
+       1.913 lines per cycle against floors of 1.872 to 1.979), seeds 40
+       to 45, every seed missing its bound
      - write_stream
 
 The interface specification (Performance targets) states that each slice
 writes at most one full line into its data array every two cycles, so the
 four slices take at most 2.0 lines per cycle and eight ports cannot all
-write at 0.5. It also sets 1.8 lines per cycle for the eight ports together,
-and write_stream keeps that check on the sum of the port rates.
+write at 0.5. It also sets 1.9 lines per cycle for the eight ports together,
+and write_stream keeps that check on the sum of the port rates. The sum
+adds each port's rate over its own middle span, so it overstates the rate
+of the eight ports together when they progress unevenly (seed 44 sums to
+1.912, while the span that all eight ports share got 1.880).
 
 The run of the eight ports is also held to a bound derived from the slice
 limit and the test's own addresses:
@@ -2882,10 +2921,14 @@ limit and the test's own addresses:
   number of writes over the bound.
 
 The bound assumes that the busiest slice is never without a write to take.
-It fails in all three seeds measured, by 16 to 75 cycles, so write_stream is
-listed as a known issue. The specification notes that a port whose next line
-goes to a busy slice waits while another slice can be idle, which is the
-likely cause, but that was not probed.
+It fails in all six seeds measured (40 to 45), by 34 to 81 cycles, and seed
+40 of the suite is listed as a known issue on this check and on the
+eight-port rate. From the handshake records of those runs, a port whose next
+line goes to a full slice holds every W beat behind it, because W beats
+leave in AW order, and that costs 2 to 5% against the busiest slice's cap.
+At seeds 40 and 45 the busiest slice takes 848 and 846 of the 3,200 writes,
+which caps the run at 1.872 and 1.877 lines per cycle even with no loss in
+the front end.
 
 Synthesis
 ~~~~~~~~~
