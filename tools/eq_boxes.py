@@ -14,7 +14,9 @@ import re
 import sys
 
 MODULE = re.compile(r"^module\s+([^\s(]+)\s*\(")
-INSTANCE = re.compile(r"^\s+([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*$")
+# gatesyn ends an instance's first line at the parenthesis, the layout's
+# netlist writer puts the first connection there.
+INSTANCE = re.compile(r"^\s+([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*(\.|$)")
 PORT = re.compile(r"^\s*(input|output|inout)\s")
 REF_BOX = re.compile(r"^\s+([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*$")
 
