@@ -206,12 +206,12 @@ most tests use.
 | CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
 | Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients); 1,315 to 2,415 over seeds 50 to 200 before the turn (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
-| Flops outside macros per slice, full build | 19,926 in each slice before the turn of the clients; 19,929 for the slice alone with the turn (19,919 on the same kind of run before it) | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
-| Flops of front end, host port and configuration unit, full build | 19,909 (14,483, 1,449 and 3,977), before the read side lost its dead starvation logic | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +34.1 ps (S2 tag row of slice 1 into its retry queue); beyond a setup margin of 278 ps, +27.5 ps (reorder buffer bank register to RRESP); both before the turn of the clients, whose slice alone gave +26.1 ps (+57.9 ps before it) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
+| Flops outside macros per slice, full build | 19,936 in each slice on the tree before the hold-off of other lines' requests in a turn; 19,929 for the slice alone with it (no flop added) | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
+| Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +41.9 ps (reorder buffer bank register of port 3 to RRESP); beyond a setup margin of 278 ps, +15.4 ps (the same kind of path of port 4); both on the tree before the hold-off of other lines' requests in a turn, whose slice alone gave +25.8 ps | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
 | Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 870,158 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's synthesized netlist to its RTL, unit by unit, mode `replace` | reorder buffer (26 s), read side, write side and port engine of each of the eight ports (14 to 83 s each), crossbar (45 s), front end with those boxed (8 s) and glue (8 s) proved, on a synthesis that keeps those units; slice undecided after 1,200 s (a failure); routed netlists not checked | every unit proved | `make pnr` (equivalence step) |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | not routed: in both attempts on the RTL of this tree global routing did not converge (860 x 760 um die, 413,037 standard cells and 214 macros, 78,428 tracks of overflow, GRT-0116; 760 x 760 um, 42,310 tracks, stopped), so unrouted nets, DRC and routed slack were not measured. After the clock tree, with placement parasitics, setup +132.6 ps (WC) and +970.1 ps (BC), hold +11.7 ps (WC) and +10.2 ps (BC). The best routed figures are still those of an earlier tree: every net routed, 0 DRC violations, setup -166.9 ps (WC), hold -104.3 ps (WC) and -452.3 ps (BC) | all routed, no DRC violation, no negative slack | `make pnr` (layout and report steps) |
+| Equivalence of the trial block's netlists to its RTL, unit by unit, mode `replace` | synthesized netlist: glue proved (1 s), front end undecided (107 s) and slice undecided (887 s on the tree before the hold-off, a failure each); the five front-end unit jobs fail because the layout's synthesis keeps only `ia_fe` and `ia_slice`; routed netlist: the checker refuses every job, because the layout leaves inputs of the kept modules undriven (see Known issues) | every unit proved | `make pnr` (equivalence step) |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 760 um die, 514,587 standard cells before fill (90,108 of them tap cells) and 214 macros, 0 unrouted of 457,951 signal nets, 0 router DRC violations; setup +211.0 ps (WC) and +1,179.8 ps (BC), hold +19.0 ps (WC) and +21.4 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
 | Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
