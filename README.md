@@ -316,59 +316,55 @@ as a known issue without failing the run.
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
   unread headers and the test no longer runs at the header maximum.
-- Layout: the trial block does not route. In two attempts on the RTL of
-  this tree (`make pnr`), global routing did not converge: with the macros
-  in a 760 x 760 um die the overflow (42,310 tracks) sat in a passage
-  between macros leading to the pins, and with the macros fenced to the
-  left of an 860 x 760 um die and the pins moved away from them it moved
-  into the front end (78,428 tracks), where the client ports'
-  reorder-buffer macros pack together and their write-data wires meet.
-  The macro arrangement of the front end, not the die size, decides it.
-  After the clock tree both attempts met setup and hold at WC and BC with
-  placement parasitics (best: setup +132.6 ps WC, hold +10.2 ps BC). The
-  port delays now count from the clock at the reset synchronizer and kept
-  that reference through the clock tree, and the earlier output hold
-  misses are gone at that stage. No routed netlist exists, so the report
-  step, the routed equivalence and the routed gate-level reset check have
-  not run on a layout. The best routed figures remain those of an earlier
-  tree (setup -166.9 ps at WC, hold -104.3 ps at WC and -452.3 ps at BC).
-  The report script's port-delay line fails falsely when library warnings
-  of the first timing update land in its output (found on the clock-tree
-  database, not fixed). In the stock ASAP7 BC library the XOR2 and XNOR2
-  arcs are skipped, and the macros have one timing file for both corners.
-- Equivalence: the synthesized netlist's front end is proved unit by unit
-  (reorder buffer, read and write sides and port engines of all eight
-  ports, crossbar, then the front end with those boxed) and so is the glue,
-  on a synthesis that keeps those units as modules. The layout's synthesis
-  keeps only `ia_fe` and `ia_slice`, so on its netlist the front-end unit
-  jobs fail. The slice's proof is undecided within its budget (1,200 s,
-  a failure), and its units are not kept in synthesis. The jobs run in
-  mode `replace`, because payload registers without reset that synthesis
-  turns into constants (an error event's fields while it is not valid)
-  differ under mode `reset`. The routed netlists have not been checked.
-  The split of the memory interface and the data array into four modules
-  was proved against each old module's synthesized netlist at the reduced
+- Layout: the trial block routes and meets setup and hold at WC and BC
+  (`make pnr`), but its routed netlist is not proved equal to the RTL (see
+  Equivalence), so it does not pass sign-off in full. The front end's
+  macros are placed by a script of ours (`syn/pnr/fe_macros.tcl`) in a
+  column of one tile per client port beside the pins, and the slice's
+  macros are left to the macro placer, whose arrangement changes with the
+  netlist. On this tree global routing ended 2,136 tracks over the derated
+  capacity (22,503 on the tree before the hold-off of other lines' requests
+  in a turn, whose tightest area was 130% beside the slice's fence), and
+  detailed routing cleared every violation. In the stock ASAP7 BC library
+  the XOR2 and XNOR2 arcs are skipped, and the macros have one timing file
+  for both corners.
+- Equivalence: the layout's synthesis keeps only `ia_fe` and `ia_slice`,
+  so the front-end unit jobs (reorder buffer, read and write sides, port
+  engine, crossbar) fail on its netlists. On the synthesized netlist the
+  glue is proved, and the front end (107 s) and the slice (887 s on the
+  tree before the hold-off) are undecided, which fails. The checker refuses
+  the routed jobs, because the layout removes logic without a load, which
+  leaves inputs of the kept modules undriven (32 of the slice's 64 quota
+  flag bits among them). A layout that kept that logic
+  (`set_opt_config -keep_logic 1`) kept the 64 bits but was still refused
+  for other undriven inputs and missed WC setup by 324 ps. The front-end
+  units were last proved, on a synthesis that kept them, before this
+  tree's changes. The jobs run in mode `replace`, because payload
+  registers without reset that synthesis turns into constants (an error
+  event's fields while it is not valid) differ under mode `reset`. The
+  split of the memory interface and the data array into four modules was
+  proved against each old module's synthesized netlist at the reduced
   size, the data array's proof with the scheduler's register names in the
   reference renamed to their old flat names (the reference is otherwise
   identical), so it is a proof of a renamed reference.
 - Timing margin: synthesis spends all the time a path does not need on
   area, so the worst slack of `make synth` stays close to zero whatever
-  the RTL (+34.1 ps on this tree before the turn of the clients).
-  `make synth SYNTH_SETUP_MARGIN=278` takes a tenth of the period off
-  every path and still met the clock by +27.5 ps, on the reorder buffer's
-  bank registers into RRESP. A reorder buffer that checks each bank before
-  the bank choice took those paths above +81.7 ps beyond the margin but
-  cost about 17,000 cells, and the worst path moved to a client port's W
-  ready (+17.2 ps), which waits for the write crossbar's choice among the
-  eight ports, so it was not kept. Before repair the data array's bank
-  choice into the enables and addresses of its 64 macros reaches about
-  -2,300 ps, and the trial block's synthesis estimate was -12.7 ps (quota
-  flags into the slice). Registering the macro inputs would add a cycle
-  to the hit path's credit loop and drop a slice to 0.80 hit reads a
-  cycle. The turn of the clients took the slice alone from +57.9 ps to
-  +26.1 ps (`make synth-unit UNIT=ia_slice UNIT_SIZE=full`), and the whole
-  block was not synthesized again after it or after the removal of dead
-  logic.
+  the RTL (+41.9 ps on the tree before the hold-off of other lines'
+  requests in a turn). `make synth SYNTH_SETUP_MARGIN=278` takes a tenth
+  of the period off every path and still met the clock by +15.4 ps, on a
+  reorder buffer's bank register into RRESP. A reorder buffer that checks
+  each bank before the bank choice took those paths above +81.7 ps beyond
+  the margin but cost about 17,000 cells, and the worst path moved to a
+  client port's W ready (+17.2 ps), which waits for the write crossbar's
+  choice among the eight ports, so it was not kept. Before repair the data
+  array's bank choice into the enables and addresses of its 64 macros
+  reaches about -2,200 ps, and the trial block's synthesis estimate is
+  +3 ps. Registering the macro inputs would add a cycle to the hit path's
+  credit loop and drop a slice to 0.80 hit reads a cycle. The routed trial
+  block has +211.0 ps of setup slack at WC. The hold-off added one gate to
+  the slice and no flop, and the slice alone then gave +25.8 ps
+  (`make synth-unit UNIT=ia_slice UNIT_SIZE=full`); the whole block was
+  not synthesized again after it.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
   not seen). INVAL writes dirty data back, which the specification allows,
