@@ -359,7 +359,7 @@ as a known issue without failing the run.
   choice among the eight ports, so it was not kept. Before repair the data
   array's bank choice into the enables and addresses of its 64 macros
   reaches about -2,200 ps, and the trial block's synthesis estimate is
-  +3 ps. Registering the macro inputs would add a cycle to the hit path's
+  +17 ps (310,662 cells). Registering the macro inputs would add a cycle to the hit path's
   credit loop and drop a slice to 0.80 hit reads a cycle. The routed trial
   block has +211.0 ps of setup slack at WC. The hold-off added one gate to
   the slice and no flop, and the slice alone then gave +25.8 ps
