@@ -3255,61 +3255,14 @@ value of an x.
 Results of this state
 ^^^^^^^^^^^^^^^^^^^^^
 
-.. list-table::
-   :header-rows: 1
-   :widths: 46 54
-
-   * - Measure
-     - Result
-   * - Synthesized trial block (``make pnr``, step synth)
-     - 314,858 cells, 34,801 registers; the synthesis estimate of the
-       layout misses 360 MHz by 126 ps, on the slice's path from the look
-       stage's row register to the tag array's write data
-   * - Equivalence of the synthesized netlist, glue (``make pnr``,
-       equivalence step)
-     - proved in 4 s
-   * - Equivalence of the synthesized netlist, front end
-     - undecided (exit 2), so it fails: the search ran out of its share of
-       the budget after 2,507 s without a relation between the registers
-   * - Equivalence of the synthesized netlist, slice
-     - not equivalent (exit 1), so it fails: the error event outputs
-       (``err_o``) and the memory write address differ seven cycles into
-       the run after reset, found in 92 s; the same with x of the reference
-       relaxed, after 1,160 s
-   * - Layout, sign-off checks, routed equivalence and routed reset check
-     - not run, see below
-   * - Top-level test on the reduced build's netlist (``make synth
-       SYNTH_SIZE=reduced``, then ``make synth-gate-test``)
-     - smoke, seed 1, passes in 1,477 cycles on 863,216 cells
-
-The full layout was not run. It is started only with 12 GB of memory free,
-and the shared machine stayed below that once the netlist was ready, so the
-sign-off script has not run on this state either. Keeping the front end and
-the slice with the ports of the RTL costs about 27,000 cells (288,083 cells
-when synthesis may trim their ports), because the tied-off host inputs of
-the slice no longer fold into it.
-
-Both unit results are open. The checker names the registers that no reset
-sets as the likely cause of the undecided front-end proof. The slice
-difference stays when, in addition, those registers may start from any
-value chosen after reset (found again at ``err_o`` seven cycles after reset,
-in 330 s), so it is not explained by their start values and must be traced.
-Until then the synthesized netlist is not proved equal to the RTL.
-
-Two deliberate test bugs were run on copies of the netlists. The glue job
-was given a reset synchronizer whose second stage is set one cycle early,
-and the checker found the difference (exit 1). The top-level test was given
-a netlist with two read-data bits of client port 0 swapped, and smoke failed
-in cycle 81 on the first read of that port.
-
-Last routed layout
-^^^^^^^^^^^^^^^^^^
-
-The third layout of the trial block (``make pnr``) ran before the changes
-above, with a flat netlist and port delays on a virtual clock of 925 ps
-latency. It used 6 um macro halos on a 760 um die and routed with no DRC
-violation. To reach routing in the time left, that run skipped the timing
-repairs after the clock tree and after global routing, so it misses timing.
+The front end's 104 macros are placed by ``syn/pnr/fe_macros.tcl`` (a
+``MACRO_PLACEMENT_TCL`` script) in a column of one tile per client port
+beside the pins, each bank's pin edge facing a street shared with its pair.
+The slice's macros are fenced into the left 560 um of the 860 x 760 um
+die and placed by the macro placer, and the pins sit on the top and bottom
+edges from x = 590 um. With the macro placer's own arrangement of the front
+end, the last two attempts had not converged in global routing (42,310 and
+78,428 tracks of overflow).
 
 .. list-table::
    :header-rows: 1
@@ -3317,42 +3270,42 @@ repairs after the clock tree and after global routing, so it misses timing.
 
    * - Measure (``make pnr``)
      - Result
-   * - Passages between macros, wires over their room, as the macro placer
-       counts them
-     - 48 (56 with the earlier 2 um halos on the 640 um die)
+   * - Synthesized trial block (step synth)
+     - 310,662 cells, 35,263 registers; the synthesis estimate of the
+       layout meets 360 MHz with 17 ps to spare
+   * - Cells of the layout
+     - 514,587 standard cells before fill, 90,108 of them tap cells, and
+       214 macros, 41% utilization
    * - Global routing
-     - every net routed, 2,027 tracks over the derated capacity on 2,005
-       gcell edges, none short of real tracks
-   * - Detailed routing
-     - 0 unrouted nets of 374,961, 0 DRC violations
-   * - Die and cells
-     - 760 x 760 um, 341,222 standard cells, 218 macros
-   * - Setup slack, repairs skipped
-     - -166.9 ps at WC, +863.6 ps at BC
-   * - Hold slack, repairs skipped
-     - -104.3 ps at WC and -452.3 ps at BC, on outputs; register to
-       register +63.3 ps and +14.2 ps
-   * - Clock tree latency
-     - 785 to 1,064 ps in a run with the repairs, 712 to 884 ps in the
-       routed run
-   * - Equivalence, registers paired with the word-level reference
-     - undecided, out of budget: synthesized netlist 9,929 compare points
-       open after 1,065 s, routed netlist 23,012 after 1,069 s; the control
-       rule no longer stops either
-   * - Gate-level reset check of the synthesized and the routed netlist
-     - both pass, started from X they leave reset with every control output
-       known
+     - 2,136 tracks over the derated capacity at the end
+   * - Detailed routing and sign-off script
+     - 0 unrouted of 457,951 signal nets, 0 router DRC violations, every
+       port with a minimum and a maximum delay
+   * - Setup slack with extracted parasitics
+     - +211.0 ps at WC, +1,179.8 ps at BC
+   * - Hold slack with extracted parasitics
+     - +19.0 ps at WC, +21.4 ps at BC
+   * - Equivalence of the synthesized netlist
+     - glue proved; front end undecided after 107 s (exit 2) and slice
+       undecided, so both fail; the five front-end unit jobs fail because
+       the layout's synthesis keeps only ``ia_fe`` and ``ia_slice``
+   * - Equivalence of the routed netlist
+     - every job refused by the checker, because inputs of the kept
+       modules are undriven after the layout removed logic without a load
+       (32 of the slice's 64 quota flag bits among them)
 
-The gate-level step runs ``syn/gate/ia_gate_reset_tb.sv`` on the trial
-block's netlists: every valid, ready, occupancy count, error valid and the
-init flag must be known in reset and in every cycle after it, and init_done
-must rise within 2,000 cycles. A copy of the netlist with the reset of one
-tag-clear counter bit cut was run as a deliberate test bug and failed, so
-the check can fail.
-
-That layout ran on a tag array that sent every row write through a write
-buffer of two rows. That version was not kept (see Synthesis), so no layout
-has run on the tag array in the tree.
+The tree before the hold-off of other lines' requests during a turn, laid
+out with the same settings, also met sign-off (0 unrouted of 457,070 nets,
+0 DRC violations, setup +133.0 ps at WC and +1,121.7 ps at BC, hold
++14.9 ps at WC and +15.6 ps at BC) after global routing ended 22,503 tracks
+over the derated capacity. On that tree the slice's synthesized-netlist
+proof was undecided after 887 s, and the reset check from X passed on the
+synthesized and the routed netlist (init_done 34 cycles after reset). Its
+stages took 1:17 for the floorplan, 3:48 for placement, 1:44 for the clock
+tree, 4:13 for global and 3:44 for detailed routing, with a peak of 8.7 GB.
+A layout that kept logic without a load (``set_opt_config -keep_logic 1``)
+kept every quota flag bit but was still refused by the checker for other
+undriven inputs, and missed setup at WC by 324 ps, so it was not kept.
 
 Front-end unit testbench
 ------------------------
