@@ -235,25 +235,27 @@ through `tools/pnr.sh`, which also checks the synthesized and routed
 netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
 (`ia_slice`) and the glue of the trial top.
 
-On a clean clone of the final tree less its last documentation commits,
-restricted to six of the machine's eight cores (`taskset -c 2-7`, so
-JOBS=6) while the other two ran the two-core run below and a seed sweep
-ran on the six at the lowest priority, `bash .ci/run` passed in 34.4
-minutes and closed with "204 passed, 0 failed", with one known issue
-failing (write_stream seed 40). It used 191.1 processor-minutes (user and
-system time): `make test` 7,456 s of user time, of which 1,734 s of wall
-time were the 170 top-level runs, and `make coverage` 2,810 s (a 932-s
-build and 56 runs in 588 s). The commits after it change only this README,
-the test plan, the tools notes and the reason text of a known issue.
+On a clean clone of the final RTL and tests, before the last commits of
+documents, of the layout settings and of the host fault script (none of
+which CI reads), `bash .ci/run` passed in 23.5 minutes (1,408 s) on the
+machine's eight cores and closed with "214 passed, 0 failed", with one
+known issue failing (write_stream seed 40). The cores were shared with a
+layout run and other simulations. Its steps took about 92 processor-minutes
+(user and system time as each step prints it): `make test` 3,433 s, of which
+1,291 s of wall time were the 180 top-level runs, and `make coverage`
+1,580 s (a 616-s build and 65 runs in 573 s). The simulator's two builds
+in `make test` took only 24 and 20 s of wall time, so they were likely
+served from a cache that earlier builds of the same sources had left on
+this machine, and a machine without it will take longer. The two-core
+time was not measured on this tree.
 
-On two cores (`taskset -c 0,1`, JOBS=2) a clean clone of an earlier tree
-of this round, with the turn of the clients but before the write-data
+On two cores (`taskset -c 0,1`, JOBS=2) a clean clone of an earlier tree,
+with the first form of the turn of the clients and before the write-data
 lanes took turns at the pool's cap, passed in 88.0 minutes with "202
 passed, 0 failed" and three known issues failing, using 175.0
 processor-minutes: `make test` 6,911 s of user time over 80.5 minutes of
-wall time, and `make coverage` 2,700 s. For most of the run the other six
-cores were busy with the six-core run above and the seed sweep. See CI
-time in the test plan for where the time goes.
+wall time, and `make coverage` 2,700 s. See CI time in the test plan for
+where the time goes.
 
 ## Known issues
 
