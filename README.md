@@ -216,7 +216,7 @@ most tests use.
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
 | Longest default run of the models on one thread | 98 s of search (host model, CLEAN_INV with the turn), 651 s of user time for all 16 runs of the list; pipeline model 93 s of processor time, its run at the maximum 35 s, the tracker runs 2 to 3 s (`make model MODEL_RUNS="pipe trk"`) | at most 300 s | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (797 of 797), 99.9% of branches (1,399 of 1,400), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 77 of 77 SV cover properties (4 more excluded); from the 50 runs of the selection and 6 tests added since | at least 90% each, every plan cover point | `make coverage` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (798 of 798), 99.9% of branches (1,396 of 1,398: an else arm in the directory engine and a branch of the row stage not taken), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 78 of 79 SV cover properties (4 more excluded; `CoverTurnCount`, a turn ended by its 63-cycle count, not reached); from the 50 runs of the selection and 15 tests added since | at least 90% each, every plan cover point | `make coverage` |
 | The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
 | Equivalence of two units before and after the removal of logic that cannot run | `ia_slice_pipe` (51,321 cells) proved in 355 s; `ia_fe_rd` with its reorder buffer (7,784 cells) proved in 813 s with the synthesis stages as hints (undecided after 1,127 s without them, a failure) | proved | `tools/eq_revision.sh` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
