@@ -2521,13 +2521,14 @@ counters.
      - 622
      - The same with M in set 77 too
 
-With the simulator on the merged design, host_turn_lines had 218 and 212
-grants of L, no failing pair and at most 16 grants during one write, and
-the control 265. The two-line tests had 141 and 140 grants of L and M
-(seed 621) and 123 and 123 (seed 622), no failing pair and no write over
-its bound, and consecutive grants switched line in 187 of 280 and 163 of
-245. These figures were taken on the branches of the change, whose RTL is
-the merged RTL, with ``dv/top/run.sh``.
+In ``make test`` of the merged tree host_turn_lines had 218 and 212
+grants of L, no failing pair and at most 15 and 16 grants during one
+write, and the control 265. The two-line tests had 141 and 140 grants of
+L and M (seed 621) and 123 and 123 (seed 622), no failing pair and no
+write over its bound, and consecutive grants switched line in 187 of 280
+and 163 of 245. The deliberate bugs ``no_turn`` (no turn begins) and
+``one_turn`` (a turn holds off only its own line) of
+``dv/top/host_faults.sh`` apply the two faults to a copy of the design.
 
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
