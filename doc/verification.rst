@@ -2529,6 +2529,10 @@ write over its bound, and consecutive grants switched line in 187 of 280
 and 163 of 245. The deliberate bugs ``no_turn`` (no turn begins) and
 ``one_turn`` (a turn holds off only its own line) of
 ``dv/top/host_faults.sh`` apply the two faults to a copy of the design.
+Run on this tree, no_turn failed host_claim_turn (grant 2 with no client
+start since grant 1) and host_turn_lines (20 errors), and one_turn failed
+host_turn_two_lines and host_turn_two_lines_set (14 and 19 errors), each
+first on the test's own check.
 
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
