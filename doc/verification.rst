@@ -5118,13 +5118,13 @@ Known failures
 These tests fail against the merged design and are listed in
 ``dv/top/known_issues.list``, so they do not fail the run.
 
-- write_stream with seed 40 misses the slice bound. The eight ports took
-  1,700 cycles from the first AW to the last B for 3,200 writes, while the
-  busiest slice's 806 writes at one every two cycles and an idle AW-to-B
-  time of 13 cycles bound the run at 1,625 cycles (1.882 lines per cycle
-  against a floor of 1.969). Seeds 41 and 42 miss their bounds by 43 and 16
-  cycles. The sum of the port rates, 1.957 lines per cycle, meets the 1.8
-  of the specification.
+- write_stream with seed 40 misses the slice bound and the eight-port
+  rate. The eight ports took 1,743 cycles from the first AW to the last B
+  for 3,200 writes, while the busiest slice's 848 writes at one every two
+  cycles and an idle AW-to-B time of 13 cycles bound the run at 1,709
+  cycles, and their rates summed to 1.850 lines per cycle at AW and 1.854
+  at B against the 1.9 of the specification. Its two rows waive exactly
+  these two errors.
 
 host_victims_tight with seeds 93 and 101 stopped on its host request
 watchdog before, and its cause, a rate bound of the test rather than a
