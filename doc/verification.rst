@@ -3290,9 +3290,11 @@ end, the last two attempts had not converged in global routing (42,310 and
      - +211.0 ps at WC, +1,179.8 ps at BC
    * - Hold slack with extracted parasitics
      - +19.0 ps at WC, +21.4 ps at BC
+   * - Reset check from X (step gatesim)
+     - passes on the synthesized and on the routed netlist
    * - Equivalence of the synthesized netlist
-     - glue proved; front end undecided after 107 s (exit 2) and slice
-       undecided, so both fail; the five front-end unit jobs fail because
+     - glue proved; front end undecided after 107 s and slice after
+       888 s (exit 2), so both fail; the five front-end unit jobs fail because
        the layout's synthesis keeps only ``ia_fe`` and ``ia_slice``
    * - Equivalence of the routed netlist
      - every job refused by the checker, because inputs of the kept
@@ -3305,7 +3307,8 @@ out with the same settings, also met sign-off (0 unrouted of 457,070 nets,
 +14.9 ps at WC and +15.6 ps at BC) after global routing ended 22,503 tracks
 over the derated capacity. On that tree the slice's synthesized-netlist
 proof was undecided after 887 s, and the reset check from X passed on the
-synthesized and the routed netlist (init_done 34 cycles after reset). Its
+synthesized and the routed netlist (init_done 34 cycles after reset), as
+it did on this tree. Its
 stages took 1:17 for the floorplan, 3:48 for placement, 1:44 for the clock
 tree, 4:13 for global and 3:44 for detailed routing, with a peak of 8.7 GB.
 A layout that kept logic without a load (``set_opt_config -keep_logic 1``)

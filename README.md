@@ -207,11 +207,11 @@ most tests use.
 | CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
 | Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients); 1,315 to 2,415 over seeds 50 to 200 before the turn (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
-| Flops outside macros per slice, full build | 19,936 in each slice on the tree before the hold-off of other lines' requests in a turn; 19,929 for the slice alone with it (no flop added) | at most 20,000 | `make synth`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
+| Flops outside macros per slice, full build | 19,936 in each slice | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +41.9 ps (reorder buffer bank register of port 3 to RRESP); beyond a setup margin of 278 ps, +15.4 ps (the same kind of path of port 4); both on the tree before the hold-off of other lines' requests in a turn, whose slice alone gave +25.8 ps | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278`; `make synth-unit UNIT=ia_slice UNIT_SIZE=full` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.2 ps (reorder buffer bank register of port 1 to RRESP); beyond a setup margin of 278 ps, +33.9 ps (the same kind of path of port 6) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
 | Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 870,158 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's netlists to its RTL, unit by unit, mode `replace` | synthesized netlist: glue proved (1 s), front end undecided (107 s) and slice undecided (887 s on the tree before the hold-off, a failure each); the five front-end unit jobs fail because the layout's synthesis keeps only `ia_fe` and `ia_slice`; routed netlist: the checker refuses every job, because the layout leaves inputs of the kept modules undriven (see Known issues) | every unit proved | `make pnr` (equivalence step) |
+| Equivalence of the trial block's netlists to its RTL, unit by unit, mode `replace` | synthesized netlist: glue proved (0 s), front end undecided (107 s) and slice undecided (888 s), a failure each; the five front-end unit jobs fail because the layout's synthesis keeps only `ia_fe` and `ia_slice`; routed netlist: the checker refuses the front end, slice and glue jobs (exit 3), because the layout leaves nets without a source in the kept modules' inputs (see Known issues) | every unit proved | `make pnr` (equivalence step) |
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 760 um die, 514,587 standard cells before fill (90,108 of them tap cells) and 214 macros, 0 unrouted of 457,951 signal nets, 0 router DRC violations; setup +211.0 ps (WC) and +1,179.8 ps (BC), hold +19.0 ps (WC) and +21.4 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
 | Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
@@ -315,7 +315,8 @@ as a known issue without failing the run.
   and 1,976 cycles (host_victims_tight). host_victims and host_victims_poison queue host requests
   faster than the block grants them, and their longest waits reached
   15,241 (seed 199) and 17,509 (seed 51) of the 20,000 cycles their
-  watchdog allows.
+  watchdog allows. No sweep ran on this tree, whose turn of the clients
+  begins from the client accesses waiting in the slice.
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
   unread headers and the test no longer runs at the header maximum.
@@ -334,8 +335,8 @@ as a known issue without failing the run.
 - Equivalence: the layout's synthesis keeps only `ia_fe` and `ia_slice`,
   so the front-end unit jobs (reorder buffer, read and write sides, port
   engine, crossbar) fail on its netlists. On the synthesized netlist the
-  glue is proved, and the front end (107 s) and the slice (887 s on the
-  tree before the hold-off) are undecided, which fails. The checker refuses
+  glue is proved, and the front end (107 s) and the slice (888 s) are
+  undecided, which fails. The checker refuses
   the routed jobs, because the layout removes logic without a load, which
   leaves inputs of the kept modules undriven (32 of the slice's 64 quota
   flag bits among them). A layout that kept that logic
@@ -352,22 +353,18 @@ as a known issue without failing the run.
   identical), so it is a proof of a renamed reference.
 - Timing margin: synthesis spends all the time a path does not need on
   area, so the worst slack of `make synth` stays close to zero whatever
-  the RTL (+41.9 ps on the tree before the hold-off of other lines'
-  requests in a turn). `make synth SYNTH_SETUP_MARGIN=278` takes a tenth
-  of the period off every path and still met the clock by +15.4 ps, on a
-  reorder buffer's bank register into RRESP. A reorder buffer that checks
-  each bank before the bank choice took those paths above +81.7 ps beyond
+  the RTL (+26.2 ps on this tree). `make synth SYNTH_SETUP_MARGIN=278`
+  takes a tenth of the period off every path and still met the clock by
+  +33.9 ps, on a reorder buffer's bank register into RRESP. A reorder
+  buffer that checks each bank before the bank choice took those paths above +81.7 ps beyond
   the margin but cost about 17,000 cells, and the worst path moved to a
   client port's W ready (+17.2 ps), which waits for the write crossbar's
   choice among the eight ports, so it was not kept. Before repair the data
   array's bank choice into the enables and addresses of its 64 macros
-  reaches about -2,200 ps, and the trial block's synthesis estimate is
+  reaches about -1,960 to -2,110 ps, and the trial block's synthesis estimate is
   +17 ps (310,662 cells). Registering the macro inputs would add a cycle to the hit path's
   credit loop and drop a slice to 0.80 hit reads a cycle. The routed trial
-  block has +211.0 ps of setup slack at WC. The hold-off added one gate to
-  the slice and no flop, and the slice alone then gave +25.8 ps
-  (`make synth-unit UNIT=ia_slice UNIT_SIZE=full`); the whole block was
-  not synthesized again after it.
+  block has +211.0 ps of setup slack at WC.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
   not seen). INVAL writes dirty data back, which the specification allows,
@@ -395,7 +392,10 @@ as a known issue without failing the run.
 - Error logging: the bounds that keep the error gatherers and the tag error
   backlog from overflowing, and each source's batch limit, are argued and
   checked by simulation assertions only.
-- Coverage: `make coverage-full` ran on the tree before the hit claim, the
+- Coverage: the cover property `CoverTurnCount` (a turn of the clients
+  ended by its 63-cycle count) is not reached by the runs of `make
+  coverage`, since a turn now begins only while client accesses of its line
+  wait and so ends when one of them starts. `make coverage-full` ran on the tree before the hit claim, the
   walker share and the retry queue's read order, and its report was
   written from the runs of `make coverage` of that tree with the six
   full-build tests added, not by one call of the target on a loaded
@@ -421,7 +421,10 @@ as a known issue without failing the run.
   CI. The full list last gave 24 as expected and 0 not; of the 25 now
   listed, only those of the directory engine and the hold store were run
   again (5 and 5 as expected).
-- Models: the maintenance runs of the host model keep one host or NIC
+- Models: the host model's turn of the clients begins at every grant
+  that ends a hit claim and has one line, so it does not model the hold-off
+  of other lines' requests, and `make model` was not run on this tree. The
+  maintenance runs of the host model keep one host or NIC
   operation outstanding, plus a CLEAN with two host operations and no NIC
   access. The walker lock and the host claim are checked together only by
   a CLEAN run by hand (3,703,616 states, 296 s). The pipeline model has no
