@@ -22,6 +22,8 @@ module ia_dir_hold_props
   input logic               rel_taken_i,
   input la_t                look_line_i,
   input set_t               look_set_i,
+  input set_t               watch_set_i,
+  input logic [NumWays-1:0] watch_ways_i,
   input logic [IdxBits-1:0] rd_idx_i,
   input logic [IdxBits-1:0] go_idx_i
 );
@@ -33,6 +35,7 @@ module ia_dir_hold_props
   logic               look_hit;
   logic [IdxBits-1:0] look_idx;
   logic [NumWays-1:0] look_busy;
+  logic               watch_held;
   dir_hold_t          rd_hold;
   agent_vec_t         rd_unsent;
   logic               free_ok;
@@ -103,6 +106,9 @@ module ia_dir_hold_props
     .look_hit_o (look_hit),
     .look_idx_o (look_idx),
     .look_busy_o(look_busy),
+    .watch_set_i(watch_set_i),
+    .watch_ways_i(watch_ways_i),
+    .watch_held_o(watch_held),
     .rd_idx_i   (rd_idx_i),
     .rd_hold_o  (rd_hold),
     .rd_unsent_o(rd_unsent),

@@ -160,6 +160,8 @@ module ia_props_tb;
     .rel_taken_i(hold_rel_taken),
     .look_line_i('0),
     .look_set_i ('0),
+    .watch_set_i('0),
+    .watch_ways_i('0),
     .rd_idx_i   ('0),
     .go_idx_i   ('0)
   );

@@ -18,6 +18,11 @@ module ia_dir_hold
   output logic        [IdxBits-1:0] look_idx_o,
   output logic        [NumWays-1:0] look_busy_o,
 
+  // watched line, the line of the turn of the clients
+  input  set_t                      watch_set_i,
+  input  logic        [NumWays-1:0] watch_ways_i,
+  output logic                      watch_held_o,
+
   // S2 read and write
   input  logic        [IdxBits-1:0] rd_idx_i,
   output dir_hold_t                 rd_hold_o,
@@ -78,6 +83,19 @@ module ia_dir_hold
       if (live_q[e] && (hold_q[e].lock != LockVictim)
           && ((set_of(line_q[e], SetBits) & SetMask) == (look_set_i & SetMask))) begin
         look_busy_o[way_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // WATCH
+  // An ended hold still counts until its release is announced, because the
+  // passes that sleep on it wake only then.
+  always_comb begin
+    watch_held_o = 1'b0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (((live_q[e] && (hold_q[e].lock != LockVictim)) || ann_q[e]) && watch_ways_i[way_q[e]]
+          && ((set_of(line_q[e], SetBits) & SetMask) == (watch_set_i & SetMask))) begin
+        watch_held_o = 1'b1;
       end
     end
   end

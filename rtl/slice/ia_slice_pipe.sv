@@ -252,6 +252,9 @@ module ia_slice_pipe
   logic                    evict_valid;
   logic [NumWays-1:0]      hold_busy;
   logic                    host_held;
+  logic [SetBits-1:0]      turn_set;
+  logic [NumWays-1:0]      turn_ways;
+  logic                    turn_held;
   logic                    host_free;
   logic                    host_done;
   logic                    host_alloc;
@@ -462,6 +465,9 @@ module ia_slice_pipe
     .host_nap_o          (host_nap),
     .evict_valid_o       (evict_valid),
     .host_held_i         (host_held),
+    .turn_set_o          (turn_set),
+    .turn_ways_o         (turn_ways),
+    .turn_host_held_i    (turn_held),
     .host_free_i         (host_free),
     .host_done_i         (host_done),
     .host_alloc_i        (host_alloc),
@@ -655,6 +661,9 @@ module ia_slice_pipe
     .look_line_i  (p1_req.line),
     .look_set_i   (p1_set),
     .look_busy_o  (hold_busy),
+    .watch_set_i  (set_t'(turn_set)),
+    .watch_ways_i (turn_ways),
+    .watch_held_o (turn_held),
     .pass_valid_i (host_valid),
     .pass_i       (host_pass),
     .agent_i      (p2_agent),

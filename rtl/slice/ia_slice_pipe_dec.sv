@@ -85,6 +85,9 @@ module ia_slice_pipe_dec
   output logic                                  host_nap_o,
   output logic                                  evict_valid_o,
   input  logic                                  host_held_i,
+  output logic          [SetBits-1:0]           turn_set_o,      // line of the turn
+  output logic          [NumWays-1:0]           turn_ways_o,
+  input  logic                                  turn_host_held_i,
   input  logic                                  host_free_i,
   input  logic                                  host_done_i,
   input  logic                                  host_alloc_i,
@@ -189,6 +192,7 @@ module ia_slice_pipe_dec
 
   // ways kept for other passes
   logic             walk_locked;
+  logic             claim_walk_locked;
   logic             own_wait;
   logic [NumWays-1:0] own_ways;
   logic             claim_q;
@@ -378,6 +382,11 @@ module ia_slice_pipe_dec
   assign repl_excl   = claim_here ? (p2_excl_i | claim_ways_q) : p2_excl_i;
   assign walk_locked = maint_lock_valid && (p2_set_i[SetBits-1:0] == maint_lock_set)
                        && p2_hit_i && maint_lock_ways[p2_hit_way_i];
+
+  assign claim_walk_locked = maint_lock_valid && (claim_set_q == maint_lock_set)
+                             && ((maint_lock_ways & claim_ways_q) != '0);
+  assign turn_set_o        = claim_set_q;
+  assign turn_ways_o       = claim_ways_q;
 
   assign maint_lock_pass_o = p2_maint && maint_lock_valid
                              && (p2_set_i[SetBits-1:0] == maint_lock_set);
@@ -640,14 +649,12 @@ module ia_slice_pipe_dec
     .rst_ni      (rst_ni),
     .client_i    (p2_client && !p2_err_i),
     .hreq_i      (p2_hreq && !p2_err_i),
-    .host_i      (p2_host && !p2_err_i),
     .maint_i     (p2_maint && !p2_err_i),
     .err_i       (p2_valid_i && p2_err_i),
     .set_i       (p2_set_i[SetBits-1:0]),
     .line_i      (claim_line),
     .line_way_i  (line_way),
     .waits_i     (p2_waits_i),
-    .held_i      (host_held_i || walk_locked),
     .success_i   (success),
     .granted_i   (host_done_i),
     .alloc_i     (do_alloc && miss_alloc),
@@ -655,6 +662,7 @@ module ia_slice_pipe_dec
     .clear_ways_i(maint_clear_o),
     .claim_set_i (claim_set_q),
     .claim_ways_i(claim_ways_q),
+    .claim_held_i(turn_host_held_i || claim_walk_locked),
     .turn_o      (turn),
     .turn_pass_o (turn_pass)
   );

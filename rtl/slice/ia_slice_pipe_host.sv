@@ -20,6 +20,11 @@ module ia_slice_pipe_host
   input  set_t                          look_set_i,
   output logic          [NumWays-1:0]   look_busy_o,
 
+  // line of the turn of the clients
+  input  set_t                          watch_set_i,
+  input  logic          [NumWays-1:0]   watch_ways_i,
+  output logic                          watch_held_o,
+
   // S2 pass
   input  logic                          pass_valid_i,
   input  dir_pass_e                     pass_i,
@@ -129,6 +134,9 @@ module ia_slice_pipe_host
     .look_hit_o (look_hit),
     .look_idx_o (look_idx),
     .look_busy_o(look_busy_o),
+    .watch_set_i(watch_set_i),
+    .watch_ways_i(watch_ways_i),
+    .watch_held_o(watch_held_o),
     .rd_idx_i   (p2_idx_q),
     .rd_hold_o  (rd_hold),
     .rd_unsent_o(rd_unsent),

@@ -11,14 +11,12 @@ module ia_slice_pipe_turn
   // pass in S2, without tag errors
   input  logic                     client_i,
   input  logic                     hreq_i,
-  input  logic                     host_i,        // any host message
   input  logic                     maint_i,
   input  logic                     err_i,         // any pass with a tag error
   input  logic [SetBits-1:0]       set_i,
   input  logic                     line_i,        // the pass's line is resident or pending
   input  way_t                     line_way_i,
   input  logic                     waits_i,       // client accesses of the line hold retry slots
-  input  logic                     held_i,        // host hold or walker lock on the line
   input  logic                     success_i,     // the client pass started
   input  logic                     granted_i,     // the host request pass granted
   input  logic                     alloc_i,       // a miss allocates
@@ -28,6 +26,7 @@ module ia_slice_pipe_turn
   // line of the host request's last pass, kept by the claim and held in a turn
   input  logic [SetBits-1:0]       claim_set_i,
   input  logic [NumWays-1:0]       claim_ways_i,
+  input  logic                     claim_held_i,  // host hold or walker lock on the claimed line
 
   output logic                     turn_o,
   output logic                     turn_pass_o    // host request held off by the turn
@@ -39,7 +38,6 @@ module ia_slice_pipe_turn
   localparam int unsigned CountBits  = $clog2(TurnCycles + 1);
 
   logic                 turn_q;
-  logic                 free_q;   // the line was found free or another request waits, so the count runs
   logic [CountBits-1:0] count_q;
 
   logic on_set;
@@ -50,7 +48,6 @@ module ia_slice_pipe_turn
   logic end_removed;
   logic end_count;
   logic end_turn;
-  logic line_pass;
   logic other_pass;
 
   assign on_set  = (set_i == claim_set_i);
@@ -64,38 +61,32 @@ module ia_slice_pipe_turn
   assign end_start   = client_i && success_i && on_line;
   assign end_alloc   = alloc_i && on_set && claim_ways_i[victim_way_i];
   assign end_removed = (maint_i && on_set && ((clear_ways_i & claim_ways_i) != '0)) || (err_i && on_set);
-  assign end_count   = free_q && (count_q == '0);
+  assign end_count   = !claim_held_i && (count_q == '0);
   assign end_turn    = turn_q && (end_start || end_alloc || end_removed || end_count);
-  assign line_pass   = (client_i || host_i) && on_line;
 
   // A grant of another line with waiting client accesses would need a turn
   // of its own, and the slice has one. Its pass is held off like a pass of
   // the turn's line and is granted after the turn ends, when it begins one.
-  // It also starts the count, because a turn that no access needed may see
-  // no pass of its own line again.
   assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;
 
+  // The count runs only while the line has no host hold and no walker lock.
+  // Its client accesses sleep on these and make no pass, so a count started
+  // by passes could end the turn under a GO lock of any length.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q  <= 1'b0;
-      free_q  <= 1'b0;
       count_q <= '0;
     end else begin
-      // turn and its count
       if (begin_turn) begin
         turn_q  <= 1'b1;
-        free_q  <= 1'b0;
         count_q <= CountBits'(TurnCycles - 1);
       end else if (end_turn) begin
         turn_q <= 1'b0;
-        free_q <= 1'b0;
       end else if (turn_q) begin
-        if (line_pass && held_i) begin
-          free_q  <= 1'b0;
+        if (claim_held_i) begin
           count_q <= CountBits'(TurnCycles - 1);
         end else begin
-          if (line_pass || other_pass) free_q <= 1'b1;
-          if (free_q && (count_q != '0)) count_q <= count_q - 1'b1;
+          count_q <= count_q - 1'b1;
         end
       end
     end
@@ -108,15 +99,15 @@ module ia_slice_pipe_turn
   `IA_ASSERT(TurnAfterWait, $rose(turn_q) |-> $past(hreq_i && granted_i && waits_i))
   `IA_ASSERT(WaitingGrantBegins, hreq_i && !turn_q && line_i && granted_i && waits_i |=> turn_q)
   `IA_ASSERT(TurnNamesLine, turn_q |-> $onehot(claim_ways_i))
+  `IA_ASSERT(TurnBeginsHeld, $rose(turn_q) |-> claim_held_i)
   `IA_ASSERT(OtherLineHeldOff, other_pass |-> !granted_i)
   `IA_ASSERT(TurnCountRange, count_q <= CountBits'(TurnCycles - 1))
-  `IA_ASSERT(FreeOnlyInTurn, free_q |-> turn_q)
   `IA_ASSERT_KNOWN(TurnKnown, turn_q)
   `IA_COVER(CoverTurn, begin_turn)
   `IA_COVER(CoverTurnAfterOtherLine, begin_turn && !on_line)
   `IA_COVER(CoverTurnRefused, turn_pass_o)
   `IA_COVER(CoverTurnOtherLineRefused, other_pass)
-  `IA_COVER(CoverTurnHeld, turn_q && line_pass && held_i)
+  `IA_COVER(CoverTurnHeldOther, other_pass && claim_held_i)
   `IA_COVER(CoverTurnClientStart, turn_q && end_start)
   `IA_COVER(CoverTurnCount, turn_q && end_count)
 
