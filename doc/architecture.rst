@@ -957,10 +957,17 @@ request passes set no claim, and a pass of the owed line reports its line
 locked to the directory engine, so it is neither granted nor snoops. The
 turn ends at a client start on the line's way, at a miss allocation into
 it, at a walker clear of it or a tag error in the set, or when a 6-bit
-count of 63 cycles runs out. The count is loaded at every pass of the line
-that finds a host hold or a walker lock and runs once a pass finds the line
-free. The turn costs 9 flops: the turn, the running flag and the count in
-``ia_slice_pipe_turn``, and the retry queue's answer in the lookup stage.
+count of 63 cycles runs out. The count runs in the cycles in which the owed
+line has neither a host hold nor a walker lock, and is loaded again in
+every cycle in which it has one. The host hold table tells this through a
+second compare of its entries, against the claim's set and way, beside the
+S1 lookup. It counts an ended hold until its release has been announced,
+because the passes that sleep on a hold wake only at the announcement. The
+client accesses of the owed line sleep on the GO lock of the grant that
+began the turn and make no pass while it lasts, so a count driven by passes
+could run out under a late GOAck. The turn costs 8 flops: the turn and the
+count in ``ia_slice_pipe_turn``, and the retry queue's answer in the lookup
+stage.
 
 The slice keeps one turn, so a grant of another line during a turn could
 not begin one for that line, and the line could see a second grant before
@@ -974,17 +981,10 @@ granted in between. Holding the pass off adds one gate to the lock that
 goes to the directory engine, beside the registered answer of the retry
 queue.
 
-A held-off pass of another line also starts the count. A turn begun by a
-host pass whose counted access started in the cycle of its lookup may see
-no pass of its own line again, and without this a request of another line
-could wait for as long as its own client accesses kept arriving. A pass of
-the owed line that finds a host hold or a walker lock still loads the
-count again, so the turn lasts through every hold that a pass meets. Client
-accesses of the owed line that sleep on its GO lock make no pass, however,
-so a GOAck that comes more than 63 cycles after a held-off pass has started
-the count lets the turn end before they start. A request of the owed line
-that arrives after the other line's grant can then be granted ahead of
-them.
+A turn begun by a host pass whose counted access started in the cycle of
+its lookup may see no pass of its own line again. Its count runs from the
+release of the grant's GO lock, so it ends 63 cycles later, and a request
+of another line that it holds off waits no longer than that.
 
 ``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,929 flops with
 the turn taken from the retry queue, the same as with the earlier record of

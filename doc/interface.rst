@@ -822,14 +822,16 @@ requester, whatever the directory records for it.
 - The turn ends when a client access of the line starts (a read hit, a
   write or a stash), when a miss allocates into the line's way, when the
   walker removes the line, or when a pass finds a tag error in the set. It
-  also ends once the line has been free for 63 cycles. The count starts at
-  the first pass of the line that finds neither a host hold nor a walker
-  lock on it, or at the first pass of a request of another line that the
-  turn holds off, and starts again after every pass of the line that finds
-  a hold or a lock. While a host request of the line waits, its passes find
-  the GO lock, the snoop of a client access or a walker lock, so these keep
-  the turn open however long they last. A host request of a line that no
-  client takes waits at most the 63 cycles.
+  also ends once the line has been free for 63 cycles in a row. The line is
+  free in a cycle when the slice has no host hold of it (a grant awaiting
+  GOAck or a snoop, until the slice has woken the passes that wait for its
+  end) and the walker has no lock on its way. Passes play no part in the
+  count. While a host request of the line waits, its passes find the GO
+  lock, the snoop of a client access or a walker lock, so these keep the
+  turn open however long they last, and the line's client accesses that
+  sleep on them need no pass to do so. A host request of a line that no
+  client takes waits at most the 63 cycles after the last hold or lock of
+  the line ends.
 - The turn bounds the wait of a client access behind host requests of its
   line. The oldest waiting client access of the line starts within
   G + S + 60 cycles of the grant that began the turn, where G is the time from
@@ -862,8 +864,9 @@ requester, whatever the directory records for it.
   first pass after the turn ends, so T also covers the host holds of the
   turn and the client accesses that start before that pass. A request that
   a turn of another line holds off counts the rest of that turn in T, which
-  ends within G + S + 60 cycles of the grant that began it, or 63 cycles
-  after the request's first pass when no pass of that line finds a hold. R is the time
+  ends within G + S + 60 cycles of the grant that began it, or once that
+  line has been free for 63 cycles when none of its client accesses
+  starts. R is the time
   from the pass that sends the request's own back-invalidates to the pass
   that takes the last answer. The granting pass reaches the decision stage
   within T + 52 cycles of the request reaching its slice, which happens
@@ -874,10 +877,10 @@ requester, whatever the directory records for it.
   waiting. The GO leaves on DRSP 4 cycles after the granting pass reaches
   the decision stage, later only while it waits for a DRSP credit or behind
   client read data queued ahead of it in the slice's response queue. A turn
-  adds a
-  replay of 34 cycles to the first pass that finds the line free and the
-  turn's 63 cycles, so a request that meets a turn is granted within
-  T + 149 cycles, or T + R + 183 when it must snoop. The 52 cycles are 18
+  puts the wake and the turn's 63 cycles between the last release and the
+  replay, 64 cycles in all. A request that meets a turn is granted within
+  T + 149 cycles, or T + R + 183 when it must snoop, which leaves 33 cycles
+  to spare. The 52 cycles are 18
   for the first pass (at most 16 cycles for a slot and 2 cycles to the
   decision stage) and 34 for the replay after the last release (one cycle
   in flight, the nap of 15 cycles, 16 cycles for a slot and 2 cycles). A
