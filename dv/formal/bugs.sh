@@ -147,6 +147,9 @@ bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
 bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
   "s/assign rd_unsent_o = send_q\[rd_idx_i\];/assign rd_unsent_o = '0;/" \
   "the engine is told of no back-invalidate still to send"
+bug ia_dir_hold rtl/slice/ia_dir_hold.sv \
+  "s/ || ann_q\[e\]) \&\& watch_ways_i\[way_q\[e\]\]/) \&\& watch_ways_i[way_q[e]]/" \
+  "the watch lets an ended hold go before its release is announced"
 
 # RETRY QUEUE
 reach ia_retry_queue 16

@@ -1,4 +1,4 @@
-// Back-invalidate sender of ia_dir_hold: each one decided is sent once, to its agent, for its line.
+// Back-invalidate sender and line watch of ia_dir_hold, against a model of the entries.
 module ia_dir_hold_props
   import ia_llc_pkg::*;
   import ia_host_pkg::*;
@@ -50,8 +50,10 @@ module ia_dir_hold_props
   // MODEL OF THE ENTRIES
   logic       [Entries-1:0] live_q;
   la_t        [Entries-1:0] line_q;
+  way_t       [Entries-1:0] way_q;
   dir_hold_t  [Entries-1:0] hold_q;
   agent_vec_t [Entries-1:0] owed_q;  // decided and not yet sent
+  logic       [Entries-1:0] ann_q;   // release not yet announced
 
   // The slice opens an entry only when one is free, with a lock, and never
   // for a line that already has one. An update goes to a live entry and
@@ -62,6 +64,7 @@ module ia_dir_hold_props
   logic      new_valid;
   logic      upd_valid;
   dir_hold_t upd_hold;
+  logic      upd_ann;
 
   always_comb begin
     line_held = 1'b0;
@@ -92,6 +95,26 @@ module ia_dir_hold_props
         end
         default: upd_valid = 1'b0;
       endcase
+    end
+  end
+
+  // An end is announced, and so is a request's snoop hold once its last
+  // answer is in, while the hold itself stays until the grant.
+  assign upd_ann = upd_valid && ((upd_hold.lock == LockNone) ||
+                                 (upd_hold.for_request && (upd_hold.bi_out == '0)));
+
+  // Releases are announced lowest entry first.
+  logic               rel_any;
+  logic [IdxBits-1:0] rel_idx;
+
+  always_comb begin
+    rel_any = 1'b0;
+    rel_idx = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (ann_q[e]) begin
+        rel_any = 1'b1;
+        rel_idx = IdxBits'(e);
+      end
     end
   end
 
@@ -156,20 +179,25 @@ module ia_dir_hold_props
     if (!rst_ni) begin
       live_q <= '0;
       line_q <= '0;
+      way_q  <= '0;
       hold_q <= '0;
       owed_q <= '0;
+      ann_q  <= '0;
     end else begin
       if (dbi_fire && sent_owed) owed_q[sent_idx][dbi.agent] <= 1'b0;
+      if (rel_any && rel_taken_i) ann_q[rel_idx] <= 1'b0;
       if (upd_valid) begin
         hold_q[upd_idx_i] <= upd_hold;
         if (upd_hold.lock == LockNone) begin
           live_q[upd_idx_i] <= 1'b0;
           owed_q[upd_idx_i] <= '0;
         end
+        if (upd_ann) ann_q[upd_idx_i] <= 1'b1;
       end
       if (new_valid) begin
         live_q[new_idx] <= 1'b1;
         line_q[new_idx] <= new_line_i;
+        way_q[new_idx]  <= new_way_i;
         hold_q[new_idx] <= new_hold_i;
         owed_q[new_idx] <= new_hold_i.bi_out;
       end
@@ -191,15 +219,37 @@ module ia_dir_hold_props
 
   assign unsent_read = !live_q[rd_idx_i] || (rd_unsent == owed_q[rd_idx_i]);
 
+  // The watched line is held exactly while one of its entries has a hold
+  // other than a held victim, or an end not yet announced.
+  logic [Entries-1:0] watch_line;
+  logic [Entries-1:0] watch_hold;
+  logic [Entries-1:0] watch_ann;
+  logic               watch_exact;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      watch_line[e] = watch_ways_i[way_q[e]] &&
+                      (set_of(line_q[e], SetBits) == set_t'(watch_set_i[SetBits-1:0]));
+      watch_hold[e] = watch_line[e] && live_q[e] && (hold_q[e].lock != LockVictim);
+      watch_ann[e]  = watch_line[e] && ann_q[e];
+    end
+  end
+
+  assign watch_exact = (watch_held == ((watch_hold | watch_ann) != '0));
+
   // The model agrees with the entries and holds each line once, which makes
-  // the two properties inductive.
+  // the other properties inductive.
   logic model_matches;
 
   always_comb begin
-    model_matches = (live_q == u_dut.live_q);
+    model_matches = (live_q == u_dut.live_q) && (ann_q == u_dut.ann_q);
     for (int unsigned e = 0; e < Entries; e++) begin
+      if ((live_q[e] || ann_q[e]) &&
+          ((line_q[e] != u_dut.line_q[e]) || (way_q[e] != u_dut.way_q[e]))) begin
+        model_matches = 1'b0;
+      end
       if (live_q[e]) begin
-        if ((line_q[e] != u_dut.line_q[e]) || (hold_q[e] != u_dut.hold_q[e]) ||
+        if ((hold_q[e] != u_dut.hold_q[e]) ||
             (owed_q[e] != u_dut.send_q[e]) || ((owed_q[e] & ~hold_q[e].bi_out) != '0) ||
             (hold_q[e].lock == LockNone)) begin
           model_matches = 1'b0;
@@ -227,7 +277,10 @@ module ia_dir_hold_props
       assert (offer_owed);
       assert (model_matches);
       assert (unsent_read);
+      assert (watch_exact);
       cover (dbi_fire && dbi_more);
+      cover (watch_held && (watch_hold == '0));
+      cover (!watch_held && ((watch_line & live_q) != '0));
       cover (upd_valid && (upd_kind_i == UpdAnswer) && (hold_q[upd_idx_i].bi_out != '0));
     end
   end
@@ -236,6 +289,7 @@ module ia_dir_hold_props
   OfferOwed : assert property (@(posedge clk_i) disable iff (!rst_ni) offer_owed);
   ModelMatches : assert property (@(posedge clk_i) disable iff (!rst_ni) model_matches);
   UnsentRead : assert property (@(posedge clk_i) disable iff (!rst_ni) unsent_read);
+  WatchExact : assert property (@(posedge clk_i) disable iff (!rst_ni) watch_exact);
 `endif
 
 endmodule
