@@ -3406,7 +3406,9 @@ side took 87 s of the last run.
      - ``ia_dir_engine_props.sv``
    * - ia_dir_hold
      - Each back-invalidate decided is sent once, to its agent, for its
-       line and of its kind, and nothing else is offered (Entries 2)
+       line and of its kind, and nothing else is offered. The watch of a
+       line is set exactly while the line has a hold other than a held
+       victim or an end not yet announced (Entries 2)
      - proof, unbounded
      - ``ia_dir_hold_props.sv``
    * - ia_retry_queue
@@ -3498,11 +3500,25 @@ exactly those the model still owes, because the engine logs and drops an
 answer to any of them. The proof
 is by k-induction of depth 8, with the model's agreement with the entries
 as a helping invariant. The depth is set so that the base case, rather
-than a failed induction step, shows each test bug below. The lookup, the
-GO message and the release announcement are not checked. An answer that
-comes before its back-invalidate was sent is checked at the top level by
-host_early_answer. The proof took 4 s in ``make formal``, and 10 s with
-the new property in its last run beside other jobs.
+than a failed induction step, shows each test bug below.
+
+The watch port tells the turn of the clients whether its line is held. For
+it the model also keeps each entry's way and whether the entry's release
+is still to be announced. An end sets that flag, and so does the last
+answer to a request's snoop hold, and the announcement clears it, lowest
+entry first. The watch output must be set exactly when an entry of the
+watched set and of a watched way has a live hold that is not a held
+victim, or an end that is not yet announced. The watched set and ways are
+free in every cycle of the proof. The ``props`` simulation ties them to
+zero, as it does the lookup inputs, so there the watch property only sees
+a line with no way watched, and the proof alone checks the port.
+
+The lookup, the GO message and the line that the release announcement
+carries are not checked. An answer that comes before its back-invalidate
+was sent is checked at the top level by host_early_answer. The proof took
+4 s in ``make formal``, and 10 s with the unsent-read property in a run
+beside other jobs. With the watch property it took 8 s in the last run of
+``make formal``, two jobs at a time.
 
 Retry queue
 ~~~~~~~~~~~
@@ -3597,19 +3613,22 @@ each. The script is not part of CI. The table gives the last run.
    * - ia_dir_hold
      - ``ia_dir_hold.sv``: a back-invalidate sent is not struck from its
        entry
-     - Fails in the base case in 2 s, on ModelMatches, the helping invariant,
+     - Fails in the base case in 3 s, on ModelMatches, the helping invariant,
        before the second send reaches the pins
    * - ia_dir_hold
      - The next pick does not leave out the message on offer
-     - Fails in the base case in 1 s (OfferOwed and ModelMatches)
+     - Fails in the base case in 2 s (OfferOwed and ModelMatches)
    * - ia_dir_hold
      - The message carries the line of the next pick
-     - Fails in the base case in 1 s (OfferOwed)
+     - Fails in the base case in 3 s (OfferOwed)
    * - ia_dir_hold
      - The engine is told of no back-invalidate still to send
        (``rd_unsent_o`` tied to zero)
-     - Fails in the base case in 1 s (UnsentRead), run on its own with the
-       other three bugs of this proof
+     - Fails in the base case in 1 s (UnsentRead)
+   * - ia_dir_hold
+     - The watch lets an ended hold go before its release is announced
+     - Fails in the base case in 2 s (WatchExact). The harness without
+       that property proves the copy
    * - ia_retry_queue
      - ``ia_retry_queue.sv``: a waiting entry is never woken by the stale
        timer
@@ -3659,7 +3678,10 @@ younger one is woken), of the reorder buffer within 12 (a read of the
 tracked beat while a half is held) and of the read side within 10. The
 simulation test bug runs only when ``SIM_RUN`` names the simulator command,
 as the Makefile sets it, and the script counts it as missed otherwise. The
-whole script took 3 minutes.
+whole script took 3 minutes. The rows of ia_dir_hold come from a later run
+of that job alone, after the watch property was added, in which its cover
+run also reached the two covers of the watch (a line held only by an end
+not yet announced, and a watched held victim) within 12 cycles.
 
 Protocol models
 ---------------
