@@ -986,16 +986,11 @@ its lookup may see no pass of its own line again. Its count runs from the
 release of the grant's GO lock, so it ends 63 cycles later, and a request
 of another line that it holds off waits no longer than that.
 
-``make synth-unit UNIT=ia_slice UNIT_SIZE=full`` counted 19,929 flops with
-the turn taken from the retry queue, the same as with the earlier record of
-one line, and estimated +44.3 ps of setup slack (from ``quota_i`` to
-``hreq_ready_o``). With ``UNIT_KEEP="ia_slice_pipe_turn ia_slice_pipe_look
-ia_retry_queue"`` the same target counted 8, 979 and 1,446 flops in those
-modules (19,942 in the slice) against 10, 978 and 1,446 (19,944) with the
-earlier record. The earlier count of 19,923 with the hit claim
-came from another run of the same target. With requests of other lines
-held off during a turn, the same target counted 19,929 flops and estimated
-+25.8 ps of setup slack, again from ``quota_i`` to ``hreq_ready_o``.
+``make synth-unit UNIT=ia_slice UNIT_SIZE=full UNIT_KEEP="ia_slice_pipe_turn
+ia_slice_pipe_look ia_retry_queue"`` counts 7, 979 and 1,446 flops in those
+modules and 19,942 in the slice, and estimates +49.9 ps of setup slack (from
+a register of the data array's output buffer to the write data of a memory
+interface macro).
 
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,
