@@ -7,13 +7,16 @@
 # boxes, so that parameters and the reset synchronizer reach them as in the
 # block. Deeper units are proved alone, one job for each set of parameters,
 # in a wrapper that gives the RTL module the parameters of its place and the
-# netlist module its ports. Only exit 0 passes.
+# netlist module its ports. The block job takes the whole top with no box,
+# which is the one job that the stages of synthesis fit as hints. Only exit
+# 0 passes.
 
 # UNITS
 # Proved bottom up; a unit's kept submodules are boxes in its job.
-eq_units_default="fe_rob fe_rd fe_wr fe_port fe_xbar fe slice glue"
+eq_units_default="fe_rob fe_rd fe_wr fe_port fe_xbar fe slice glue block"
 
 declare -A eq_module=(
+  [block]=$top
   [glue]=$top
   [fe]=ia_fe
   [slice]=ia_slice
@@ -25,9 +28,13 @@ declare -A eq_module=(
 )
 
 # Wall budget of each job in seconds; PNR_EQ_BUDGET overrides them all.
+# The front end's job spent 120 s before it compared a point, so it gets
+# half an hour, and the block with the front end and the slice together an
+# hour.
 declare -A eq_budget=(
+  [block]=3600
   [glue]=120
-  [fe]=120
+  [fe]=1800
   [slice]=900
   [fe_port]=60
   [fe_rd]=120
@@ -116,15 +123,17 @@ EOF
 }
 
 # A unit whose instances sit in the top: the top with the kept modules
-# beside the unit boxed.
+# beside the unit boxed. With no unit named, the whole block with no box.
 run_eq_top_job() {
   local name=$1 candidate=$2 unit=$3 budget=$4
-  local dir=$out/eq/$name boxed
+  local dir=$out/eq/$name boxed=""
   rm -rf "$dir"
   mkdir -p "$dir/in"
-  boxed=$(python3 "$eq_tool_dir/eq_boxes.py" --netlist "$candidate" --top "$top" --reference - \
-    --output - --list-frontier "$unit") ||
-    { echo "equivalence, $name: $unit has no module of its own in the netlist" | tee -a "$out/eq/result.txt"; return 1; }
+  if [[ -n $unit ]]; then
+    boxed=$(python3 "$eq_tool_dir/eq_boxes.py" --netlist "$candidate" --top "$top" --reference - \
+      --output - --list-frontier "$unit") ||
+      { echo "equivalence, $name: $unit has no module of its own in the netlist" | tee -a "$out/eq/result.txt"; return 1; }
+  fi
   # shellcheck disable=SC2086
   eq_reference "$dir" "$top" $boxed ||
     { echo "equivalence, $name: no reference, see $dir/ref.log" | tee -a "$out/eq/result.txt"; return 1; }
@@ -186,6 +195,7 @@ run_eqcheck() {
       [[ -n ${eq_module[$job]:-} ]] || fail "unknown unit $job"
       budget=${PNR_EQ_BUDGET:-${eq_budget[$job]}}
       case $job in
+        block) run_eq_top_job "$kind-$job" "$candidate" "" "$budget" || failed=1 ;;
         glue | fe | slice) run_eq_top_job "$kind-$job" "$candidate" "${eq_module[$job]}" "$budget" || failed=1 ;;
         *) run_eq_unit_jobs "$kind-$job" "$candidate" "${eq_module[$job]}" "$budget" || failed=1 ;;
       esac
