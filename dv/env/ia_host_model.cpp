@@ -415,7 +415,8 @@ void HostModel::finish_go(int agent, uint64_t line, uint64_t cycle) {
   l.req = false;
   l.ack_queued = true;
   golden_.host_hold(line << 6, agent, exclusive, cycle);
-  int delay = draw_delay(cfg.goack_delay_min, cfg.goack_delay_max);
+  const std::pair<int, int>& own = cfg.agent_goack_delay[agent];
+  int delay = own.second > 0 ? draw_delay(own.first, own.second) : draw_delay(cfg.goack_delay_min, cfg.goack_delay_max);
   if (delay > 1) {
     goacks_due_.push_back({cycle + static_cast<uint64_t>(delay), {{agent, kGoAck, line}, {}, true}});
   } else {

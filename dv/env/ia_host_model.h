@@ -79,6 +79,8 @@ struct HostLinkCfg {
   // for each message from [min, max]. At 1 the agent answers in the next cycle.
   int answer_delay_min = 1, answer_delay_max = 1;
   int goack_delay_min = 1, goack_delay_max = 1;
+  // An agent whose range here has a nonzero max draws its GOAck delays from it instead.
+  std::array<std::pair<int, int>, kNumAgents> agent_goack_delay{};
 };
 
 class HostModel {
