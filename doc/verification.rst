@@ -2480,7 +2480,9 @@ each GO names the newest write ordered before its grant. Two consecutive
 grants of a line that carry the same write fail when a write of the line,
 accepted before the GO of the grant ahead of them and carried by no GO up
 to the first of them, still had no B at the second GO. The first pair of a
-run is not judged, because its writes may not yet have reached the slice.
+run is not judged, because its writes may not yet have reached the slice,
+unless the test gives its first grant a cycle of its own by which the
+writes count as waiting, as host_turn_go_lock does.
 Each write must also see at most k + 4 grants of its line between its AW
 and its B, the k + 2 of Slice actions plus one grant on each edge of the
 window, where k counts the other writes of the line outstanding at its AW
@@ -2520,6 +2522,17 @@ counters.
    * - host_turn_two_lines_set
      - 622
      - The same with M in set 77 too
+   * - host_turn_go_lock
+     - 701, 702, and 701 of the full build
+     - Lines L and M of host_turn_two_lines in six rounds, each begun with
+       no agent holding either line. From the start of a round ports 0 to
+       3 keep two writes of L in flight and ports 4 to 7 two of M. Agent 3
+       sends RdShared of M at once and its GOAck 130 to 260 cycles after
+       the GO, and agent 0 sends RdOwn of L 30 cycles in and its GOAck 350
+       to 700 cycles after the GO. In the cycle after agent 0's GO and data
+       arrive, agent 2 sends RdShared of M and then agent 1 RdOwn of L.
+       Agents answer back-invalidates 1 to 4 cycles after them and send
+       the other GOAcks 1 to 4 cycles after the second beat
 
 In ``make test`` of the merged tree host_turn_lines had 218 and 212
 grants of L, no failing pair and at most 15 and 16 grants during one
@@ -2533,6 +2546,35 @@ Run on this tree, no_turn failed host_claim_turn (grant 2 with no client
 start since grant 1) and host_turn_lines (20 errors), and one_turn failed
 host_turn_two_lines and host_turn_two_lines_set (14 and 19 errors), each
 first on the test's own check.
+
+host_turn_go_lock judges the first pair of grants of L in each of its
+rounds, which the rule above leaves out. A write of L accepted before
+agent 0's request was sent counts as waiting at agent 0's grant, so the
+request's own way to its GO stands in for the grant ahead. When writes of
+M had reached the slice at agent 3's grant, that grant begins a turn of M
+and agent 0 is granted only after a write of M starts. The writes of L
+known to wait may then all have started, and that round is not judged.
+The run fails as an invalid load when fewer than three of its six rounds
+had a write of L waiting at agent 0's grant. The writes of M start with
+agent 3's request, so no write of M is known to wait at its grant and M's
+pairs cannot fail here. M is held to the k + 2 bound only. The host model
+takes a GOAck delay range for each agent for this case.
+
+On the design before the turn's count followed the line's holds (Slice
+actions), every seed tried failed on the test's own check. Under
+Verilator seeds 701 to 710 of the reduced build failed 3 to 6 of their
+six pairs, and seeds 701 to 706 of the full build 2 to 4. In each of the
+65 failing pairs agent 1 was granted 18 to 34 cycles after agent 0's
+GOAck, and its GO of L carried the same newest write as agent 0's, while
+seven writes of L had waited since before agent 0's request. In one round
+of full seed 703 agent 0 was granted only at cycle 275 of the round, after
+agent 3's GOAck of M, and that round was not judged. With the count following the
+holds, all 16 runs pass, with a client write of L starting between agent
+0's and agent 1's grants in each of the 96 rounds, and agent 1 was granted
+64 to 112 cycles after agent 0's GOAck. The suite's three rows gave the
+same errors before the change, and passed after it, under the simulator
+as under Verilator. We measured these with ``dv/top/run.sh``, the script of ``make test``, on
+lists of these rows.
 
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
