@@ -2545,7 +2545,10 @@ and 163 of 245. The deliberate bugs ``no_turn`` (no turn begins) and
 Run on this tree, no_turn failed host_claim_turn (grant 2 with no client
 start since grant 1) and host_turn_lines (20 errors), and one_turn failed
 host_turn_two_lines and host_turn_two_lines_set (14 and 19 errors), each
-first on the test's own check.
+first on the test's own check. The deliberate bug ``count_in_hold`` lets
+the count run under the line's host hold once a held-off request of
+another line has passed. Run on this tree, it failed host_turn_go_lock
+seed 701 with 6 errors, first on the test's own check.
 
 host_turn_go_lock judges the first pair of grants of L in each of its
 rounds, which the rule above leaves out. A write of L accepted before

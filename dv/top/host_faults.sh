@@ -69,6 +69,22 @@ edits = {
                  '  assign turn_pass_o = hreq_i && turn_q && on_line;\n',
                  '  assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;\n',
                  "  assign other_pass  = 1'b0;\n"),
+    # a design fault: once a held-off request of another line has passed, the turn's count runs under the line's
+    # host hold, so a late GOAck of the grant that began the turn outlasts it (three edits in one file)
+    'count_in_hold': ('rtl/slice/ia_slice_pipe_turn.sv',
+                      '  logic other_pass;\n',
+                      '  logic other_pass;\n'
+                      '  logic other_seen_q;\n'
+                      '\n'
+                      '  always_ff @(posedge clk_i or negedge rst_ni) begin\n'
+                      "    if (!rst_ni) other_seen_q <= 1'b0;\n"
+                      "    else if (begin_turn) other_seen_q <= 1'b0;\n"
+                      "    else if (other_pass) other_seen_q <= 1'b1;\n"
+                      '  end\n',
+                      "  assign end_count   = !claim_held_i && (count_q == '0);\n",
+                      "  assign end_count   = (!claim_held_i || other_seen_q) && (count_q == '0);\n",
+                      '        if (claim_held_i) begin\n',
+                      '        if (claim_held_i && !other_seen_q) begin\n'),
 }
 path, *pairs = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -90,6 +106,7 @@ fault_tests() {
     no_hit_claim) printf 'host_case_hit_wait 122\nhost_hit_claim_eight 125\n' ;;
     no_turn) printf 'host_claim_turn 241\nhost_turn_lines 611\n' ;;
     one_turn) printf 'host_turn_two_lines 621\nhost_turn_two_lines_set 622\n' ;;
+    count_in_hold) printf 'host_turn_go_lock 701\n' ;;
     *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
@@ -102,10 +119,11 @@ first_check() {
     no_hit_claim) echo "host_hit_claim_eight|host_hit_claim_eight: shift -?[0-9]+, ([0-9]+ client transactions started|agent [0-9] Rd[A-Za-z]+ of line A not granted)" ;;
     no_turn) echo "host_claim_turn|host_claim_turn: grant [0-9]+ of the line came with no client access started" ;;
     one_turn) echo "host_turn_two_lines|host_turn_two_lines: grants [0-9]+ and [0-9]+ of [LM] " ;;
+    count_in_hold) echo "host_turn_go_lock|host_turn_go_lock: grants [0-9]+ and [0-9]+ of L " ;;
   esac
 }
 
-FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn one_turn}
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn one_turn count_in_hold}
 status=0
 for fault in $FAULTS; do
   list=$BUILD_DIR/$fault.list
