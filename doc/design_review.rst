@@ -537,9 +537,8 @@ specification left unbounded, and was not part of the reviews.
        until it starts, so nothing in between can hide it. While a turn
        lasts, a host request of another resident line whose client
        accesses wait is held off as a request of the turn's line is, and
-       it begins its own turn when it is granted after the turn ends. Its
-       held-off passes start the turn's count, and the specification
-       counts the rest of that turn in the request's T.
+       it begins its own turn when it is granted after the turn ends. The
+       specification counts the rest of that turn in the request's T.
      - Top-level tests ``host_turn_lines`` (seeds 611 and 612, with
        ``host_turn_lines_idle`` as the control) and
        ``host_turn_two_lines`` and ``host_turn_two_lines_set`` (621 and
@@ -564,6 +563,25 @@ specification left unbounded, and was not part of the reviews.
        ``repl_age_holder`` and ``repl_age_invalid``. Assertion
        ``AgeOldestToTop`` in ``ia_part_repl``, and the unit testbench of
        the unit.
+   * - D12
+     - high
+     - Agent 3 holds line M under a GO lock for 130 to 260 cycles while
+       ports 4 to 7 write M. Ports 0 to 3 write line L, and agent 0 is
+       granted L with a GOAck 350 to 700 cycles late, so a turn of L
+       begins. Agent 2 then asks for M and agent 1 for L. The held-off
+       passes of agent 2's request started the turn's count, and the
+       writes of L, asleep on agent 0's GO lock, made no pass to load it
+       again. The turn ended under the lock, and agent 1 was granted L at
+       agent 0's GOAck, ahead of the eight writes of L.
+     - The count runs only in cycles in which the turn's line has no host
+       hold and no walker lock, taken from a second compare of the host
+       hold table against the line of the turn, and passes play no part in
+       it. A turn that no access needs still ends 63 cycles after the
+       line's last hold.
+     - Top-level test ``host_turn_go_lock`` (reduced and full build).
+       Assertion ``TurnBeginsHeld`` in ``ia_slice_pipe_turn``, the
+       property ``WatchExact`` of the host hold proof, and the deliberate
+       bug ``count_in_hold`` of the host fault script.
 
 Two pieces of logic that could never run were taken out of the RTL after
 the coverage work had excluded them. The client read side let a parity's
