@@ -196,6 +196,7 @@ most tests use.
 | Client writes of eight ports to a line that three agents take in turn, 0 to 7 cycles after each grant, 60 grants | 59 writes complete beside the 60 grants, the slowest over 8 grants in 366 cycles; the first client start at most 22 cycles after a GO (on the design before the turn, 60 grants and no write in 1,731 cycles) | at most k + 2 = 9 grants; G + S + 60 cycles from the grant (Slice actions) | `make test` (host_claim_turn) |
 | Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 1,663 cycles with at most 31 grants of the line during one access (one line); 539 and 602 cycles with at most 6 and 7 grants (four lines of a set); grants at most 75, 157 and 147 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (429, 812 and 800) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
 | Client writes of eight ports, two each in flight, to a line that three agents take with RdOwn while three more agents use three other lines of its set; and to two lines of one slice that two groups of three agents take, 12,000 cycles | no two grants of a line with no client start between them while a write of it waited; 218 and 212 grants (one line), 141 and 140, 123 and 123 (two lines); at most 16 grants during one write | at most one grant between two client starts of a line, k + 2 grants during an access (Slice actions) | `make test` (host_turn_lines, host_turn_two_lines, host_turn_two_lines_set) |
+| Client writes of two lines while an agent holds each under a GO lock of 130 to 260 and 350 to 700 cycles, and requests of both lines follow the second GO, six rounds a run | a client write of L started between the two grants of L in each of the 96 rounds of 16 runs; the second grant came 64 to 112 cycles after the first GOAck | at most one grant between two client starts of a line (Slice actions) | `make test` (host_turn_go_lock; its runner on seeds 701 to 710 of the reduced build and 701 to 706 of the full build) |
 | Client accesses while eight ports keep four writes and stashes each in flight to a line that three agents take in turn | longest access 1,852 cycles, at most 32 grants of the line during one access, grants at most 72 cycles (before the lanes took turns at the pool's cap, two stashes of port 0 waited through all 150 grants) | at most 17 + 8(m + 1) + 2 grants; grants within 444 | `make test` (claim_stress_writes) |
 | Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 38, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
 | Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 321; 49 and 439 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
@@ -207,12 +208,12 @@ most tests use.
 | CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
 | Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients); 1,315 to 2,415 over seeds 50 to 200 before the turn (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
-| Flops outside macros per slice, full build | 19,936 in each slice | at most 20,000 | `make synth` |
+| Flops outside macros per slice, full build | 19,935 in each slice | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +26.2 ps (reorder buffer bank register of port 1 to RRESP); beyond a setup margin of 278 ps, +33.9 ps (the same kind of path of port 6) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
-| Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 870,158 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's netlists to its RTL, unit by unit, mode `replace` | synthesized netlist: glue proved (0 s), front end undecided (107 s) and slice undecided (888 s), a failure each; the five front-end unit jobs fail because the layout's synthesis keeps only `ia_fe` and `ia_slice`; routed netlist: the checker refuses the front end, slice and glue jobs (exit 3), because the layout leaves nets without a source in the kept modules' inputs (see Known issues) | every unit proved | `make pnr` (equivalence step) |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 760 um die, 514,587 standard cells before fill (90,108 of them tap cells) and 214 macros, 0 unrouted of 457,951 signal nets, 0 router DRC violations; setup +211.0 ps (WC) and +1,179.8 ps (BC), hold +19.0 ps (WC) and +21.4 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +21.2 ps (reorder buffer bank register of port 0 to RRESP); beyond a setup margin of 278 ps, +30.5 ps (a write-side register of port 3 to the W ready of port 3) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
+| Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 874,671 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
+| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: whole block proved (380 s, with the synthesis stages as hints), front end (261 s), slice (527 s) and glue (1 s) proved; routed netlist: whole block proved (390 s), and the checker refuses the front end, slice and glue jobs (exit 3) because the layout leaves nets without a source on the kept modules' inputs; the five front-end unit jobs fail on both netlists because the layout's synthesis keeps only `ia_fe` and `ia_slice` (see Known issues) | every unit proved | `make pnr` (equivalence step) |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 760 um die, 522,042 standard cells before fill (87,423 of them tap cells) and 214 macros, 0 unrouted of 468,146 signal nets, 0 router DRC violations; setup +213.5 ps (WC) and +1,114.8 ps (BC), hold +32.0 ps (WC) and +23.3 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
 | Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
@@ -233,8 +234,8 @@ slice settings and the quota flags are inputs, and the slice's occupancy
 counts and error events are outputs. The layout uses the same constraints as
 synthesis,
 through `tools/pnr.sh`, which also checks the synthesized and routed
-netlists against the RTL unit by unit: the front end (`ia_fe`), the slice
-(`ia_slice`) and the glue of the trial top.
+netlists against the RTL as a whole and unit by unit: the front end
+(`ia_fe`), the slice (`ia_slice`) and the glue of the trial top.
 
 On a clean clone of the final RTL and tests, before the last commits of
 documents, of the layout settings and of the host fault script (none of
@@ -267,14 +268,31 @@ as a known issue without failing the run.
   Slice actions counts only accesses already in the slice, and the time a
   write spends getting its pool entry at the cap has no stated bound
   (claim_stress_writes saw at most 32 grants of the line during one access,
-  within its check). By reasoning, not seen in a run: a turn of the clients
-  can end while its line's GO lock lasts. When a held-off host request of
-  another line has started the turn's count and the GOAck comes more than
-  63 cycles later, the line's client accesses that sleep on the lock make
-  no pass that restarts the count, so after the other line's grant a
-  request of the turn's line can be granted before they start.
-  claim_stress_set seeds 403 and 511 and host_turn_two_lines(_set) show no
-  such grant.
+  within its check). The replay of a woken client access can wait longer
+  than the 21 cycles for a slot that the client bound of Slice actions
+  counts, because the retry queue replays the oldest woken slot first and
+  accesses of other lines of the set are woken again by each tracker
+  release. A probe outside the suite saw 60 to 81 cycles in
+  claim_stress_set, and turns lasting up to 181 cycles, on this tree and
+  on the tree before the turn's count followed the line's holds. Because
+  the count now runs from the release of the line's last hold, such a
+  wait can outlast it. The probe saw two turns end before the oldest
+  waiting access of their line had its pass, each followed by a second
+  grant of the line before that access started (claim_stress_set seeds
+  1020 and 1061, in 180 runs that the earlier count got through without
+  one). The tests' checks at the pins allow these grants. A count that
+  starts at the first pass after the release that finds the line free
+  (a client pass of the line, or a host request pass other than one of
+  the line while its client accesses wait) would keep the earlier margin,
+  and was not built. claim_stress_set fails at seeds 220,000,419 and
+  270,000,514 of `make host-seeds` (both trees): an access waited through
+  6 and 4 grants of its line while 2 and 0 other accesses of it
+  completed. A probe found no breach of the rule there. Five and three of
+  those grants came before the access reached its slice, behind its
+  port's older writes and its wait for a pool entry, and the test's check
+  of one grant between two starts counts every grant from AW to B.
+  By reasoning, not seen: the end of a held victim's hold on the turn's
+  way is counted as a hold of the line until it is announced.
 - Write rate: write_stream misses the 1.9 lines per cycle that the
   specification sets for eight ports writing together. At seed 40 of the
   suite (`make test`) the sums were 1.850 at AW and 1.854 at B. Run by the
@@ -315,56 +333,70 @@ as a known issue without failing the run.
   and 1,976 cycles (host_victims_tight). host_victims and host_victims_poison queue host requests
   faster than the block grants them, and their longest waits reached
   15,241 (seed 199) and 17,509 (seed 51) of the 20,000 cycles their
-  watchdog allows. No sweep ran on this tree, whose turn of the clients
-  begins from the client accesses waiting in the slice.
+  watchdog allows. On this tree a sweep of 30 seeds spaced the same way
+  (1 to 290,000,552) ran the 14 tests, the five tests of the turn of the
+  clients and the three claim stress tests on plain Verilator (660 runs,
+  8,725 s of processor time with the build). All passed except
+  claim_stress_set at seeds 220,000,419 and 270,000,514 (see Client
+  accesses on hot lines above), and the longest host request waits were
+  14,058 (host_victims), 16,165 (host_victims_poison) and 1,903 cycles
+  (host_victims_tight).
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
   unread headers and the test no longer runs at the header maximum.
 - Layout: the trial block routes and meets setup and hold at WC and BC
-  (`make pnr`), but its routed netlist is not proved equal to the RTL (see
-  Equivalence), so it does not pass sign-off in full. The front end's
+  (`make pnr`), and its routed netlist is proved equal to the RTL as a
+  whole, though not unit by unit (see Equivalence). The front end's
   macros are placed by a script of ours (`syn/pnr/fe_macros.tcl`) in a
   column of one tile per client port beside the pins, and the slice's
   macros are left to the macro placer, whose arrangement changes with the
-  netlist. On this tree global routing ended 2,136 tracks over the derated
-  capacity (22,503 on the tree before the hold-off of other lines' requests
-  in a turn, whose tightest area was 130% beside the slice's fence), and
-  detailed routing cleared every violation. In the stock ASAP7 BC library
-  the XOR2 and XNOR2 arcs are skipped, and the macros have one timing file
-  for both corners.
-- Equivalence: the layout's synthesis keeps only `ia_fe` and `ia_slice`,
-  so the front-end unit jobs (reorder buffer, read and write sides, port
-  engine, crossbar) fail on its netlists. On the synthesized netlist the
-  glue is proved, and the front end (107 s) and the slice (888 s) are
-  undecided, which fails. The checker refuses
-  the routed jobs, because the layout removes logic without a load, which
-  leaves inputs of the kept modules undriven (32 of the slice's 64 quota
-  flag bits among them). A layout that kept that logic
-  (`set_opt_config -keep_logic 1`) kept the 64 bits but was still refused
-  for other undriven inputs and missed WC setup by 324 ps. The front-end
-  units were last proved, on a synthesis that kept them, before this
-  tree's changes. The jobs run in mode `replace`, because payload
-  registers without reset that synthesis turns into constants (an error
-  event's fields while it is not valid) differ under mode `reset`. The
-  split of the memory interface and the data array into four modules was
-  proved against each old module's synthesized netlist at the reduced
-  size, the data array's proof with the scheduler's register names in the
-  reference renamed to their old flat names (the reference is otherwise
-  identical), so it is a proof of a renamed reference.
+  netlist. On this tree global routing ended 10,910 tracks over the
+  derated capacity (11,107 after the repairs' incremental routes), with
+  its tightest area at 112% inside the slice's fence and 0.5% of the die
+  above 100%, and detailed routing cleared every violation. In the stock
+  ASAP7 BC library the XOR2 and XNOR2 arcs are skipped, and the macros
+  have one timing file for both corners.
+- Equivalence: the equivalence step of `make pnr` exits with a failure.
+  The whole block is proved on the synthesized and on the routed netlist,
+  and the front end, the slice and the glue on the synthesized netlist.
+  The layout's synthesis keeps only `ia_fe` and `ia_slice`, so the
+  front-end unit jobs (reorder buffer, read and write sides, port engine,
+  crossbar) fail on both netlists. The checker refuses the routed front
+  end, slice and glue jobs, because the layout removes logic without a
+  load, which leaves inputs of the kept modules without a source (about
+  629 input bits of `ia_fe` and 91 of `ia_slice`), and those jobs compare
+  them at the box pins. The checker has no setting that reads such a net
+  as a free input. The whole-block job compares the top's outputs,
+  registers and macro pins, which none of these nets reaches, and it does
+  not compare the kept modules' ports. The slice and block jobs treat x in
+  the reference as don't-care, because the reference holds x in the
+  memory interface's output stage and in the top. The front-end units
+  were last proved, on a synthesis that kept them, before this tree's
+  changes. The jobs run in mode `replace`, because payload registers
+  without reset that synthesis turns into constants (an error event's
+  fields while it is not valid) differ under mode `reset`. The split of
+  the memory interface and the data array into four modules was proved
+  against each old module's synthesized netlist at the reduced size, the
+  data array's proof with the scheduler's register names in the reference
+  renamed to their old flat names (the reference is otherwise identical),
+  so it is a proof of a renamed reference.
 - Timing margin: synthesis spends all the time a path does not need on
   area, so the worst slack of `make synth` stays close to zero whatever
-  the RTL (+26.2 ps on this tree). `make synth SYNTH_SETUP_MARGIN=278`
+  the RTL (+21.2 ps on this tree). `make synth SYNTH_SETUP_MARGIN=278`
   takes a tenth of the period off every path and still met the clock by
-  +33.9 ps, on a reorder buffer's bank register into RRESP. A reorder
+  +30.5 ps, on a client port's W ready (from a write-side register of
+  port 3). The four worst paths to outputs in that run end at W ready, so
+  the reorder buffers' paths into RRESP kept at least +53.0 ps beyond the
+  margin there. A reorder
   buffer that checks each bank before the bank choice took those paths above +81.7 ps beyond
   the margin but cost about 17,000 cells, and the worst path moved to a
   client port's W ready (+17.2 ps), which waits for the write crossbar's
   choice among the eight ports, so it was not kept. Before repair the data
   array's bank choice into the enables and addresses of its 64 macros
-  reaches about -1,960 to -2,110 ps, and the trial block's synthesis estimate is
-  +17 ps (310,662 cells). Registering the macro inputs would add a cycle to the hit path's
+  reaches -2,258 ps in the slice's unit synthesis of this tree, and the
+  trial block's synthesis estimate is +8 ps (309,943 cells). Registering the macro inputs would add a cycle to the hit path's
   credit loop and drop a slice to 0.80 hit reads a cycle. The routed trial
-  block has +211.0 ps of setup slack at WC.
+  block has +213.5 ps of setup slack at WC.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
   not seen). INVAL writes dirty data back, which the specification allows,
