@@ -218,7 +218,7 @@ most tests use.
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
 | Longest default run of the models on one thread | 98 s of search (host model, CLEAN_INV with the turn), 651 s of user time for all 16 runs of the list; pipeline model 93 s of processor time, its run at the maximum 35 s, the tracker runs 2 to 3 s (`make model MODEL_RUNS="pipe trk"`) | at most 300 s | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (798 of 798), 99.9% of branches (1,396 of 1,398: an else arm in the directory engine and a branch of the row stage not taken), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 78 of 79 SV cover properties (4 more excluded; `CoverTurnCount`, a turn ended by its 63-cycle count, not reached); from the 50 runs of the selection and 15 tests added since | at least 90% each, every plan cover point | `make coverage` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (800 of 800), 99.9% of branches (1,394 of 1,396: an else arm in the directory engine and a branch of the row stage not taken), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 78 of 79 SV cover properties (4 more excluded; `CoverTurnCount`, a turn ended by its 63-cycle count, not reached); from the 50 runs of the selection and 17 tests added since | at least 90% each, every plan cover point | `make coverage` |
 | The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
 | Equivalence of two units before and after the removal of logic that cannot run | `ia_slice_pipe` (51,321 cells) proved in 355 s; `ia_fe_rd` with its reorder buffer (7,784 cells) proved in 813 s with the synthesis stages as hints (undecided after 1,127 s without them, a failure) | proved | `tools/eq_revision.sh` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
@@ -237,16 +237,16 @@ through `tools/pnr.sh`, which also checks the synthesized and routed
 netlists against the RTL as a whole and unit by unit: the front end
 (`ia_fe`), the slice (`ia_slice`) and the glue of the trial top.
 
-On a clean clone of the final RTL and tests, before the last commits of
-documents, of the layout settings and of the host fault script (none of
-which CI reads), `bash .ci/run` passed in 23.5 minutes (1,408 s) on the
-machine's eight cores and closed with "214 passed, 0 failed", with one
-known issue failing (write_stream seed 40). The cores were shared with a
-layout run and other simulations. Its steps took about 92 processor-minutes
-(user and system time as each step prints it): `make test` 3,433 s, of which
-1,291 s of wall time were the 180 top-level runs, and `make coverage`
-1,580 s (a 616-s build and 65 runs in 573 s). The simulator's two builds
-in `make test` took only 24 and 20 s of wall time, so they were likely
+On a clean clone of the final RTL and tests, before the last commit of
+README figures from that run, `bash .ci/run` passed in 33.7 minutes on
+the machine's eight cores and closed with "217 passed, 0 failed", with
+one known issue failing (write_stream seed 40). The cores were shared
+with a test build of 2 jobs. Its steps took about 224 processor-minutes
+(user and system time as each step prints it): `make test` 8,878 s, of
+which 1,860 s of wall time were the 183 top-level runs, `make coverage`
+3,736 s (a 945-s build and 67 runs in 735 s), formal 10 of 10 and
+mutants 41 killed and 7 proved equivalent. The simulator's two builds
+in `make test` took only 23 and 22 s of wall time, so they were likely
 served from a cache that earlier builds of the same sources had left on
 this machine, and a machine without it will take longer. The two-core
 time was not measured on this tree.
@@ -472,8 +472,9 @@ as a known issue without failing the run.
   time alone.
 - CI time: `bash .ci/run` does not finish within 60 minutes on two cores.
   A clean clone of a tree of this round took 88.0 minutes on two cores
-  (85.3 on an earlier tree). The final tree used 191.1 processor-minutes on six cores,
-  more than two cores give in an hour. Most of it is the simulated cycles
+  (85.3 on an earlier tree). A tree of an earlier round used 191.1
+  processor-minutes on six cores, and this tree 224 on eight shared cores
+  (not measured on two), more than two cores give in an hour. Most of it is the simulated cycles
   of the top-level tests (about 3.0 million), and in the simulator 92 to
   96% of a cycle is the model's own evaluation, which neither the build
   options (harness at -O2 or -O3, the simulator's -O0 or -O3) nor the two
