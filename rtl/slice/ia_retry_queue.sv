@@ -50,6 +50,12 @@ module ia_retry_queue
   output logic [SlotBits-1:0] query_behind_o,
   output logic                query_waits_o,     // a slot holds the line, for a host request pass
 
+  // line of the turn of the clients, whose woken entries replay first
+  input  logic                turn_i,
+  input  set_t                turn_set_i,
+  input  tag_t                turn_tag_i,
+  output logic                turn_busy_o,       // an entry of the line is woken or in flight
+
   // oldest entry, for the withhold rule
   output logic                oldest_valid_o,
   output logic [SlotBits-1:0] oldest_slot_o,
@@ -68,6 +74,7 @@ module ia_retry_queue
   logic       [Entries-1:0] flight_q;
   logic       [Entries-1:0] ready_q;
   logic       [Entries-1:0] stale_q;
+  logic       [Entries-1:0] turn_q;     // entry of the turn's line
   slice_req_t [Entries-1:0] req_q;
   logic       [Entries-1:0] write_q;
 
@@ -108,23 +115,41 @@ module ia_retry_queue
   assign free_valid_o = (free_vec != '0);
 
   // OLDEST READY AND OLDEST VALID
+  // Woken entries of the turn's line go ahead of every other woken entry.
+  // Entries that wait for a tracker entry, a buffer or a hold entry are
+  // woken by every release and can fail again at once, and in age order
+  // they could take every replay slot for as long as releases keep coming.
+  // Both picks are made in parallel and chosen at the end, to keep the
+  // choice off the age compare.
+  logic [Entries-1:0] turn_ready;
+  logic [Entries-1:0] head_all;
+  logic [Entries-1:0] head_turn;
   logic [Entries-1:0] head_vec;
   logic [Entries-1:0] oldest_vec;
+
+  assign turn_ready = ready_q & turn_q;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       logic older_ready;
+      logic older_turn;
       logic older_valid;
       older_ready = 1'b0;
+      older_turn  = 1'b0;
       older_valid = 1'b0;
       for (int unsigned k = 0; k < Entries; k++) begin
         older_ready |= ready_q[k] && older_q[k][e];
+        older_turn  |= turn_ready[k] && older_q[k][e];
         older_valid |= valid_q[k] && older_q[k][e];
       end
-      head_vec[e]   = ready_q[e] && !older_ready;
+      head_all[e]   = ready_q[e] && !older_ready;
+      head_turn[e]  = turn_ready[e] && !older_turn;
       oldest_vec[e] = valid_q[e] && !older_valid;
     end
   end
+
+  assign head_vec    = (turn_ready != '0) ? head_turn : head_all;
+  assign turn_busy_o = ((ready_q | flight_q) & turn_q) != '0;
 
   always_comb begin
     head_slot_o   = '0;
@@ -314,6 +339,20 @@ module ia_retry_queue
     end
   end
 
+  // TURN'S LINE
+  // Registered, so a new entry counts from the cycle after its acceptance,
+  // while its first pass is still in flight.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        turn_q[e] <= turn_i && valid_q[e] && (set_of(req_q[e].line, SetBits) == turn_set_i)
+                     && (tag_of(req_q[e].line, SetBits) == turn_tag_i);
+      end
+    end
+  end
+
   // PAYLOAD
   always_ff @(posedge clk_i) begin
     if (alloc_i && free_valid_o) req_q[alloc_slot] <= alloc_req_i;
@@ -358,8 +397,10 @@ module ia_retry_queue
   `IA_ASSERT(OccupancyBound, count_o <= (SlotBits + 1)'(Entries))
   `IA_ASSERT(SameLineAgeOrder, done_valid_i && !done_retry_i |-> done_older_same == '0)
   `IA_ASSERT(HeadOneHot, $onehot0(head_vec))
+  `IA_ASSERT(TurnLineFirst, (turn_ready != '0) |-> turn_q[head_slot_o])
   `IA_ASSERT(OldestOneHot, $onehot0(oldest_vec))
   `IA_ASSERT(OldestExists, (valid_q != '0) |-> oldest_valid_o)
+  `IA_COVER(CoverTurnLineFirst, (turn_ready != '0) && (head_all != head_turn))
   `IA_ASSERT_KNOWN(AllocKnown, alloc_i)
   `IA_ASSERT_KNOWN(DoneKnown, done_valid_i)
   `IA_ASSERT_KNOWN(TakeKnown, head_take_i)

@@ -252,9 +252,12 @@ module ia_slice_pipe
   logic                    evict_valid;
   logic [NumWays-1:0]      hold_busy;
   logic                    host_held;
+  logic                    turn;
   logic [SetBits-1:0]      turn_set;
   logic [NumWays-1:0]      turn_ways;
+  tag_t                    turn_tag;
   logic                    turn_held;
+  logic                    turn_busy;
   logic                    host_free;
   logic                    host_done;
   logic                    host_alloc;
@@ -465,9 +468,12 @@ module ia_slice_pipe
     .host_nap_o          (host_nap),
     .evict_valid_o       (evict_valid),
     .host_held_i         (host_held),
+    .turn_o              (turn),
     .turn_set_o          (turn_set),
     .turn_ways_o         (turn_ways),
+    .turn_tag_o          (turn_tag),
     .turn_host_held_i    (turn_held),
+    .turn_busy_i         (turn_busy),
     .host_free_i         (host_free),
     .host_done_i         (host_done),
     .host_alloc_i        (host_alloc),
@@ -619,6 +625,10 @@ module ia_slice_pipe
     .query_match_o  (rq_query_match),
     .query_behind_o (rq_query_behind),
     .query_waits_o  (rq_query_waits),
+    .turn_i         (turn),
+    .turn_set_i     (set_t'(turn_set)),
+    .turn_tag_i     (turn_tag),
+    .turn_busy_o    (turn_busy),
     .oldest_valid_o (rq_oldest_valid),
     .oldest_slot_o  (rq_oldest_slot),
     .count_o        (rq_count)

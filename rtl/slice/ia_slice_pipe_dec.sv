@@ -85,9 +85,12 @@ module ia_slice_pipe_dec
   output logic                                  host_nap_o,
   output logic                                  evict_valid_o,
   input  logic                                  host_held_i,
+  output logic                                  turn_o,
   output logic          [SetBits-1:0]           turn_set_o,      // line of the turn
   output logic          [NumWays-1:0]           turn_ways_o,
+  output tag_t                                  turn_tag_o,
   input  logic                                  turn_host_held_i,
+  input  logic                                  turn_busy_i,     // its retry slots woken or in flight
   input  logic                                  host_free_i,
   input  logic                                  host_done_i,
   input  logic                                  host_alloc_i,
@@ -385,6 +388,7 @@ module ia_slice_pipe_dec
 
   assign claim_walk_locked = maint_lock_valid && (claim_set_q == maint_lock_set)
                              && ((maint_lock_ways & claim_ways_q) != '0);
+  assign turn_o            = turn;
   assign turn_set_o        = claim_set_q;
   assign turn_ways_o       = claim_ways_q;
 
@@ -649,6 +653,7 @@ module ia_slice_pipe_dec
     .rst_ni      (rst_ni),
     .client_i    (p2_client && !p2_err_i),
     .hreq_i      (p2_hreq && !p2_err_i),
+    .line_tag_i  (tag_of(p2_req_i.line, SetBits)),
     .maint_i     (p2_maint && !p2_err_i),
     .err_i       (p2_valid_i && p2_err_i),
     .set_i       (p2_set_i[SetBits-1:0]),
@@ -656,6 +661,7 @@ module ia_slice_pipe_dec
     .line_way_i  (line_way),
     .waits_i     (p2_waits_i),
     .success_i   (success),
+    .pass_free_i (!host_held_i && !walk_locked),
     .granted_i   (host_done_i),
     .alloc_i     (do_alloc && miss_alloc),
     .victim_way_i(victim_way),
@@ -663,7 +669,9 @@ module ia_slice_pipe_dec
     .claim_set_i (claim_set_q),
     .claim_ways_i(claim_ways_q),
     .claim_held_i(turn_host_held_i || claim_walk_locked),
+    .line_busy_i (turn_busy_i),
     .turn_o      (turn),
+    .turn_tag_o  (turn_tag_o),
     .turn_pass_o (turn_pass)
   );
 

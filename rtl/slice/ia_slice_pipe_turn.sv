@@ -11,6 +11,7 @@ module ia_slice_pipe_turn
   // pass in S2, without tag errors
   input  logic                     client_i,
   input  logic                     hreq_i,
+  input  tag_t                     line_tag_i,    // tag of the pass's line
   input  logic                     maint_i,
   input  logic                     err_i,         // any pass with a tag error
   input  logic [SetBits-1:0]       set_i,
@@ -18,6 +19,7 @@ module ia_slice_pipe_turn
   input  way_t                     line_way_i,
   input  logic                     waits_i,       // client accesses of the line hold retry slots
   input  logic                     success_i,     // the client pass started
+  input  logic                     pass_free_i,   // the client pass found no host hold or walker lock
   input  logic                     granted_i,     // the host request pass granted
   input  logic                     alloc_i,       // a miss allocates
   input  way_t                     victim_way_i,
@@ -28,7 +30,11 @@ module ia_slice_pipe_turn
   input  logic [NumWays-1:0]       claim_ways_i,
   input  logic                     claim_held_i,  // host hold or walker lock on the claimed line
 
+  // retry queue: a slot of the turn's line is woken or its pass is in flight
+  input  logic                     line_busy_i,
+
   output logic                     turn_o,
+  output tag_t                     turn_tag_o,
   output logic                     turn_pass_o    // host request held off by the turn
 );
 
@@ -38,7 +44,9 @@ module ia_slice_pipe_turn
   localparam int unsigned CountBits  = $clog2(TurnCycles + 1);
 
   logic                 turn_q;
+  logic                 run_q;
   logic [CountBits-1:0] count_q;
+  tag_t                 tag_q;
 
   logic on_set;
   logic on_line;
@@ -49,6 +57,8 @@ module ia_slice_pipe_turn
   logic end_count;
   logic end_turn;
   logic other_pass;
+  logic line_pass;
+  logic start_count;
 
   assign on_set  = (set_i == claim_set_i);
   assign on_line = on_set && line_i && claim_ways_i[line_way_i];
@@ -61,7 +71,7 @@ module ia_slice_pipe_turn
   assign end_start   = client_i && success_i && on_line;
   assign end_alloc   = alloc_i && on_set && claim_ways_i[victim_way_i];
   assign end_removed = (maint_i && on_set && ((clear_ways_i & claim_ways_i) != '0)) || (err_i && on_set);
-  assign end_count   = !claim_held_i && (count_q == '0);
+  assign end_count   = run_q && !claim_held_i && (count_q == '0);
   assign end_turn    = turn_q && (end_start || end_alloc || end_removed || end_count);
 
   // A grant of another line with waiting client accesses would need a turn
@@ -69,23 +79,37 @@ module ia_slice_pipe_turn
   // the turn's line and is granted after the turn ends, when it begins one.
   assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;
 
-  // The count runs only while the line has no host hold and no walker lock.
-  // Its client accesses sleep on these and make no pass, so a count started
-  // by passes could end the turn under a GO lock of any length.
+  // The count starts once the line is free and its client accesses woken
+  // by the release have had their replay: at the first client pass of the
+  // line that finds no hold or lock, or in the first cycle in which no slot
+  // of the line is woken or in flight. The retry queue replays the line's
+  // woken slots first, so that replay comes within one slot wait. While the
+  // line has a host hold or walker lock, its client accesses sleep on it and
+  // make no pass, so the count is loaded again and waits for the next start.
+  assign line_pass   = client_i && on_line && pass_free_i;
+  assign start_count = line_pass || !line_busy_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q  <= 1'b0;
+      run_q   <= 1'b0;
       count_q <= '0;
+      tag_q   <= '0;
     end else begin
       if (begin_turn) begin
         turn_q  <= 1'b1;
+        run_q   <= 1'b0;
         count_q <= CountBits'(TurnCycles - 1);
+        tag_q   <= line_tag_i;
       end else if (end_turn) begin
         turn_q <= 1'b0;
+        run_q  <= 1'b0;
       end else if (turn_q) begin
         if (claim_held_i) begin
+          run_q   <= 1'b0;
           count_q <= CountBits'(TurnCycles - 1);
-        end else begin
+        end else if (run_q || start_count) begin
+          run_q   <= 1'b1;
           count_q <= count_q - 1'b1;
         end
       end
@@ -93,6 +117,7 @@ module ia_slice_pipe_turn
   end
 
   assign turn_o      = turn_q;
+  assign turn_tag_o  = tag_q;
   assign turn_pass_o = hreq_i && turn_q && line_i && (on_line || waits_i);
 
   // ASSERTIONS
@@ -102,6 +127,8 @@ module ia_slice_pipe_turn
   `IA_ASSERT(TurnBeginsHeld, $rose(turn_q) |-> claim_held_i)
   `IA_ASSERT(OtherLineHeldOff, other_pass |-> !granted_i)
   `IA_ASSERT(TurnCountRange, count_q <= CountBits'(TurnCycles - 1))
+  `IA_ASSERT(RunInTurn, run_q |-> turn_q)
+  `IA_ASSERT(CountWaitsForReplay, turn_q && !run_q && !claim_held_i |-> count_q == CountBits'(TurnCycles - 1))
   `IA_ASSERT_KNOWN(TurnKnown, turn_q)
   `IA_COVER(CoverTurn, begin_turn)
   `IA_COVER(CoverTurnAfterOtherLine, begin_turn && !on_line)
@@ -110,5 +137,8 @@ module ia_slice_pipe_turn
   `IA_COVER(CoverTurnHeldOther, other_pass && claim_held_i)
   `IA_COVER(CoverTurnClientStart, turn_q && end_start)
   `IA_COVER(CoverTurnCount, turn_q && end_count)
+  `IA_COVER(CoverTurnRunByPass, turn_q && !run_q && !claim_held_i && line_pass && !end_turn)
+  `IA_COVER(CoverTurnRunIdle, turn_q && !run_q && !claim_held_i && !line_busy_i && !end_turn)
+  `IA_COVER(CoverTurnWaitsForReplay, turn_q && !run_q && !claim_held_i && line_busy_i && !line_pass)
 
 endmodule
