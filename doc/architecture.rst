@@ -337,7 +337,8 @@ Retry queue
 A new request takes its retry-queue slot when it enters S0 and keeps it
 until its pass succeeds, so the full condition counts passes in flight and
 the age of the slots is arrival order. The queue replays its oldest woken
-entry. The order check compares a pass in S1 with every older slot of its
+entry, except that the woken entries of the line of a turn of the clients
+go first (see the turn below). The order check compares a pass in S1 with every older slot of its
 line. A pass that involves a write waits behind all of them, and a read
 waits behind the older reads of its own port. Reads of one line from
 different ports may pass each other. The port of the pass is taken from its
@@ -957,17 +958,35 @@ request passes set no claim, and a pass of the owed line reports its line
 locked to the directory engine, so it is neither granted nor snoops. The
 turn ends at a client start on the line's way, at a miss allocation into
 it, at a walker clear of it or a tag error in the set, or when a 6-bit
-count of 63 cycles runs out. The count runs in the cycles in which the owed
-line has neither a host hold nor a walker lock, and is loaded again in
-every cycle in which it has one. The host hold table tells this through a
-second compare of its entries, against the claim's set and way, beside the
-S1 lookup. It counts an ended hold until its release has been announced,
-because the passes that sleep on a hold wake only at the announcement. The
-client accesses of the owed line sleep on the GO lock of the grant that
-began the turn and make no pass while it lasts, so a count driven by passes
-could run out under a late GOAck. The turn costs 8 flops: the turn and the
-count in ``ia_slice_pipe_turn``, and the retry queue's answer in the lookup
-stage.
+count of 63 cycles runs out. The count is loaded again, and its start
+flag cleared, in every cycle in which the owed line has a host hold or a
+walker lock. The host hold table tells this through a second compare of
+its entries, against the claim's set and way, beside the S1 lookup. It
+counts an ended hold until its release has been announced, because the
+passes that sleep on a hold wake only at the announcement. The client
+accesses of the owed line sleep on the GO lock of the grant that began the
+turn and make no pass while it lasts, so a count driven by passes could
+run out under a late GOAck.
+
+Once the line is free, the count waits for the replay of the client
+accesses that the release woke. It starts at the first client pass of the
+owed line that reaches S2 and finds no host hold or walker lock there, or
+in the first cycle in which the retry queue has no slot of the line woken
+or in flight. Passes that wait for a tracker entry, a pool buffer or a
+hold entry are woken by every release and fail again at once while slow
+fills keep the client entries, so in age order they can take every replay
+slot for as long as releases keep coming. The retry queue therefore
+marks the slots of the owed line, from a registered compare of each slot's
+set and tag against the turn's (the turn keeps the tag of the granting
+pass's line), and offers the oldest woken one of them ahead of every other
+woken slot. The two picks are made in parallel from the same age matrix
+and chosen at the end, which adds one multiplexer to the head path. Other
+slots still replay in age order whenever no slot of the owed line is
+woken, and a turn lasts at most 86 cycles after its line's last release,
+so the preference cannot starve them. The turn costs 46 flops: the turn,
+the count, its start flag and the 21-bit tag in ``ia_slice_pipe_turn``,
+the retry queue's answer in the lookup stage, and one flag per slot in
+the retry queue.
 
 The slice keeps one turn, so a grant of another line during a turn could
 not begin one for that line, and the line could see a second grant before
@@ -982,9 +1001,10 @@ goes to the directory engine, beside the registered answer of the retry
 queue.
 
 A turn begun by a host pass whose counted access started in the cycle of
-its lookup may see no pass of its own line again. Its count runs from the
-release of the grant's GO lock, so it ends 63 cycles later, and a request
-of another line that it holds off waits no longer than that.
+its lookup may see no pass of its own line again. The release of the
+grant's GO lock wakes no slot of the line, so the count starts at once and
+the turn ends 63 cycles later, and a request of another line that it holds
+off waits no longer than that.
 
 ``make synth-unit UNIT=ia_slice UNIT_SIZE=full UNIT_KEEP="ia_slice_pipe_turn
 ia_slice_pipe_look ia_retry_queue"`` counts 7, 979 and 1,446 flops in those

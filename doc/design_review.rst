@@ -575,8 +575,8 @@ specification left unbounded, and was not part of the reviews.
        agent 0's GOAck, ahead of the eight writes of L.
      - The count runs only in cycles in which the turn's line has no host
        hold and no walker lock, taken from a second compare of the host
-       hold table against the line of the turn, and passes play no part in
-       it. A turn that no access needs still ends 63 cycles after the
+       hold table against the line of the turn, and host request passes
+       play no part in it. A turn that no access needs still ends 63 cycles after the
        line's last hold.
      - Top-level test ``host_turn_go_lock`` (reduced and full build).
        Assertion ``TurnBeginsHeld`` in ``ia_slice_pipe_turn``, the

@@ -822,15 +822,29 @@ requester, whatever the directory records for it.
 - The turn ends when a client access of the line starts (a read hit, a
   write or a stash), when a miss allocates into the line's way, when the
   walker removes the line, or when a pass finds a tag error in the set. It
-  also ends once the line has been free for 63 cycles in a row. The line is
-  free in a cycle when the slice has no host hold of it (a grant awaiting
-  GOAck or a snoop, until the slice has woken the passes that wait for its
-  end) and the walker has no lock on its way. Passes play no part in the
-  count. While a host request of the line waits, its passes find the GO
-  lock, the snoop of a client access or a walker lock, so these keep the
-  turn open however long they last, and the line's client accesses that
-  sleep on them need no pass to do so. A host request of a line that no
-  client takes waits at most the 63 cycles after the last hold or lock of
+  also ends 63 cycles after its count starts, unless the line is held
+  again before then. The line is free in a cycle when the slice has no
+  host hold of it (a grant awaiting GOAck or a snoop, until the slice has
+  woken the passes that wait for its end) and the walker has no lock on
+  its way. The count starts once the line is free and the client accesses
+  of the line that its release woke have had their replay, that is at the
+  first client pass of the line that reaches the decision stage and finds
+  no hold or lock, or in the first cycle in which no client access of the
+  line is woken or has a pass in the pipeline. Whenever the line is held
+  again, the count stops and starts anew after the next release. While a
+  host request of the line waits, its passes find the GO lock, the snoop
+  of a client access or a walker lock, so these keep the turn open however
+  long they last, and the line's client accesses that sleep on them need
+  no pass to do so. Host request passes play no part in the count.
+- While a turn lasts, the slice replays the woken client accesses of its
+  line ahead of every other woken client access, so other accesses that
+  keep being woken and failing (for want of a tracker entry, a buffer or a
+  hold entry, say) cannot delay that replay. It comes within 24 cycles of
+  the release (one cycle for the wake, at most 21 for the replay's slot
+  and 2 cycles to the decision stage), and the turn ends at most 86
+  cycles after the release, or 63 cycles after it when the release wakes
+  no client access of the line. A host request of a line that no client
+  takes therefore waits at most 86 cycles after the last hold or lock of
   the line ends.
 - The turn bounds the wait of a client access behind host requests of its
   line. The oldest waiting client access of the line starts within
@@ -864,8 +878,8 @@ requester, whatever the directory records for it.
   first pass after the turn ends, so T also covers the host holds of the
   turn and the client accesses that start before that pass. A request that
   a turn of another line holds off counts the rest of that turn in T, which
-  ends within G + S + 60 cycles of the grant that began it, or once that
-  line has been free for 63 cycles when none of its client accesses
+  ends within G + S + 60 cycles of the grant that began it, or within 86
+  cycles of that line's last release when none of its client accesses
   starts. R is the time
   from the pass that sends the request's own back-invalidates to the pass
   that takes the last answer. The granting pass reaches the decision stage
@@ -877,10 +891,10 @@ requester, whatever the directory records for it.
   waiting. The GO leaves on DRSP 4 cycles after the granting pass reaches
   the decision stage, later only while it waits for a DRSP credit or behind
   client read data queued ahead of it in the slice's response queue. A turn
-  puts the wake and the turn's 63 cycles between the last release and the
-  replay, 64 cycles in all. A request that meets a turn is granted within
-  T + 149 cycles, or T + R + 183 when it must snoop, which leaves 33 cycles
-  to spare. The 52 cycles are 18
+  puts at most 87 cycles between the last release and the request's
+  replay: 86 until the turn ends (above) and one for the wake. A request
+  that meets a turn is granted within T + 149 cycles, or T + R + 183 when
+  it must snoop, which leaves 10 cycles to spare. The 52 cycles are 18
   for the first pass (at most 16 cycles for a slot and 2 cycles to the
   decision stage) and 34 for the replay after the last release (one cycle
   in flight, the nap of 15 cycles, 16 cycles for a slot and 2 cycles). A
