@@ -81,8 +81,8 @@ edits = {
                       "    else if (begin_turn) other_seen_q <= 1'b0;\n"
                       "    else if (other_pass) other_seen_q <= 1'b1;\n"
                       '  end\n',
-                      "  assign end_count   = !claim_held_i && (count_q == '0);\n",
-                      "  assign end_count   = (!claim_held_i || other_seen_q) && (count_q == '0);\n",
+                      "  assign end_count   = run_q && !claim_held_i && (count_q == '0);\n",
+                      "  assign end_count   = run_q && (!claim_held_i || other_seen_q) && (count_q == '0);\n",
                       '        if (claim_held_i) begin\n',
                       '        if (claim_held_i && !other_seen_q) begin\n'),
 }
