@@ -479,8 +479,9 @@ specification left unbounded, and was not part of the reviews.
        agents saw 24 grants and 3 client writes in 750 cycles.
      - A grant that made client accesses of its line wait begins a turn
        of the clients. Until a client access of the line starts, or the
-       line has been free of host holds and walker locks for 63 cycles, no
-       host request claims and a host request of the line is neither
+       turn's count of 63 cycles runs out (it runs while the line is free
+       of host holds and walker locks, from the replay of the accesses
+       that the line's release woke), no host request claims and a host request of the line is neither
        granted nor snoops. The specification bounds a client access by
        k + 2 grants of its line and each turn by G + S + 60 cycles, and
        raises the host request's bound to T + 149 (T + R + 183 with a
