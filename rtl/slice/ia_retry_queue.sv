@@ -340,8 +340,8 @@ module ia_retry_queue
   end
 
   // TURN'S LINE
-  // Registered, so a new entry counts from the cycle after its acceptance,
-  // while its first pass is still in flight.
+  // Registered, so a new entry counts from the second cycle after its
+  // acceptance, while its first pass is still in flight.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;
