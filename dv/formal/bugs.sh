@@ -162,6 +162,18 @@ bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
 bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
   's/older_ready |= ready_q\[k\] \&\& older_q\[k\]\[e\];/older_ready |= ready_q[k] \&\& older_q[e][k];/' \
   "the youngest woken entry is offered first"
+bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
+  "s/assign head_vec    = (turn_ready != '0) ? head_turn : head_all;/assign head_vec    = head_all;/" \
+  "the head ignores the turn's line"
+bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
+  's/assign turn_busy_o = ((ready_q | flight_q) \& turn_q) != .0;/assign turn_busy_o = (ready_q \& turn_q) != '"'"'0;/' \
+  "the turn is not told of its line's entries in flight"
+bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
+  's/^\( *\)\&\& (tag_of(req_q\[e\].line, SetBits) == turn_tag_i);/\1;/' \
+  "entries of the turn's set are marked whatever their tag"
+bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
+  's/turn_q\[e\] <= turn_i \&\& valid_q\[e\] \&\&/turn_q[e] <= turn_i \&\&/' \
+  "free slots are marked by the line they last held"
 # not a bug: the stated bound is exact, so one cycle less must fail
 bug ia_retry_queue dv/formal/ia_retry_queue_props.sv \
   's/localparam int unsigned WaitBound = 2 << TimerBits;/localparam int unsigned WaitBound = (2 << TimerBits) - 1;/' \

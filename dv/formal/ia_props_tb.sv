@@ -184,6 +184,9 @@ module ia_props_tb;
   logic                  rq_pool_freed;
   logic                  rq_row_write;
   set_t                  rq_row_set;
+  logic                  rq_turn;
+  set_t                  rq_turn_set;
+  tag_t                  rq_turn_tag;
   logic [1:0]                 rq_pipe_valid;  // passes two and one cycles from their outcome
   logic [1:0][RqSlotBits-1:0] rq_pipe_slot;
 
@@ -215,8 +218,15 @@ module ia_props_tb;
     .query_valid_i (1'b0),
     .query_line_i  ('0),
     .query_slot_i  ('0),
-    .query_write_i (1'b0)
+    .query_write_i (1'b0),
+    .turn_i        (rq_turn),
+    .turn_set_i    (rq_turn_set),
+    .turn_tag_i    (rq_turn_tag)
   );
+
+  // Six lines in four sets, two of the sets with two tags. Set bits sit above
+  // the two low bits of the line, which the turn's compare leaves out.
+  la_t rq_lines[6] = '{la_t'('h00), la_t'('h04), la_t'('h14), la_t'('h10), la_t'('h28), la_t'('h2c)};
 
   // READ SIDE OF A CLIENT PORT
   logic    rd_init_done;
@@ -277,6 +287,7 @@ module ia_props_tb;
   int unsigned dir_grants;
   int unsigned dir_snoops;
   int unsigned rq_replays;
+  int unsigned rq_turn_passes;
   int unsigned hold_sent;
   int unsigned rd_bursts;
   logic        rd_ar_taken;
@@ -340,6 +351,9 @@ module ia_props_tb;
     rq_pool_freed  = 1'b0;
     rq_row_write   = 1'b0;
     rq_row_set     = '0;
+    rq_turn        = 1'b0;
+    rq_turn_set    = '0;
+    rq_turn_tag    = '0;
     rq_pipe_valid  = '0;
     rq_pipe_slot   = '0;
     rd_init_done   = 1'b0;
@@ -486,7 +500,8 @@ module ia_props_tb;
 
   // Lines come from a set of six, so that releases and row writes hit
   // waiting requests. As in the slice pipeline, one pass enters per cycle,
-  // a new request or a replay, and ends two cycles later.
+  // a new request or a replay, and ends two cycles later. The turn lasts about
+  // 16 cycles, and its line is mostly that of a slot in use.
 
   task automatic drive_rq();
     logic enter;
@@ -494,7 +509,7 @@ module ia_props_tb;
     rq_take           = 1'b0;
     enter             = 1'b0;
     rq_alloc_req      = slice_req_t'({$urandom, $urandom});
-    rq_alloc_req.line = la_t'($urandom_range(5));
+    rq_alloc_req.line = rq_lines[$urandom_range(5)];
     if (u_rq.woken != '0 && $urandom_range(2) != 0) begin
       rq_take = 1'b1;
       enter   = 1'b1;
@@ -521,10 +536,20 @@ module ia_props_tb;
       end
     end
     rq_release      = ($urandom_range(7) == 0);
-    rq_release_line = la_t'($urandom_range(5));
+    rq_release_line = rq_lines[$urandom_range(5)];
     rq_pool_freed   = ($urandom_range(15) == 0);
     rq_row_write    = ($urandom_range(7) == 0);
     rq_row_set      = set_t'($urandom_range(3));
+    if ($urandom_range(15) == 0) begin
+      la_t         line;
+      int unsigned pick;
+      line = rq_lines[$urandom_range(5)];
+      pick = $urandom_range(RqEntries - 1);
+      if (u_rq.live[pick] && $urandom_range(3) != 0) line = u_rq.req_q[pick].line;
+      rq_turn     = ($urandom_range(3) != 0);
+      rq_turn_set = set_of(line, RqSetBits);
+      rq_turn_tag = tag_of(line, RqSetBits);
+    end
     rq_pipe_valid[0] = enter;
   endtask
 
@@ -591,6 +616,10 @@ module ia_props_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_rq.take) rq_replays++;
+      if (u_rq.take && u_rq.woken[u_rq.ref_oldest] && !u_rq.turn_q[u_rq.ref_oldest] &&
+          u_rq.turn_q[u_rq.ref_head]) begin
+        rq_turn_passes++;
+      end
       if (u_hold.dbi_fire) hold_sent++;
       if (u_rd.r_fire && u_rd.r.last) rd_bursts++;
       rd_ar_taken <= u_rd.ar_take;
@@ -619,6 +648,7 @@ module ia_props_tb;
     dir_grants     = 0;
     dir_snoops     = 0;
     rq_replays     = 0;
+    rq_turn_passes = 0;
     hold_sent      = 0;
     rd_bursts      = 0;
     rd_ar_taken    = 1'b0;
@@ -644,12 +674,13 @@ module ia_props_tb;
     traffic_ok = fifo_pops >= 1000 && arb_takes >= 1000 && credit_accepts >= 1000 &&
                  pool_takes >= 1000 && maint_ends >= 50 &&
                  dir_grants >= 100 && dir_snoops >= 100 &&
-                 rq_replays >= 1000 && rd_bursts >= 1000 && rob_checks >= 500 &&
+                 rq_replays >= 1000 && rq_turn_passes >= 100 && rd_bursts >= 1000 && rob_checks >= 500 &&
                  rd_tracked >= 100 && hold_sent >= 500;
     if (!traffic_ok) begin
-      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d)",
+      $error("props: too little traffic (fifo %0d, arbiter %0d, credits %0d, pool %0d, operations %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d)",
              fifo_pops, arb_takes, credit_accepts, pool_takes, maint_ends, "grants", dir_grants,
-             "snoops", dir_snoops, "replays", rq_replays, "read bursts", rd_bursts, "buffer reads checked",
+             "snoops", dir_snoops, "replays", rq_replays, "turn's line replays ahead of the oldest",
+             rq_turn_passes, "read bursts", rd_bursts, "buffer reads checked",
              rob_checks, "tracked line pairs", rd_tracked, "back-invalidates sent", hold_sent);
     end
     $display("props: %0d cycles, fifo pops %0d, arbiter takes %0d, credits accepted %0d, pool takes %0d, %s %0d",
@@ -657,7 +688,8 @@ module ia_props_tb;
              maint_ends);
     $display("props: directory grants %0d, back-invalidate decisions %0d, retry queue replays %0d, %s %0d, %s %0d",
              dir_grants, dir_snoops, rq_replays, "read bursts", rd_bursts, "buffer reads checked", rob_checks);
-    $display("props: tracked read line pairs %0d, back-invalidates sent %0d", rd_tracked, hold_sent);
+    $display("props: tracked read line pairs %0d, back-invalidates sent %0d, %s %0d", rd_tracked, hold_sent,
+             "turn's line replays ahead of the oldest", rq_turn_passes);
     // A failed assertion ends the run with an error status of its own.
     if (traffic_ok) $display("TEST PASSED");
     $finish;

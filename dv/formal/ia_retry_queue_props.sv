@@ -1,4 +1,4 @@
-// Progress and integrity of ia_retry_queue: every request keeps its slot and the oldest woken one is offered at once.
+// Progress and integrity of ia_retry_queue: every request keeps its slot and the next woken one in order is offered at once.
 module ia_retry_queue_props
   import ia_llc_pkg::*;
 #(
@@ -30,7 +30,10 @@ module ia_retry_queue_props
   input logic                query_valid_i,
   input la_t                 query_line_i,
   input logic [SlotBits-1:0] query_slot_i,
-  input logic                query_write_i
+  input logic                query_write_i,
+  input logic                turn_i,
+  input set_t                turn_set_i,
+  input tag_t                turn_tag_i
 );
 
   // An entry waits at most until the second tick of the stale timer.
@@ -48,6 +51,7 @@ module ia_retry_queue_props
   logic                oldest_valid;
   logic [SlotBits-1:0] oldest_slot;
   logic [SlotBits:0]   count;
+  logic                turn_busy;
 
   // The pipeline allocates only a free slot, takes only an offered head and
   // ends only a pass in flight, so the harness passes on nothing else.
@@ -91,6 +95,10 @@ module ia_retry_queue_props
     .query_write_i  (query_write_i),
     .query_match_o  (query_match),
     .query_behind_o (query_behind),
+    .turn_i         (turn_i),
+    .turn_set_i     (turn_set_i),
+    .turn_tag_i     (turn_tag_i),
+    .turn_busy_o    (turn_busy),
     .oldest_valid_o (oldest_valid),
     .oldest_slot_o  (oldest_slot),
     .count_o        (count)
@@ -123,10 +131,12 @@ module ia_retry_queue_props
   logic       [Entries-1:0]               stale_q;   // a timer tick passed while waiting
   logic       [TimerBits-1:0]             timer_q;
   logic       [Entries-1:0][WaitBits-1:0] waited_q;  // cycles waiting and not offered
+  logic       [Entries-1:0]               turn_q;    // on the turn's line in the last cycle
 
   logic [Entries-1:0] live;
   logic [Entries-1:0] flight;
   logic [Entries-1:0] woken;
+  logic [Entries-1:0] turn_woken;
   logic [SlotBits:0]  live_count;
 
   always_comb begin
@@ -138,6 +148,8 @@ module ia_retry_queue_props
       live_count += (SlotBits + 1)'(live[e]);
     end
   end
+
+  assign turn_woken = woken & turn_q;
 
   assign alloc = alloc_i && (live_count != (SlotBits + 1)'(Entries));
   assign take  = head_take_i && (woken != '0);
@@ -160,10 +172,14 @@ module ia_retry_queue_props
     end
   end
 
-  // oldest live and oldest woken slot by rank
+  // oldest live slot, and oldest woken slot by rank among the woken slots of
+  // the turn's line when there are any, else among all woken slots
   logic [SlotBits-1:0] ref_oldest;
   logic [SlotBits-1:0] ref_head;
+  logic [Entries-1:0]  head_from;
   logic [RankBits:0]   best_rank;
+
+  assign head_from = (turn_woken != '0) ? turn_woken : woken;
 
   always_comb begin
     ref_oldest = '0;
@@ -171,10 +187,20 @@ module ia_retry_queue_props
     best_rank  = (RankBits + 1)'(Entries);
     for (int unsigned e = 0; e < Entries; e++) begin
       if (live[e] && (rank_q[e] == '0)) ref_oldest = SlotBits'(e);
-      if (woken[e] && ((RankBits + 1)'(rank_q[e]) < best_rank)) begin
+      if (head_from[e] && ((RankBits + 1)'(rank_q[e]) < best_rank)) begin
         best_rank = (RankBits + 1)'(rank_q[e]);
         ref_head  = SlotBits'(e);
       end
+    end
+  end
+
+  // line of each slot against the turn's line
+  logic [Entries-1:0] on_turn;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      on_turn[e] = turn_i && live[e] && (set_of(req_q[e].line, SetBits) == turn_set_i) &&
+                   (tag_of(req_q[e].line, SetBits) == turn_tag_i);
     end
   end
 
@@ -211,8 +237,10 @@ module ia_retry_queue_props
       stale_q     <= '0;
       timer_q     <= '0;
       waited_q    <= '0;
+      turn_q      <= '0;
     end else begin
       timer_q <= timer_q + 1'b1;
+      turn_q  <= on_turn;
 
       for (int unsigned e = 0; e < Entries; e++) begin
         // age
@@ -230,10 +258,11 @@ module ia_retry_queue_props
           if (tick) stale_q[e] <= 1'b1;
         end
 
-        if ((state_q[e] inside {SlotWait, SlotWoken}) && !(head_valid && (head_slot == SlotBits'(e)))) begin
-          if (waited_q[e] != WaitBits'(WaitBound + 1)) waited_q[e] <= waited_q[e] + 1'b1;
-        end else begin
+        // A cycle in which a slot of the turn's line is woken is not counted.
+        if (!(state_q[e] inside {SlotWait, SlotWoken}) || (head_valid && (head_slot == SlotBits'(e)))) begin
           waited_q[e] <= '0;
+        end else if ((turn_woken == '0) && (waited_q[e] != WaitBits'(WaitBound + 1))) begin
+          waited_q[e] <= waited_q[e] + 1'b1;
         end
       end
 
@@ -267,11 +296,14 @@ module ia_retry_queue_props
   end
 
   // PROPERTIES
-  // The offered head is the oldest woken request, with the request as it was
-  // allocated, so nothing is lost, replayed twice or passed by a younger one.
+  // The offered head is the oldest woken request of the turn's line, or the
+  // oldest woken request when none of the line is woken, with the request as
+  // it was allocated. Nothing is lost or replayed twice, and only a request of
+  // the turn's line passes an older one.
   logic head_exact;
   logic slots_exact;
   logic oldest_bounded;
+  logic turn_busy_exact;
 
   assign head_exact = (head_valid == (woken != '0)) &&
                       (!head_valid || ((head_slot == ref_head) && (head_req == req_q[ref_head])));
@@ -282,10 +314,16 @@ module ia_retry_queue_props
                        (oldest_valid == (live != '0)) && (!oldest_valid || (oldest_slot == ref_oldest));
 
   // The oldest request that is not in flight is offered within WaitBound
-  // cycles, whether or not its event comes.
+  // cycles, whether or not its event comes, counting only the cycles in which
+  // no request of the turn's line is woken. In the other cycles it may be
+  // passed, because the turn's line goes first for as long as its requests
+  // keep being woken, and nothing here bounds the turn.
   assign oldest_bounded = !(live[ref_oldest] && !flight[ref_oldest]) ||
-                          (head_valid && (head_slot == ref_oldest)) ||
+                          (head_valid && (head_slot == ref_oldest)) || (turn_woken != '0) ||
                           (waited_q[ref_oldest] < WaitBits'(WaitBound));
+
+  // The turn is told of every slot of its line that is woken or in flight.
+  assign turn_busy_exact = (turn_busy == (((woken | flight) & turn_q) != '0));
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -297,13 +335,18 @@ module ia_retry_queue_props
       assert (head_exact);
       assert (slots_exact);
       assert (oldest_bounded);
+      assert (turn_busy_exact);
       cover (live_count == (SlotBits + 1)'(Entries) && (woken != '0) && !woken[ref_oldest]);
+      cover (woken[ref_oldest] && !turn_q[ref_oldest] && (turn_woken != '0));
     end
   end
 `else
   HeadExact : assert property (@(posedge clk_i) disable iff (!rst_ni) head_exact);
   SlotsExact : assert property (@(posedge clk_i) disable iff (!rst_ni) slots_exact);
   OldestBounded : assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_bounded);
+  TurnBusyExact : assert property (@(posedge clk_i) disable iff (!rst_ni) turn_busy_exact);
+  TurnLinePasses : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                   woken[ref_oldest] && !turn_q[ref_oldest] && (turn_woken != '0));
   LongestWait : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                 live[ref_oldest] && (waited_q[ref_oldest] == WaitBits'(WaitBound - 1)));
 `endif
