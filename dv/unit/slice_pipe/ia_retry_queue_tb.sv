@@ -50,6 +50,10 @@ module ia_retry_queue_tb;
   logic                query_match;
   logic [SlotBits-1:0] query_behind;
   logic                query_waits;
+  logic                turn_on;
+  set_t                turn_set;
+  tag_t                turn_tag;
+  logic                turn_busy;
   logic                oldest_valid;
   logic [SlotBits-1:0] oldest_slot;
   logic [SlotBits:0]   count;
@@ -90,6 +94,10 @@ module ia_retry_queue_tb;
     .query_match_o  (query_match),
     .query_behind_o (query_behind),
     .query_waits_o  (query_waits),
+    .turn_i         (turn_on),
+    .turn_set_i     (turn_set),
+    .turn_tag_i     (turn_tag),
+    .turn_busy_o    (turn_busy),
     .oldest_valid_o (oldest_valid),
     .oldest_slot_o  (oldest_slot),
     .count_o        (count)
@@ -113,12 +121,14 @@ module ia_retry_queue_tb;
   bit                  m_saw_pool[Entries];
   bit                  m_saw_set[Entries];
   bit                  m_stale[Entries];
+  bit                  m_turn[Entries];     // on the turn's line in the last cycle
   longint              next_seq;
   longint              cycle;
   int                  errors;
   int                  completed;
   int                  issued;
   int                  waits_seen;
+  int                  turn_passes;
   bit                  id_live[4096];
 
   // passes in the two stages after acceptance
@@ -151,12 +161,13 @@ module ia_retry_queue_tb;
     return -1;
   endfunction
 
-  function automatic int model_oldest(bit ready_only);
+  function automatic int model_oldest(bit ready_only, bit turn_only = 1'b0);
     int     best = -1;
     longint best_seq = 0;
     for (int e = 0; e < Entries; e++) begin
       if (m_state[e] == SlotFree) continue;
       if (ready_only && m_state[e] != SlotReady) continue;
+      if (turn_only && !m_turn[e]) continue;
       if (best < 0 || m_seq[e] < best_seq) begin
         best     = e;
         best_seq = m_seq[e];
@@ -170,6 +181,26 @@ module ia_retry_queue_tb;
            && (m_req[k].line == m_req[slot].line)
            && ((m_req[slot].op != OpRead) || (m_req[k].op != OpRead)
                || (m_req[k].port == m_req[slot].port));
+  endfunction
+
+  // Woken entries of the turn's line go first.
+  function automatic int model_head();
+    int head;
+    head = model_oldest(1'b1, 1'b1);
+    if (head < 0) head = model_oldest(1'b1);
+    return head;
+  endfunction
+
+  function automatic bit model_turn_busy();
+    bit busy = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      busy |= m_turn[e] && (m_state[e] inside {SlotReady, SlotFlight});
+    end
+    return busy;
+  endfunction
+
+  function automatic bit on_turn_line(la_t line);
+    return turn_on && (line_set(line) == turn_set) && (tag_of(line, SetBits) == turn_tag);
   endfunction
 
   function automatic bit model_line_waits(la_t line);
@@ -186,7 +217,7 @@ module ia_retry_queue_tb;
     int exp_head;
     int exp_oldest;
     exp_free   = model_lowest_free();
-    exp_head   = model_oldest(1'b1);
+    exp_head   = model_head();
     exp_oldest = model_oldest(1'b0);
     if (free_valid !== (exp_free >= 0)) fail($sformatf("free_valid %0b", free_valid));
     if (exp_free >= 0 && free_slot !== SlotBits'(exp_free)) fail($sformatf("free_slot %0d expected %0d", free_slot, exp_free));
@@ -198,6 +229,8 @@ module ia_retry_queue_tb;
     if (count !== (SlotBits + 1)'(model_count())) fail($sformatf("count %0d expected %0d", count, model_count()));
     if (query_waits !== model_line_waits(query_line)) fail($sformatf("query_waits %0b", query_waits));
     if (query_waits === 1'b1) waits_seen++;
+    if (turn_busy !== model_turn_busy()) fail($sformatf("turn_busy %0b expected %0b", turn_busy, model_turn_busy()));
+    if (exp_head >= 0 && exp_head != model_oldest(1'b1)) turn_passes++;
   endtask
 
   task automatic check_query(int slot, output bit blocked, output int behind);
@@ -214,7 +247,11 @@ module ia_retry_queue_tb;
     bit tick;
     bit ev_line[Entries];
     bit ev_set[Entries];
+    bit next_turn[Entries];
     tick = ((cycle % TimerSpan) == TimerSpan - 1);
+    for (int e = 0; e < Entries; e++) begin
+      next_turn[e] = (m_state[e] != SlotFree) && on_turn_line(m_req[e].line);
+    end
     for (int e = 0; e < Entries; e++) begin
       ev_line[e] = release_ev && (m_req[e].line == release_line);
       ev_set[e]  = row_write && (line_set(m_req[e].line) == row_set);
@@ -290,6 +327,7 @@ module ia_retry_queue_tb;
       id_live[alloc_req.pool * 64 + alloc_req.tid] = 1'b1;
       issued++;
     end
+    for (int e = 0; e < Entries; e++) m_turn[e] = next_turn[e];
   endtask
 
   // STIMULUS
@@ -297,6 +335,7 @@ module ia_retry_queue_tb;
   int unsigned p_take;
   int unsigned p_success;
   int unsigned p_event;
+  int unsigned p_turn;
   bit          allow_alloc;
   int          next_id;
 
@@ -371,6 +410,16 @@ module ia_retry_queue_tb;
       row_set   = line_set(lines[$urandom_range(NumLines - 1)]);
     end
 
+    // the turn moves to another line now and then, mostly one in the queue
+    if ($urandom_range(999) < p_turn) begin
+      la_t line;
+      int  pick;
+      line = lines[$urandom_range(NumLines - 1)];
+      pick = $urandom_range(Entries - 1);
+      if (m_state[pick] != SlotFree && $urandom_range(3) != 0) line = m_req[pick].line;
+      set_turn($urandom_range(3) != 0, line);
+    end
+
     // one new pass: a replay or a new request
     #1;
     if (head_valid && ($urandom_range(99) < p_take)) begin
@@ -415,14 +464,23 @@ module ia_retry_queue_tb;
     #1;
   endtask
 
+  task automatic set_turn(bit on, la_t line);
+    turn_on  = on;
+    turn_set = line_set(line);
+    turn_tag = tag_of(line, SetBits);
+  endtask
+
   task automatic reset_all();
     rst_n = 1'b0;
     drive_idle();
+    set_turn(1'b0, '0);
+    p_turn = 0;
     for (int e = 0; e < Entries; e++) begin
       m_state[e] = SlotFree;
       m_seq[e]   = 0;
       m_req[e]   = '0;
       m_stale[e] = 1'b0;
+      m_turn[e]  = 1'b0;
     end
     for (int i = 0; i < 4096; i++) id_live[i] = 1'b0;
     st1_valid = 1'b0;
@@ -483,6 +541,109 @@ module ia_retry_queue_tb;
     drain(4000);
   endtask
 
+  // DIRECTED: TURN'S LINE FIRST
+  // One cycle with the inputs given, checked against the model before the edge.
+  task automatic tick_directed();
+    #1;
+    check_outputs();
+    @(posedge clk);
+    model_edge();
+    cycle++;
+    #1;
+    drive_idle();
+  endtask
+
+  task automatic alloc_directed(la_t line, int tag);
+    alloc          = 1'b1;
+    alloc_req      = '0;
+    alloc_req.op   = OpRead;
+    alloc_req.line = line;
+    alloc_req.port = port_t'(0);
+    alloc_req.tid  = tid_t'(tag);
+    alloc_req.pool = pool_idx_t'(63);
+  endtask
+
+  // An older entry of another line and a younger entry of the turn's line are
+  // both woken; the younger one must be offered first, and turn_busy must
+  // follow the younger one from woken through flight to success.
+  task automatic test_turn();
+    la_t other;
+    la_t mine;
+    int  older;
+    int  younger;
+    $display("directed: turn's line first");
+    // same set, different tag, so only the tag tells them apart
+    other = la_t'(34'h0_0000_0400);
+    mine  = la_t'(34'h0_0000_0800);
+    if (model_count() != 0 || st1_valid || st2_valid) fail("turn test needs an empty queue");
+    drive_idle();
+    set_turn(1'b0, '0);
+    p_turn = 0;
+
+    alloc_directed(other, 0);
+    older = int'(free_slot);
+    tick_directed();
+    alloc_directed(mine, 1);
+    younger = int'(free_slot);
+    tick_directed();
+    // the older one fails and is woken at once, the younger waits for its line
+    done_valid = 1'b1;
+    done_slot  = SlotBits'(older);
+    done_retry = 1'b1;
+    wake_now   = 1'b1;
+    tick_directed();
+    done_valid = 1'b1;
+    done_slot  = SlotBits'(younger);
+    done_retry = 1'b1;
+    wake_line  = 1'b1;
+    set_turn(1'b1, mine);
+    tick_directed();
+
+    // marked but asleep: the older one is offered, and the line is not busy
+    #1;
+    if (!(head_valid && head_slot == SlotBits'(older))) fail("older woken entry not offered while the turn's entry sleeps");
+    if (turn_busy !== 1'b0) fail("turn_busy high while the turn's entry sleeps");
+    release_ev   = 1'b1;
+    release_line = mine;
+    tick_directed();
+
+    // both woken: the younger entry of the turn's line goes first
+    #1;
+    if (!(head_valid && head_slot == SlotBits'(younger))) begin
+      fail($sformatf("head slot %0d, expected the turn's younger entry in slot %0d", head_slot, younger));
+    end
+    if (turn_busy !== 1'b1) fail("turn_busy low while the turn's entry is woken");
+    head_take = 1'b1;
+    tick_directed();
+
+    // in flight for two cycles, the second one its success: busy, and the
+    // older one is offered again
+    for (int c = 0; c < 2; c++) begin
+      #1;
+      if (turn_busy !== 1'b1) fail("turn_busy low while the turn's entry is in flight");
+      if (!(head_valid && head_slot == SlotBits'(older))) fail("older entry not offered while the turn's entry is in flight");
+      if (c == 1) begin
+        done_valid = 1'b1;
+        done_slot  = SlotBits'(younger);
+        done_retry = 1'b0;
+      end
+      tick_directed();
+    end
+    #1;
+    if (turn_busy !== 1'b0) fail("turn_busy high after the turn's entry finished");
+
+    // a turn on the other line marks the older one, whatever the tag of the first turn
+    set_turn(1'b1, other);
+    tick_directed();
+    #1;
+    if (turn_busy !== 1'b1) fail("turn_busy low for a woken entry of the new turn's line");
+    set_turn(1'b0, '0);
+    tick_directed();
+    #1;
+    if (turn_busy !== 1'b0) fail("turn_busy high one cycle after the turn ended");
+    drain(100);
+  endtask
+
   // RANDOM
   task automatic test_random(int cycles);
     $display("random: %0d cycles", cycles);
@@ -497,8 +658,11 @@ module ia_retry_queue_tb;
       p_take    = $urandom_range(20, 100);
       p_success = $urandom_range(10, 90);
       p_event   = $urandom_range(0, 40);
+      p_turn    = $urandom_range(0, 60);
       repeat (1000) step(1'b0, 1'b0);
     end
+    set_turn(1'b0, '0);
+    p_turn = 0;
     drain(4000);
   endtask
 
@@ -508,6 +672,7 @@ module ia_retry_queue_tb;
     completed = 0;
     issued    = 0;
     waits_seen = 0;
+    turn_passes = 0;
     next_id   = 0;
     // +seed=N reseeds; otherwise the simulator's own seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -515,11 +680,14 @@ module ia_retry_queue_tb;
     reset_all();
     test_full();
     test_order();
+    test_turn();
     test_random(20000);
     $display("requests issued %0d, completed %0d", issued, completed);
     if (issued != completed) fail("issued and completed differ");
     $display("line queries that found a slot %0d", waits_seen);
     if (waits_seen == 0) fail("no line query found a slot");
+    $display("cycles in which the turn's line went ahead of an older woken entry %0d", turn_passes);
+    if (turn_passes == 0) fail("the turn's line never went ahead of an older woken entry");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
