@@ -3457,10 +3457,13 @@ side took 87 s of the last run.
      - proof, unbounded
      - ``ia_dir_hold_props.sv``
    * - ia_retry_queue
-     - The offered head is the oldest woken request, unchanged, woken
-       exactly when its event comes, and the oldest waiting request waits
-       at most 16 cycles (2^(TimerBits+1)) to be offered, event or not.
-       Slots are neither lost nor handed out twice (Entries 4, TimerBits 3)
+     - The offered head is the oldest woken request of the turn's line when
+       one is woken, else the oldest woken request, unchanged, woken
+       exactly when its event comes. The oldest waiting request is offered
+       within 16 cycles (2^(TimerBits+1)) without a woken request of the
+       turn's line, event or not. turn_busy_o is set exactly when a request
+       of the turn's line is woken or in flight. Slots are neither lost nor
+       handed out twice (Entries 4, TimerBits 3)
      - proof, unbounded
      - ``ia_retry_queue_props.sv``
    * - ia_fe_rob
@@ -3578,8 +3581,46 @@ passing on only allocations into a free slot, takes of an offered head and
 outcomes of passes in flight. Releases, pool frees, row writes and the
 outcome of every pass are free. The passes of the real pipeline end within
 three cycles and keep same-line order, which the harness does not need.
-The wait bound is exact: with 15 cycles the proof fails. The proof took
-39 to 57 s in ``make formal``.
+
+The reference also marks the slots of the turn's line. A slot is marked in
+a cycle when, in the cycle before, it was in use, the turn input was set,
+and the set and tag of its line were those of the turn. The turn input, set
+and tag are free in every cycle. When a marked slot is woken, the offered
+head must be the oldest woken marked slot, and otherwise the oldest woken
+slot. turn_busy_o must be set exactly when a marked slot is woken or in
+flight.
+
+With free turns the oldest request can wait without bound, because the
+turn's line goes first for as long as its slots keep being woken. The wait
+bound therefore counts only the cycles in which no marked slot is woken,
+and the oldest request may be passed in the others. We chose this over an
+assumption that the turn ends, because the queue's input gives no such
+bound: the turn's count is loaded again whenever its line is held. The
+bound is still exact, since with 15 cycles the proof fails. In three runs
+of the job alone (``dv/formal/ia_retry_queue.sby``, as ``make formal`` runs
+it) the unbounded proof took 22 to 31 s on the shared machine. The earlier
+harness, without the turn, took 39 to 57 s in ``make formal``.
+
+The ``props`` simulation moves the turn about every 16 cycles, three times
+in four onto the line of a slot in use, over six lines in four sets. In
+seed 1 a request of the turn's line was replayed ahead of the woken oldest
+request 248 times, and the testbench fails a run with fewer than 100.
+
+The unit testbench (``retry_queue`` in ``dv/suite.txt``) runs the queue at
+its design size of 16 entries beside a slot model with the same marks and
+head rule, and checks turn_busy_o in every cycle. A directed case puts two
+requests in the queue, an older one of one line and a younger one of
+another line in the same set, whose tag the turn names. While the younger
+one waits for its line, the older one is offered and turn_busy_o is low.
+Once both are woken the younger one must be offered first. turn_busy_o
+must stay high through its two cycles in flight, drop after its success
+and rise again when the turn moves to the older one's line. The random part
+moves the turn too. The run counts the cycles in which the turn's line went
+ahead of an older woken request (1,021 in seed 1) and fails if there are
+none. On copies of the RTL in
+which the head ignores the marks, turn_busy_o leaves out requests in
+flight, or the compare leaves out the tag, the test failed in the directed
+case.
 
 Read side of a client port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3677,16 +3718,28 @@ each. The script is not part of CI. The table gives the last run.
    * - ia_retry_queue
      - ``ia_retry_queue.sv``: a waiting entry is never woken by the stale
        timer
-     - Fails in 34 s (HeadExact)
+     - Fails in 20 s (HeadExact)
    * - ia_retry_queue
      - A replayed entry stays offered while its pass is in flight
-     - Fails in 11 s (HeadExact)
+     - Fails in 4 s (HeadExact)
    * - ia_retry_queue
      - The youngest woken entry is offered first
-     - Fails in 10 s (HeadExact)
+     - Fails in 3 s (HeadExact)
+   * - ia_retry_queue
+     - The head ignores the turn's line
+     - Fails in 4 s (HeadExact)
+   * - ia_retry_queue
+     - turn_busy_o leaves out the entries of the line in flight
+     - Fails in 3 s (TurnBusyExact)
+   * - ia_retry_queue
+     - Entries of the turn's set are marked whatever their tag
+     - Fails in 2 s (TurnBusyExact)
+   * - ia_retry_queue
+     - Free slots are marked by the line they last held
+     - Fails in 2 s (TurnBusyExact)
    * - ia_retry_queue
      - Not a bug: the harness's wait bound one cycle shorter (15)
-     - Fails in 50 s (OldestBounded), so the bound of 16 is exact
+     - Fails in 23 s (OldestBounded), so the bound of 16 is exact
    * - ia_fe_rob
      - ``ia_fe_rob.sv``: a held half is written at the address of the line
        arriving in that cycle
@@ -3719,14 +3772,17 @@ A run stops at the first failed property, which the table names. abc
 bmc3 does not name it, so the read side's rows give none. The cover runs reached every cover of
 the directory engine within 24 cycles, of the holds within 12, of the
 retry queue within 16 (a full queue whose oldest entry still waits while a
-younger one is woken), of the reorder buffer within 12 (a read of the
+younger one is woken, and a younger entry of the turn's line woken beside
+the woken oldest entry of another line), of the reorder buffer within 12 (a read of the
 tracked beat while a half is held) and of the read side within 10. The
 simulation test bug runs only when ``SIM_RUN`` names the simulator command,
 as the Makefile sets it, and the script counts it as missed otherwise. The
 whole script took 3 minutes. The rows of ia_dir_hold come from a later run
 of that job alone, after the watch property was added, in which its cover
 run also reached the two covers of the watch (a line held only by an end
-not yet announced, and a watched held victim) within 12 cycles.
+not yet announced, and a watched held victim) within 12 cycles. The rows of
+ia_retry_queue come from a run of that job alone after the turn's
+properties were added, which took 62 s.
 
 Protocol models
 ---------------
