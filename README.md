@@ -110,7 +110,10 @@ most tests use.
   accesses wait in the slice gives that line a turn of the clients, in
   which no host request claims and none of the line, nor of another line
   whose client accesses wait, is granted until a client access of the line
-  starts or the line has been free for 63 cycles, so host agents that ask
+  starts or the turn's count of 63 cycles runs out. The count runs while
+  the line is free and starts only after the client accesses that the
+  line's release woke have had their replay, which comes ahead of every
+  other woken access of the slice, so host agents that ask
   for lines one after another cannot hold their client accesses back. At the pool's cap on client write data the two write-data lanes
   of a slice take turns, so no port's writes are held behind the other
   lane's.
@@ -268,23 +271,10 @@ as a known issue without failing the run.
   Slice actions counts only accesses already in the slice, and the time a
   write spends getting its pool entry at the cap has no stated bound
   (claim_stress_writes saw at most 32 grants of the line during one access,
-  within its check). The replay of a woken client access can wait longer
-  than the 21 cycles for a slot that the client bound of Slice actions
-  counts, because the retry queue replays the oldest woken slot first and
-  accesses of other lines of the set are woken again by each tracker
-  release. A probe outside the suite saw 60 to 81 cycles in
-  claim_stress_set, and turns lasting up to 181 cycles, on this tree and
-  on the tree before the turn's count followed the line's holds. Because
-  the count now runs from the release of the line's last hold, such a
-  wait can outlast it. The probe saw two turns end before the oldest
-  waiting access of their line had its pass, each followed by a second
-  grant of the line before that access started (claim_stress_set seeds
-  1020 and 1061, in 180 runs that the earlier count got through without
-  one). The tests' checks at the pins allow these grants. A count that
-  starts at the first pass after the release that finds the line free
-  (a client pass of the line, or a host request pass other than one of
-  the line while its client accesses wait) would keep the earlier margin,
-  and was not built. claim_stress_set fails at seeds 220,000,419 and
+  within its check). Outside a turn of the clients, a woken client access
+  still replays in age order behind older woken accesses, which are woken
+  again by each release while they wait for a tracker entry, a buffer or a
+  hold entry, and no bound is stated for that wait. claim_stress_set fails at seeds 220,000,419 and
   270,000,514 of `make host-seeds` (both trees): an access waited through
   6 and 4 grants of its line while 2 and 0 other accesses of it
   completed. A probe found no breach of the rule there. Five and three of
