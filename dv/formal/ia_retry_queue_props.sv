@@ -52,6 +52,7 @@ module ia_retry_queue_props
   logic [SlotBits-1:0] oldest_slot;
   logic [SlotBits:0]   count;
   logic                turn_busy;
+  logic                head_turn;
 
   // The pipeline allocates only a free slot, takes only an offered head and
   // ends only a pass in flight, so the harness passes on nothing else.
@@ -99,6 +100,7 @@ module ia_retry_queue_props
     .turn_set_i     (turn_set_i),
     .turn_tag_i     (turn_tag_i),
     .turn_busy_o    (turn_busy),
+    .head_turn_o    (head_turn),
     .oldest_valid_o (oldest_valid),
     .oldest_slot_o  (oldest_slot),
     .count_o        (count)
@@ -322,8 +324,10 @@ module ia_retry_queue_props
                           (head_valid && (head_slot == ref_oldest)) || (turn_woken != '0) ||
                           (waited_q[ref_oldest] < WaitBits'(WaitBound));
 
-  // The turn is told of every slot of its line that is woken or in flight.
-  assign turn_busy_exact = (turn_busy == (((woken | flight) & turn_q) != '0));
+  // The turn is told of every slot of its line that is woken or in flight,
+  // and the arbiter whether the head is one of them.
+  assign turn_busy_exact = (turn_busy == (((woken | flight) & turn_q) != '0))
+                           && (head_turn == ((woken & turn_q) != '0));
 
 `ifdef FORMAL
   logic init_q = 1'b1;

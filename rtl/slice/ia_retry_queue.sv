@@ -55,6 +55,7 @@ module ia_retry_queue
   input  set_t                turn_set_i,
   input  tag_t                turn_tag_i,
   output logic                turn_busy_o,       // an entry of the line is woken or in flight
+  output logic                head_turn_o,       // the head is an entry of the line
 
   // oldest entry, for the withhold rule
   output logic                oldest_valid_o,
@@ -150,6 +151,7 @@ module ia_retry_queue
 
   assign head_vec    = (turn_ready != '0) ? head_turn : head_all;
   assign turn_busy_o = ((ready_q | flight_q) & turn_q) != '0;
+  assign head_turn_o = (turn_ready != '0);
 
   always_comb begin
     head_slot_o   = '0;

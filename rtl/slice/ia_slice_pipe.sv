@@ -252,12 +252,13 @@ module ia_slice_pipe
   logic                    evict_valid;
   logic [NumWays-1:0]      hold_busy;
   logic                    host_held;
-  logic                    turn;
+  logic                    turn_first;
   logic [SetBits-1:0]      turn_set;
   logic [NumWays-1:0]      turn_ways;
   tag_t                    turn_tag;
   logic                    turn_held;
   logic                    turn_busy;
+  logic                    rq_head_turn;
   logic                    host_free;
   logic                    host_done;
   logic                    host_alloc;
@@ -315,6 +316,7 @@ module ia_slice_pipe
     .rq_head_valid_i(rq_head_valid),
     .rq_head_slot_i (rq_head_slot),
     .rq_head_req_i  (rq_head_req),
+    .rq_head_turn_i (rq_head_turn),
     .rq_head_take_o (rq_head_take),
     .p2_valid_i     (p2_valid),
     .p2_src_i       (p2_src),
@@ -468,7 +470,7 @@ module ia_slice_pipe
     .host_nap_o          (host_nap),
     .evict_valid_o       (evict_valid),
     .host_held_i         (host_held),
-    .turn_o              (turn),
+    .turn_first_o        (turn_first),
     .turn_set_o          (turn_set),
     .turn_ways_o         (turn_ways),
     .turn_tag_o          (turn_tag),
@@ -625,10 +627,11 @@ module ia_slice_pipe
     .query_match_o  (rq_query_match),
     .query_behind_o (rq_query_behind),
     .query_waits_o  (rq_query_waits),
-    .turn_i         (turn),
+    .turn_i         (turn_first),
     .turn_set_i     (set_t'(turn_set)),
     .turn_tag_i     (turn_tag),
     .turn_busy_o    (turn_busy),
+    .head_turn_o    (rq_head_turn),
     .oldest_valid_o (rq_oldest_valid),
     .oldest_slot_o  (rq_oldest_slot),
     .count_o        (rq_count)

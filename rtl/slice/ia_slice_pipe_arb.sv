@@ -42,6 +42,7 @@ module ia_slice_pipe_arb
   input  logic                                  rq_head_valid_i,
   input  logic          [SlotBits-1:0]          rq_head_slot_i,
   input  slice_req_t                            rq_head_req_i,
+  input  logic                                  rq_head_turn_i,  // head of the turn's line
   output logic                                  rq_head_take_o,
 
   // host passes further down
@@ -81,6 +82,7 @@ module ia_slice_pipe_arb
   localparam int unsigned MaintWaitBits = 2;
   localparam int unsigned MaintWaitMax  = WalkShare - 1;
   localparam int unsigned HreqWaitMax   = 8;
+  localparam int unsigned TurnWaitMax   = 4;
   localparam int unsigned HostNapCycles = 15;
 
   logic                p1_valid_q;
@@ -97,6 +99,7 @@ module ia_slice_pipe_arb
   logic [MaintWaitBits-1:0] maint_wait_q;
   logic [1:0] client_wait_q;
   logic [3:0] hreq_wait_q;
+  logic [2:0] turn_wait_q;
 
   set_t       req_set;
   set_t       head_set;
@@ -140,6 +143,9 @@ module ia_slice_pipe_arb
   logic       hreq_ready;
   logic       hreq_boost;
   logic       hreq_first;
+  logic       turn_ready;
+  logic       turn_boost;
+  logic       turn_first;
   logic       sel_maint;
   logic       s0_any;
 
@@ -183,6 +189,8 @@ module ia_slice_pipe_arb
   assign client_boost = (client_wait_q == 2'(ClientWaitMax));
   assign maint_boost  = (maint_wait_q == MaintWaitBits'(MaintWaitMax));
   assign hreq_boost   = (hreq_wait_q == 4'(HreqWaitMax));
+  assign turn_ready   = rq_head_valid_i && rq_head_turn_i && s0_ok;
+  assign turn_boost   = (turn_wait_q == 3'(TurnWaitMax));
 
   // The walker's share is one slot in four while a walk runs. A scrubber
   // share can take the boosted slot, and the set gate can cost a cycle
@@ -197,17 +205,30 @@ module ia_slice_pipe_arb
   // and after each share that took the request's set, so it still gets
   // its slot within 16 cycles.
   assign hreq_first   = hreq_boost && want_hreq && !boost_first;
-  assign client_first = client_boost && can_client && req_valid_i && !boost_first && !hreq_first;
+  // The turn of the clients waits for the replay of its line's woken
+  // accesses, so that replay goes ahead of host answers, installs and new
+  // requests once it has waited 4 cycles. From then on only a due share of
+  // the walker or scrubber and a boosted host request go first, and each of
+  // them, like the pass before the boost, can cost one cycle of the set
+  // gate. The walker takes at most one slot in four, the scrubber one in
+  // 64 and a boosted host request one in 11, so at most 11 cycles are lost
+  // after the boost and the replay gets its slot within 16 cycles, inside
+  // the 21 that the specification counts.
+  assign turn_first   = turn_boost && want_retry && rq_head_turn_i && !boost_first && !hreq_first;
+  assign client_first = client_boost && can_client && req_valid_i && !boost_first && !hreq_first
+                        && !turn_first;
   // host responses, host writebacks, installs, retries, host requests,
   // client requests, walker, scrub
   assign sel_client   = client_first
                         || (!boost_first && !want_higher && can_client && req_valid_i);
-  assign sel_hrsp     = !boost_first && !hreq_first && !client_first && want_hrsp;
-  assign sel_hwb      = !boost_first && !hreq_first && !client_first && !want_hrsp && want_hwb;
-  assign sel_inst     = !boost_first && !hreq_first && !client_first && !want_hrsp && !want_hwb
-                        && want_inst;
-  assign sel_retry    = !boost_first && !hreq_first && !client_first && !want_hrsp && !want_hwb
-                        && !want_inst && want_retry;
+  assign sel_hrsp     = !boost_first && !hreq_first && !turn_first && !client_first && want_hrsp;
+  assign sel_hwb      = !boost_first && !hreq_first && !turn_first && !client_first && !want_hrsp
+                        && want_hwb;
+  assign sel_inst     = !boost_first && !hreq_first && !turn_first && !client_first && !want_hrsp
+                        && !want_hwb && want_inst;
+  assign sel_retry    = turn_first
+                        || (!boost_first && !hreq_first && !client_first && !want_hrsp && !want_hwb
+                            && !want_inst && want_retry);
   assign sel_hreq     = hreq_first
                         || (!boost_first && !client_first && !want_hrsp && !want_hwb && !want_inst
                             && !want_retry && want_hreq);
@@ -220,9 +241,10 @@ module ia_slice_pipe_arb
                             && !(can_client && req_valid_i) && !want_maint && want_scrub);
   assign s0_any       = sel_client || sel_retry || sel_inst || sel_scrub || sel_host || sel_maint;
 
-  assign req_ready_o  = can_client && !boost_first && !hreq_first && (client_boost || !want_higher);
+  assign req_ready_o  = can_client && !boost_first && !hreq_first && !turn_first
+                        && (client_boost || !want_higher);
   assign inst_ready_o = s0_ok && !(p1_valid_q && (p1_set_q == inst_i.set)) && !boost_first
-                        && !hreq_first && !(client_boost && can_client && req_valid_i)
+                        && !hreq_first && !turn_first && !(client_boost && can_client && req_valid_i)
                         && !want_hrsp && !want_hwb;
 
   assign rq_alloc_o     = sel_client;
@@ -297,6 +319,7 @@ module ia_slice_pipe_arb
       scrub_wait_q  <= '0;
       maint_wait_q  <= '0;
       hreq_wait_q   <= '0;
+      turn_wait_q   <= '0;
     end else begin
       if (sel_client) begin
         client_wait_q <= '0;
@@ -317,6 +340,11 @@ module ia_slice_pipe_arb
         hreq_wait_q <= '0;
       end else if (!hreq_boost) begin
         hreq_wait_q <= hreq_wait_q + 1'b1;
+      end
+      if (sel_retry || !turn_ready) begin
+        turn_wait_q <= '0;
+      end else if (!turn_boost) begin
+        turn_wait_q <= turn_wait_q + 1'b1;
       end
     end
   end
@@ -430,6 +458,20 @@ module ia_slice_pipe_arb
   end
 
   `IA_ASSERT(HostRequestSlotWithin16, hreq_waited < 16)
+
+  int unsigned turn_waited;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_waited <= 0;
+    end else if (!turn_ready || sel_retry) begin
+      turn_waited <= 0;
+    end else begin
+      turn_waited <= turn_waited + 1;
+    end
+  end
+
+  `IA_ASSERT(TurnReplaySlotWithin21, turn_waited < 21)
 `endif
   `IA_ASSERT(MaintTakenWhenBoosted, maint_boost && want_maint && !scrub_first |-> sel_maint)
   `IA_ASSERT(MaintShareOneInFour, maint_first |=> !maint_first [* WalkShare - 1])

@@ -85,7 +85,7 @@ module ia_slice_pipe_dec
   output logic                                  host_nap_o,
   output logic                                  evict_valid_o,
   input  logic                                  host_held_i,
-  output logic                                  turn_o,
+  output logic                                  turn_first_o,    // the turn's slots replay first
   output logic          [SetBits-1:0]           turn_set_o,      // line of the turn
   output logic          [NumWays-1:0]           turn_ways_o,
   output tag_t                                  turn_tag_o,
@@ -388,7 +388,6 @@ module ia_slice_pipe_dec
 
   assign claim_walk_locked = maint_lock_valid && (claim_set_q == maint_lock_set)
                              && ((maint_lock_ways & claim_ways_q) != '0);
-  assign turn_o            = turn;
   assign turn_set_o        = claim_set_q;
   assign turn_ways_o       = claim_ways_q;
 
@@ -671,6 +670,7 @@ module ia_slice_pipe_dec
     .claim_held_i(turn_host_held_i || claim_walk_locked),
     .line_busy_i (turn_busy_i),
     .turn_o      (turn),
+    .turn_first_o(turn_first_o),
     .turn_tag_o  (turn_tag_o),
     .turn_pass_o (turn_pass)
   );

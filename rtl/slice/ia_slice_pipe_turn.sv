@@ -34,6 +34,7 @@ module ia_slice_pipe_turn
   input  logic                     line_busy_i,
 
   output logic                     turn_o,
+  output logic                     turn_first_o,  // the line's woken slots replay first
   output tag_t                     turn_tag_o,
   output logic                     turn_pass_o    // host request held off by the turn
 );
@@ -41,10 +42,11 @@ module ia_slice_pipe_turn
   `include "ia_assert.svh"
 
   localparam int unsigned TurnCycles = 63;
-  localparam int unsigned CountBits  = $clog2(TurnCycles + 1);
+  localparam int unsigned StartWait  = 23;  // longest wait of the count for the replay
+  localparam int unsigned CountBits  = $clog2(TurnCycles + StartWait);
+  localparam int unsigned CountLoad  = TurnCycles + StartWait - 1;
 
   logic                 turn_q;
-  logic                 run_q;
   logic [CountBits-1:0] count_q;
   tag_t                 tag_q;
 
@@ -59,6 +61,7 @@ module ia_slice_pipe_turn
   logic other_pass;
   logic line_pass;
   logic start_count;
+  logic running;
 
   assign on_set  = (set_i == claim_set_i);
   assign on_line = on_set && line_i && claim_ways_i[line_way_i];
@@ -71,7 +74,7 @@ module ia_slice_pipe_turn
   assign end_start   = client_i && success_i && on_line;
   assign end_alloc   = alloc_i && on_set && claim_ways_i[victim_way_i];
   assign end_removed = (maint_i && on_set && ((clear_ways_i & claim_ways_i) != '0)) || (err_i && on_set);
-  assign end_count   = run_q && !claim_held_i && (count_q == '0);
+  assign end_count   = !claim_held_i && (count_q == '0);
   assign end_turn    = turn_q && (end_start || end_alloc || end_removed || end_count);
 
   // A grant of another line with waiting client accesses would need a turn
@@ -79,37 +82,38 @@ module ia_slice_pipe_turn
   // the turn's line and is granted after the turn ends, when it begins one.
   assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;
 
-  // The count starts once the line is free and its client accesses woken
-  // by the release have had their replay: at the first client pass of the
-  // line that finds no hold or lock, or in the first cycle in which no slot
-  // of the line is woken or in flight. The retry queue replays the line's
-  // woken slots first, so that replay comes within one slot wait. While the
-  // line has a host hold or walker lock, its client accesses sleep on it and
-  // make no pass, so the count is loaded again and waits for the next start.
+  // The count waits for the replay of the client accesses that the line's
+  // release woke: the first client pass of the line that finds no hold or
+  // lock, or the first cycle in which no slot of the line is woken or in
+  // flight. The retry queue replays those slots first and the arbiter
+  // boosts them, so the replay comes within 24 cycles. The wait is capped at
+  // StartWait cycles all the same, so the host bounds never rest on it.
+  // Counts from CountLoad down to TurnCycles are the wait, and the 63
+  // cycles of the turn follow. While the line has a host hold or walker
+  // lock, its accesses sleep on it and make no pass, so the count is loaded
+  // again.
+  assign running     = (count_q < CountBits'(TurnCycles));
   assign line_pass   = client_i && on_line && pass_free_i;
   assign start_count = line_pass || !line_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q  <= 1'b0;
-      run_q   <= 1'b0;
       count_q <= '0;
       tag_q   <= '0;
     end else begin
       if (begin_turn) begin
         turn_q  <= 1'b1;
-        run_q   <= 1'b0;
-        count_q <= CountBits'(TurnCycles - 1);
+        count_q <= CountBits'(CountLoad);
         tag_q   <= line_tag_i;
       end else if (end_turn) begin
         turn_q <= 1'b0;
-        run_q  <= 1'b0;
       end else if (turn_q) begin
         if (claim_held_i) begin
-          run_q   <= 1'b0;
-          count_q <= CountBits'(TurnCycles - 1);
-        end else if (run_q || start_count) begin
-          run_q   <= 1'b1;
+          count_q <= CountBits'(CountLoad);
+        end else if (!running && start_count) begin
+          count_q <= CountBits'(TurnCycles - 2);
+        end else begin
           count_q <= count_q - 1'b1;
         end
       end
@@ -117,6 +121,7 @@ module ia_slice_pipe_turn
   end
 
   assign turn_o      = turn_q;
+  assign turn_first_o = turn_q && !running;
   assign turn_tag_o  = tag_q;
   assign turn_pass_o = hreq_i && turn_q && line_i && (on_line || waits_i);
 
@@ -126,9 +131,9 @@ module ia_slice_pipe_turn
   `IA_ASSERT(TurnNamesLine, turn_q |-> $onehot(claim_ways_i))
   `IA_ASSERT(TurnBeginsHeld, $rose(turn_q) |-> claim_held_i)
   `IA_ASSERT(OtherLineHeldOff, other_pass |-> !granted_i)
-  `IA_ASSERT(TurnCountRange, count_q <= CountBits'(TurnCycles - 1))
-  `IA_ASSERT(RunInTurn, run_q |-> turn_q)
-  `IA_ASSERT(CountWaitsForReplay, turn_q && !run_q && !claim_held_i |-> count_q == CountBits'(TurnCycles - 1))
+  `IA_ASSERT(TurnCountRange, count_q <= CountBits'(CountLoad))
+  `IA_ASSERT(CountWaitCapped, turn_q && !claim_held_i && !running |=> running || claim_held_i || !turn_q
+                              || (count_q == $past(count_q) - 1'b1))
   `IA_ASSERT_KNOWN(TurnKnown, turn_q)
   `IA_COVER(CoverTurn, begin_turn)
   `IA_COVER(CoverTurnAfterOtherLine, begin_turn && !on_line)
@@ -137,8 +142,8 @@ module ia_slice_pipe_turn
   `IA_COVER(CoverTurnHeldOther, other_pass && claim_held_i)
   `IA_COVER(CoverTurnClientStart, turn_q && end_start)
   `IA_COVER(CoverTurnCount, turn_q && end_count)
-  `IA_COVER(CoverTurnRunByPass, turn_q && !run_q && !claim_held_i && line_pass && !end_turn)
-  `IA_COVER(CoverTurnRunIdle, turn_q && !run_q && !claim_held_i && !line_busy_i && !end_turn)
-  `IA_COVER(CoverTurnWaitsForReplay, turn_q && !run_q && !claim_held_i && line_busy_i && !line_pass)
+  `IA_COVER(CoverTurnRunByPass, turn_q && !running && !claim_held_i && line_pass && !end_turn)
+  `IA_COVER(CoverTurnRunIdle, turn_q && !running && !claim_held_i && !line_busy_i && !end_turn)
+  `IA_COVER(CoverTurnWaitsForReplay, turn_q && !running && !claim_held_i && line_busy_i && !line_pass)
 
 endmodule

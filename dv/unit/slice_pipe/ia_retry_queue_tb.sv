@@ -54,6 +54,7 @@ module ia_retry_queue_tb;
   set_t                turn_set;
   tag_t                turn_tag;
   logic                turn_busy;
+  logic                head_turn;
   logic                oldest_valid;
   logic [SlotBits-1:0] oldest_slot;
   logic [SlotBits:0]   count;
@@ -98,6 +99,7 @@ module ia_retry_queue_tb;
     .turn_set_i     (turn_set),
     .turn_tag_i     (turn_tag),
     .turn_busy_o    (turn_busy),
+    .head_turn_o    (head_turn),
     .oldest_valid_o (oldest_valid),
     .oldest_slot_o  (oldest_slot),
     .count_o        (count)
@@ -230,6 +232,9 @@ module ia_retry_queue_tb;
     if (query_waits !== model_line_waits(query_line)) fail($sformatf("query_waits %0b", query_waits));
     if (query_waits === 1'b1) waits_seen++;
     if (turn_busy !== model_turn_busy()) fail($sformatf("turn_busy %0b expected %0b", turn_busy, model_turn_busy()));
+    if (head_turn !== (exp_head >= 0 && m_turn[exp_head] && m_state[exp_head] == SlotReady)) begin
+      fail($sformatf("head_turn %0b", head_turn));
+    end
     if (exp_head >= 0 && exp_head != model_oldest(1'b1)) turn_passes++;
   endtask
 

@@ -38,6 +38,9 @@ module ia_slice_pipe_arb_tb;
   logic                               rq_head_valid;
   slice_req_t                         rq_head_req;
   logic                               rq_head_take;
+  logic                               rq_head_turn;
+  logic                               hwb_valid;
+  logic                               hrsp_valid;
   logic                               tag_rd_valid;
   set_t                               tag_rd_set;
   logic                               cam_valid;
@@ -58,6 +61,9 @@ module ia_slice_pipe_arb_tb;
   int unsigned waited;
   int unsigned longest_wait;
   int          errors;
+  int unsigned turn_takes;
+  int unsigned turn_waited;
+  int unsigned turn_longest;
 
   ia_slice_pipe_arb #(
     .SliceId     (0),
@@ -72,9 +78,9 @@ module ia_slice_pipe_arb_tb;
     .req_masked_o   (req_masked),
     .hreq_valid_i   (hreq_valid),
     .hreq_i         (hreq),
-    .hwb_valid_i    (1'b0),
+    .hwb_valid_i    (hwb_valid),
     .hwb_i          (hwb),
-    .hrsp_valid_i   (1'b0),
+    .hrsp_valid_i   (hrsp_valid),
     .hrsp_i         (hrsp),
     .agent_part_i   (agent_part),
     .inst_valid_i   (inst_valid),
@@ -92,6 +98,7 @@ module ia_slice_pipe_arb_tb;
     .rq_head_valid_i(rq_head_valid),
     .rq_head_slot_i ('0),
     .rq_head_req_i  (rq_head_req),
+    .rq_head_turn_i (rq_head_turn),
     .rq_head_take_o (rq_head_take),
     .p2_valid_i     (1'b0),
     .p2_src_i       (SrcClient),
@@ -137,22 +144,30 @@ module ia_slice_pipe_arb_tb;
   // Every source offers a pass in every cycle and takes a new set when its
   // pass is taken. Few sets (4 unless +sets=N) make the set gate meet the
   // shares often.
-  task automatic run(int unsigned sets, int unsigned cycles);
+  task automatic run(int unsigned sets, int unsigned cycles, logic host_answers);
     hot_sets         = sets;
     walker_slots     = 0;
     host_slots       = 0;
     waited           = 0;
     longest_wait     = 0;
-    req.line         <= hot_line();
-    hreq.line        <= hot_line();
-    inst.set         <= hot_set();
-    rq_head_req.line <= hot_line();
-    scrub_set        <= hot_set();
-    maint_set        <= '0;
+    turn_takes       = 0;
+    turn_waited      = 0;
+    turn_longest     = 0;
+    // the second run goes on with the offers of the first, which stay put
+    if (!host_answers) begin
+      req.line         <= hot_line();
+      hreq.line        <= hot_line();
+      inst.set         <= hot_set();
+      rq_head_req.line <= hot_line();
+      scrub_set        <= hot_set();
+      maint_set        <= '0;
+    end
     req_valid        <= 1'b1;
     hreq_valid       <= 1'b1;
     inst_valid       <= 1'b1;
     rq_head_valid    <= 1'b1;
+    hwb_valid        <= host_answers;
+    hrsp_valid       <= host_answers;
     scrub_due        <= 1'b1;
     maint_want       <= 1'b1;
     @(posedge clk);
@@ -166,22 +181,46 @@ module ia_slice_pipe_arb_tb;
         if (waited > longest_wait) longest_wait = waited;
       end
       if (p1_valid && (p1_src == SrcHreq)) host_slots++;
+      // a head of the turn's line must get its slot within the 21 cycles of Slice actions
+      if (rq_head_valid && rq_head_turn) begin
+        if (rq_head_take) begin
+          turn_takes++;
+          turn_waited = 0;
+        end else begin
+          turn_waited++;
+          if (turn_waited > turn_longest) turn_longest = turn_waited;
+        end
+      end
       if (req_ready) req.line <= hot_line();
       if (p1_valid && (p1_src == SrcHreq)) hreq.line <= hot_line();
       if (inst_ready) inst.set <= hot_set();
-      if (rq_head_take) rq_head_req.line <= hot_line();
+      // A woken entry of the turn's line becomes the head now and then, and
+      // stays the head until it is taken.
+      if (rq_head_take) begin
+        rq_head_req.line <= hot_line();
+        rq_head_turn     <= ($urandom_range(0, 1) == 1);
+      end else if (!rq_head_turn && ($urandom_range(0, 15) == 0)) begin
+        rq_head_turn <= 1'b1;
+      end
       if (scrub_take) scrub_set <= hot_set();
       if (maint_take) maint_set <= set_t'((maint_set + 1) % hot_sets);
     end
     $display("%0d sets: walker %0d slots in %0d cycles (one in %0.2f), longest wait %0d, host requests %0d",
              sets, walker_slots, cycles, real'(cycles) / real'(walker_slots), longest_wait, host_slots);
+    $display("%0d sets, host answers %0d: %0d replays of the turn's line, longest wait %0d cycles",
+             sets, host_answers, turn_takes, turn_longest);
 
     // The share must hold the walker to one slot in four and give it at
-    // least one in seven.
-    if (walker_slots > cycles / WalkShare + 1) fail($sformatf("walker took %0d slots", walker_slots));
+    // least one in seven. With host answers offered at every chance, some
+    // cycles have no other source for the walker to yield to.
+    if (!host_answers && (walker_slots > cycles / WalkShare + 1)) begin
+      fail($sformatf("walker took %0d slots", walker_slots));
+    end
     if (walker_slots < cycles / WalkSlot) fail($sformatf("walker got only %0d slots", walker_slots));
     if (longest_wait >= WalkSlot) fail($sformatf("walker waited %0d cycles", longest_wait));
     if (host_slots == 0) fail("no host request pass");
+    if (turn_takes == 0) fail("no replay of the turn's line");
+    if (turn_longest >= 21) fail($sformatf("a replay of the turn's line waited %0d cycles", turn_longest));
   endtask
 
   initial begin
@@ -200,6 +239,9 @@ module ia_slice_pipe_arb_tb;
     hreq_valid    = 1'b0;
     inst_valid    = 1'b0;
     rq_head_valid = 1'b0;
+    rq_head_turn  = 1'b0;
+    hwb_valid     = 1'b0;
+    hrsp_valid    = 1'b0;
     scrub_due     = 1'b0;
     scrub_set     = '0;
     maint_want    = 1'b0;
@@ -209,7 +251,8 @@ module ia_slice_pipe_arb_tb;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    run(sets, Cycles);
+    run(sets, Cycles, 1'b0);
+    run(sets, Cycles, 1'b1);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
