@@ -46,9 +46,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ends of the top and bottom edges beside the column. With all the macros
 # left to the placer, the reorder banks of several ports packed together
 # and shared the passages beside their pin edges, and global routing
-# overflowed there.
-export DIE_AREA      = 0 0 860 760
-export CORE_AREA     = 5 5 855 755
+# overflowed there. The die is 20 um taller than the column needs, because
+# the wires from the top edge's pins to the crossbar cross above the last
+# tile, and at 760 um that strip came out 3% short of tracks after the
+# repair of timing.
+export DIE_AREA      = 0 0 860 780
+export CORE_AREA     = 5 5 855 775
 export PLACE_DENSITY = 0.60
 export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)fe_macros.tcl
 export RTLMP_FENCE_LX = 5
