@@ -10,7 +10,7 @@
 # Packed by the macro placer, the banks of several ports shared their
 # passages, and the ports' write data crossed them on the way to the
 # crossbar, which global routing could not clear. The column leaves 45 um
-# below the first tile and 35 um above the last, because the pins of the
+# below the first tile and 55 um above the last, because the pins of the
 # bottom and top edges feed the crossbar from there.
 
 set column_x      600.0  ;# left edge of the tiles
