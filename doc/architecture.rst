@@ -972,21 +972,34 @@ Once the line is free, the count waits for the replay of the client
 accesses that the release woke. It starts at the first client pass of the
 owed line that reaches S2 and finds no host hold or walker lock there, or
 in the first cycle in which the retry queue has no slot of the line woken
-or in flight. Passes that wait for a tracker entry, a pool buffer or a
+or in flight, and at the latest after 23 free cycles. One 7-bit count
+does both: values from 85 down to 63 are the wait, a start jumps it to the
+turn's 63 cycles, and it is loaded with 85 while the line is held. The
+cap keeps the host bounds off the replay's slot, which no stall of the
+pipeline can then lengthen. Passes that wait for a tracker entry, a pool buffer or a
 hold entry are woken by every release and fail again at once while slow
 fills keep the client entries, so in age order they can take every replay
 slot for as long as releases keep coming. The retry queue therefore
 marks the slots of the owed line, from a registered compare of each slot's
 set and tag against the turn's (the turn keeps the tag of the granting
 pass's line), and offers the oldest woken one of them ahead of every other
-woken slot. The two picks are made in parallel from the same age matrix
-and chosen at the end, which adds one multiplexer to the head path. Other
-slots still replay in age order whenever no slot of the owed line is
-woken, and a turn lasts at most 86 cycles after its line's last release,
-so the preference cannot starve them. The turn costs 46 flops: the turn,
-the count, its start flag and the 21-bit tag in ``ia_slice_pipe_turn``,
-the retry queue's answer in the lookup stage, and one flag per slot in
-the retry queue.
+woken slot until the count starts. The two picks are made in parallel
+from the same age matrix and chosen at the end, which adds one
+multiplexer to the head path. Once the count runs, every slot replays in
+age order again, because two read hits of the line that keep failing for
+a response credit would otherwise take every replay slot until the count
+ran out. The queue also tells the S0 arbiter when its head is a slot of
+the owed line. A retry ranks below host answers, host writebacks and
+installs, so the arbiter counts the cycles in which that head waits, and
+after 4 of them puts it ahead of everything but a due share of the walker
+or scrubber and a boosted host request. Each of these, like the pass
+before the boost, can cost one cycle of the set gate, and they take at
+most one slot in four, one in 64 and one in 11, so the replay has its slot
+within 16 cycles (assertion ``TurnReplaySlotWithin21`` checks the 21 that
+the specification counts). The turn costs 50 flops: the turn, the 7-bit
+count and the 21-bit tag in ``ia_slice_pipe_turn``, the retry queue's
+answer in the lookup stage, one flag per slot in the retry queue, and the
+3-bit wait in the arbiter.
 
 The slice keeps one turn, so a grant of another line during a turn could
 not begin one for that line, and the line could see a second grant before

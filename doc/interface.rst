@@ -830,22 +830,26 @@ requester, whatever the directory records for it.
   of the line that its release woke have had their replay, that is at the
   first client pass of the line that reaches the decision stage and finds
   no hold or lock, or in the first cycle in which no client access of the
-  line is woken or has a pass in the pipeline. Whenever the line is held
-  again, the count stops and starts anew after the next release. While a
+  line is woken or has a pass in the pipeline, and at the latest once the
+  line has been free for 23 cycles. Whenever the line is held again, the
+  count stops and starts anew after the next release. While a
   host request of the line waits, its passes find the GO lock, the snoop
   of a client access or a walker lock, so these keep the turn open however
   long they last, and the line's client accesses that sleep on them need
   no pass to do so. Host request passes play no part in the count.
-- While a turn lasts, the slice replays the woken client accesses of its
-  line ahead of every other woken client access, so other accesses that
-  keep being woken and failing (for want of a tracker entry, a buffer or a
-  hold entry, say) cannot delay that replay. It comes within 24 cycles of
-  the release (one cycle for the wake, at most 21 for the replay's slot
-  and 2 cycles to the decision stage), and the turn ends at most 86
-  cycles after the release, or 63 cycles after it when the release wakes
-  no client access of the line. A host request of a line that no client
-  takes therefore waits at most 86 cycles after the last hold or lock of
-  the line ends.
+- Until the count starts, the slice replays the woken client accesses of
+  the turn's line ahead of every other woken client access, so other
+  accesses that keep being woken and failing (for want of a tracker entry,
+  a buffer or a hold entry, say) cannot delay that replay, and once it has
+  waited 4 cycles for its pipeline slot it also goes ahead of host
+  messages, fills and new requests. It comes within 24 cycles of the
+  release (one cycle for the wake, at most 21 for the replay's slot and 2
+  cycles to the decision stage), not counting cycles in which the
+  pipeline takes no pass at all. The turn ends at most 86 cycles after
+  the release, or 63 cycles after it when the release wakes no client
+  access of the line. A host request of a line that no client takes
+  therefore waits at most 86 cycles after the last hold or lock of the
+  line ends.
 - The turn bounds the wait of a client access behind host requests of its
   line. The oldest waiting client access of the line starts within
   G + S + 60 cycles of the grant that began the turn, where G is the time from
