@@ -996,7 +996,7 @@ or scrubber and a boosted host request. Each of these, like the pass
 before the boost, can cost one cycle of the set gate, and they take at
 most one slot in four, one in 64 and one in 11, so the replay has its slot
 within 16 cycles (assertion ``TurnReplaySlotWithin21`` checks the 21 that
-the specification counts). The turn costs 50 flops: the turn, the 7-bit
+the specification counts). The turn costs 49 flops: the turn, the 7-bit
 count and the 21-bit tag in ``ia_slice_pipe_turn``, the retry queue's
 answer in the lookup stage, one flag per slot in the retry queue, and the
 3-bit wait in the arbiter.
