@@ -1,6 +1,7 @@
 #include "ia_host_model.h"
 
 #include <algorithm>
+#include <cstddef>
 
 namespace ia {
 
@@ -31,6 +32,7 @@ void HostModel::reset() {
   open_beats_.clear();
   open_per_slice_.fill(0);
   bi_open_.clear();
+  go_open_.clear();
   dbi_in_.clear();
   drsp_in_.clear();
   forced_.clear();
@@ -502,6 +504,7 @@ void HostModel::pin_checks(const HostPinsIn& in, uint64_t cycle) {
                          l.req_op == kRdOwn ? "RdOwn" : "RdShared", ull(in.drsp.line));
       }
       check_grant(in.drsp.agent, in.drsp.op, in.drsp.line);
+      go_open_.insert({in.drsp.agent, in.drsp.line});
       l.pin_go = true;
       l.pin_go_cycle = cycle;
     } else {
@@ -612,6 +615,24 @@ void HostModel::deliver(const Inbound& item, uint64_t cycle) {
   finish_go(item.data.agent, item.data.line, cycle);
 }
 
+// An agent takes its back-invalidates in the order they were sent, and each waits for its own due cycle only
+// behind those of the same agent.
+void HostModel::deliver_per_agent(uint64_t cycle) {
+  std::array<bool, kNumAgents> blocked{};
+  size_t i = 0;
+  while (i < dbi_in_.size()) {
+    int agent = dbi_in_[i].msg.agent;
+    if (blocked[agent] || dbi_in_[i].due > cycle || hold_delivery[agent] || !rng_.chance(cfg.p_deliver)) {
+      blocked[agent] = true;
+      i++;
+      continue;
+    }
+    Inbound item = dbi_in_[i];
+    dbi_in_.erase(dbi_in_.begin() + static_cast<std::ptrdiff_t>(i));
+    deliver(item, cycle);
+  }
+}
+
 void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
   cycle_ = cycle;
   bool own_level = out_.link_ready_i;
@@ -662,8 +683,11 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
     }
   }
   pin_checks(in, cycle);
+  bool per_agent = false;
+  for (const auto& own : cfg.agent_answer_delay) per_agent = per_agent || own.second > 0;
   if (in.dbi_valid) {
-    int delay = draw_delay(cfg.answer_delay_min, cfg.answer_delay_max);
+    const std::pair<int, int>& own = cfg.agent_answer_delay[in.dbi.agent];
+    int delay = own.second > 0 ? draw_delay(own.first, own.second) : draw_delay(cfg.answer_delay_min, cfg.answer_delay_max);
     dbi_in_.push_back({0, in.dbi, {}, cycle + static_cast<uint64_t>(delay - 1)});
   }
   if (in.drsp_valid) drsp_in_.push_back({1, in.drsp, {}});
@@ -673,6 +697,10 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
   bool dbi_turn = cfg.dbi_first || (!cfg.drsp_first && rng_.chance(0.5));
   for (int pass = 0; pass < 2; pass++) {
     auto& queue = (pass == 0) == dbi_turn ? dbi_in_ : drsp_in_;
+    if (per_agent && &queue == &dbi_in_) {
+      deliver_per_agent(cycle);
+      continue;
+    }
     while (!queue.empty()) {
       const Inbound& head = queue.front();
       int agent = head.kind == 2 ? head.data.agent : head.msg.agent;
@@ -743,6 +771,7 @@ void HostModel::drive(HostPinsOut& out, uint64_t cycle) {
         l.ack_queued = false;
         l.pin_ack = false;
         l.pin_ack_cycle = cycle;
+        go_open_.erase({msg.msg.agent, msg.msg.line});
       }
       if (msg.answers_bi) {
         l.bi_answer_queued = false;

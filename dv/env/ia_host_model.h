@@ -81,6 +81,9 @@ struct HostLinkCfg {
   int goack_delay_min = 1, goack_delay_max = 1;
   // An agent whose range here has a nonzero max draws its GOAck delays from it instead.
   std::array<std::pair<int, int>, kNumAgents> agent_goack_delay{};
+  // An agent whose range here has a nonzero max draws its answer delays from it instead. While any agent has one,
+  // the link keeps the order of back-invalidates per agent only, so a slow agent holds up no other.
+  std::array<std::pair<int, int>, kNumAgents> agent_answer_delay{};
 };
 
 class HostModel {
@@ -141,6 +144,8 @@ class HostModel {
   bool bi_outstanding(int agent, uint64_t line) const;
   // agents and lines with a back-invalidate at the pins whose answer has not been sent
   const std::set<std::pair<int, uint64_t>>& open_back_invalidates() const { return bi_open_; }
+  // agents and lines whose GO reached the pins and whose GOAck has not left
+  const std::set<std::pair<int, uint64_t>>& open_grants() const { return go_open_; }
   // DBI credits that the block holds and has not used
   int dbi_credits_at_block() const { return given_[0]; }
   // HREQ credits that the block holds, once the link is up
@@ -229,6 +234,7 @@ class HostModel {
   void check_entry(int agent, uint64_t line, bool exclusive);
   void check_data(const HostData& d, const Line& l, uint64_t cycle);
   void deliver(const Inbound& item, uint64_t cycle);
+  void deliver_per_agent(uint64_t cycle);
   void answer_snoop(int agent, const HostMsg& snoop, uint64_t cycle);
   void finish_go(int agent, uint64_t line, uint64_t cycle);
   std::vector<HostData> beats_of(int agent, uint64_t line, const Line& l) const;
@@ -256,6 +262,7 @@ class HostModel {
   std::map<std::pair<int, uint64_t>, int> open_beats_;  // agent and line of a message with one beat sent
   std::array<int, kNumSlices> open_per_slice_{};
   std::set<std::pair<int, uint64_t>> bi_open_;
+  std::set<std::pair<int, uint64_t>> go_open_;
   std::deque<Inbound> dbi_in_, drsp_in_;  // DRSP and DDAT share one queue, in arrival order
   std::deque<HostPinsOut> forced_;
   uint64_t cycle_ = 0;
