@@ -2579,6 +2579,106 @@ same errors before the change, and passed after it, under the simulator
 as under Verilator. We measured these with ``dv/top/run.sh``, the script of ``make test``, on
 lists of these rows.
 
+Replays behind writes that wait for a hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+host_turn_hold_churn checks the bound of a turn of the clients (Slice
+actions) while older client writes wait for a host hold and releases keep
+coming. Every round runs on fresh lines of slice 1. Agent 3 holds L
+modified, so agent 0's RdShared of L sends BISnpData to agent 3, and the
+read of L that port 0 sends meanwhile waits on that snoop. Agent 0's grant
+therefore begins a turn of L, and after it L is held only in S, so the
+read is a hit that needs no tracker entry, buffer or hold of its own. The
+snoop of L and seven client writes of lines that agents 4 to 7 share fill
+the slice's eight holds, and twelve writes of shared lines of one set,
+accepted before the read, wait for a hold.
+
+The test fails a round in three cases:
+
+- The read returns other data than agent 0's GO data, which is the line
+  before agent 1's store.
+- Its first beat comes more than G + 60 + 14 cycles after agent 0's GO at
+  the port. G is agent 0's GO to GOAck at the port, S is 0, and the 14
+  cycles are the hit latency target (Performance targets), which contains
+  the read's path from its start to its first beat. The GO leaves at least
+  4 cycles after the granting pass, so counting from the GO gives the
+  design 4 cycles more than the specification.
+- More than one GO of L reaches the port between the read's AR and its
+  first beat. Agent 1 must invalidate agent 0 before its grant, so a GO of
+  agent 1 ordered after the read's start would need its answers and a
+  replay within the read's path to the first beat to be counted.
+
+The holds are shown at the pins. A line of the slice with a back-invalidate
+unanswered or a GO without its GOAck holds one, and a waiting write waits
+from its AW to the first back-invalidate of its line. A round is an
+invalid load when the read's AR is not at least 14 cycles before agent 3's
+answer, when the pins show no eight holds before the read's AR, or when no
+write waits at agent 0's GOAck. The test's own checks are made after the
+fourth round, so every run reports all its rounds. The host model takes
+answer delays for each agent for this case and then keeps the order of
+back-invalidates per agent only, so the slow agents hold up no other, and
+the link grants 32 DBI credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Seed
+     - What it drives
+   * - host_turn_hold_churn
+     - 721, 722, and 721 of the full build
+     - Four rounds. Agent 3 takes L with RdOwn and stores into it, two of
+       agents 4 to 7 take each of 19 lines with RdShared, and agents 4 to 7
+       take 80 lines with RdOwn and store into them. Agent 0 then sends
+       RdShared of L. Once the BISnpData of L is at the pins, ports 1 to 7
+       write the seven lines of one set, and once eight holds show at the
+       pins, the twelve lines of another set. Port 0 reads L 8 cycles
+       after the last of their AWs. Agent 3 answers back-invalidates 110
+       to 130 cycles after them and agents 4 to 7 150 to 300 cycles, the
+       others 1 to 4. From the round's start one of agents 4 to 7 sends a
+       DirtyEvict every 8 cycles until the read has its data and agent 1
+       has stored. Agent 1 sends RdOwn of L in the cycle after agent 0's GO
+       data and stores into its copy once its GOAck has left
+
+On this tree every run fails on the test's own checks, in 7 of its 12
+rounds. Eight holds showed at the pins without a break from cycle 38 to 42
+of each round until agent 3's answer at 119 to 138. Agent 0's GO came 147
+to 176 cycles into the round, and its GOAck 4 to 6 cycles later. At that
+GOAck all twelve writes waited, and each waited 121 to 611 cycles from its
+AW to its first back-invalidate, which came at most 25 cycles after a hold
+ended at the pins. In each failing round the read's first beat came 356
+to 483 cycles after agent 0's GOAck (bound exceeded by 282 to 409 cycles),
+after agent 1's grant, and it returned agent 1's store. Within G + 60
+cycles of agent 0's GO, 9 or 10 answers, GOAcks and WbCmps reached the pins
+in the failing rounds and 3 to 5 in the passing ones, where the first beat
+came 18 to 33 cycles after the GOAck.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 32 32
+
+   * - Run
+     - Rounds that fail
+     - Read's first beat after agent 0's GOAck, rounds 1 to 4
+     - Agent 1's GO after agent 0's GOAck, rounds 1 to 4
+   * - reduced 721
+     - 1, 2
+     - 401, 386, 20, 33
+     - 247, 157, 296, 255
+   * - reduced 722
+     - 1, 3, 4
+     - 356, 19, 480, 475
+     - 173, 258, 223, 193
+   * - full 721
+     - 1, 2
+     - 479, 483, 18, 20
+     - 276, 435, 282, 118
+
+Verilator and the simulator gave the same figures. A run took 7 to 9 s of
+processor time under Verilator and 17 to 19 s under the simulator. We
+measured these with ``dv/top/run.sh`` on a list of the three rows.
+
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
