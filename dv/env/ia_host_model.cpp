@@ -663,7 +663,10 @@ void HostModel::sample(const HostPinsIn& in, uint64_t cycle) {
   }
   pin_checks(in, cycle);
   if (in.dbi_valid) {
-    int delay = draw_delay(cfg.answer_delay_min, cfg.answer_delay_max);
+    const std::pair<int, int>& own = cfg.agent_snoop_data_delay[in.dbi.agent];
+    int delay = in.dbi.op == kSnpData && own.second > 0 ? draw_delay(own.first, own.second)
+                                                        : draw_delay(cfg.answer_delay_min, cfg.answer_delay_max);
+    if (on_back_invalidate) on_back_invalidate(in.dbi, cycle);
     dbi_in_.push_back({0, in.dbi, {}, cycle + static_cast<uint64_t>(delay - 1)});
   }
   if (in.drsp_valid) drsp_in_.push_back({1, in.drsp, {}});

@@ -81,6 +81,8 @@ struct HostLinkCfg {
   int goack_delay_min = 1, goack_delay_max = 1;
   // An agent whose range here has a nonzero max draws its GOAck delays from it instead.
   std::array<std::pair<int, int>, kNumAgents> agent_goack_delay{};
+  // An agent whose range here has a nonzero max draws the delays of its answers to BISnpData from it instead.
+  std::array<std::pair<int, int>, kNumAgents> agent_snoop_data_delay{};
 };
 
 class HostModel {
@@ -162,6 +164,7 @@ class HostModel {
   uint64_t requests_done = 0;
   std::function<void(int agent, uint64_t line)> on_grant;  // sees every completed host request
   std::function<void(int agent, uint64_t line, bool dirty)> on_snoop;  // sees every back-invalidate answered
+  std::function<void(const HostMsg& snoop, uint64_t cycle)> on_back_invalidate;  // sees every one at the pins
   uint64_t writebacks_done = 0;
   uint64_t snoops_answered = 0;
   uint64_t wrong_answers_sent = 0;

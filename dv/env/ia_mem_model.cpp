@@ -160,7 +160,9 @@ void MemModel::sample(const MemPinsIn& in, uint64_t cycle) {
     Read r{};
     r.id = in.ar_id;
     r.line = line;
-    r.ready = cycle + static_cast<uint64_t>(latency + (jitter ? rng_.range(0, jitter) : 0));
+    int wait = read_latency >= 0 ? read_latency : latency;
+    int spread = read_jitter >= 0 ? read_jitter : jitter;
+    r.ready = cycle + static_cast<uint64_t>(wait + (spread ? rng_.range(0, spread) : 0));
     r.beat = 0;
     Golden::BaseLine& stored = store_.line(line);
     stored.reads++;

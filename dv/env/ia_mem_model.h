@@ -55,6 +55,9 @@ class MemModel {
   int latency = 45;
   int write_latency = -1;      // cycles from the last W beat to B, latency / 2 when negative
   int jitter = 0;
+  // Reads are answered read_latency to read_latency + read_jitter cycles after AR, latency and jitter where negative.
+  int read_latency = -1;
+  int read_jitter = -1;
   bool commit_at_b = false;    // write data reaches the store with the B response, not with the W beat
   double p_ar_ready = 1.0;
   double p_aw_ready = 1.0;
