@@ -2533,6 +2533,20 @@ counters.
        arrive, agent 2 sends RdShared of M and then agent 1 RdOwn of L.
        Agents answer back-invalidates 1 to 4 cycles after them and send
        the other GOAcks 1 to 4 cycles after the second beat
+   * - host_turn_slow_fill
+     - 711, 712, and 711 of the full build
+     - Line L of slice 1 in three rounds, each with a new L (sets 20 to 22)
+       and a new set X (sets 40 to 42). L is written by a client and held
+       modified by agent 2, and agents 4 to 7 hold 48 other lines of the
+       slice modified. From cycle 0 of the round the slice's memory port
+       answers reads 500 to 520 cycles after AR, and ports 2 to 7 read 43
+       missing lines of X (partition 3). Agent 0 sends RdShared of L at
+       cycle 100, agent 2 answers its BISnpData 40 cycles later, and port 0
+       reads L in the cycle after that BISnpData. In the cycle after agent
+       0's GO data agent 1 sends RdOwn of L and stores into its copy once
+       granted. From cycle 100 one of agents 4 to 7 sends a DirtyEvict every
+       8 cycles. Other answers and GOAcks come 1 to 4 cycles after the
+       message they answer
 
 In ``make test`` of the merged tree host_turn_lines had 218 and 212
 grants of L, no failing pair and at most 15 and 16 grants during one
@@ -2578,6 +2592,43 @@ holds, all 16 runs pass, with a client write of L starting between agent
 same errors before the change, and passed after it, under the simulator
 as under Verilator. We measured these with ``dv/top/run.sh``, the script of ``make test``, on
 lists of these rows.
+
+host_turn_slow_fill holds one read to the start bound of Slice actions
+while slow fills keep the slice's tracker busy. The read of L waits through
+agent 0's grant, which therefore begins a turn of L, and a read hit of a
+line that agents hold only in S needs no tracker entry, buffer or hold
+entry, so the fills do not lift the bound. Each round is judged at the pins
+after the third round has run:
+
+- The read returns agent 0's GO data, which is agent 2's store, and not
+  agent 1's later store. The golden model alone accepts either, because the
+  read's window covers agent 1's store, so the test compares the line itself.
+- The read's first R beat comes within G + 60 + 14 cycles of agent 0's GO,
+  where G runs from that GO to its GOAck and S is zero. The 14 cycles are
+  the hit target of Performance targets, which covers the read's way from
+  its start to the port. That target is set on an idle block, and nothing
+  else uses port 0's R channel or the slice's read data in that stretch.
+- At most one grant of L reaches the port after the read's AR and more than
+  14 cycles before its first R beat.
+
+A round whose read is not accepted while agent 2's snoop is open, which has
+no fill outstanding at agent 0's GO, or in which agent 0 or agent 1 is not
+granted, fails as an invalid load. The memory model takes a read latency
+and spread of its own and the host model a delay range per agent for its
+answers to BISnpData for this case.
+
+On this tree all three runs fail on the test's own checks in every round,
+nine in all, with the same figures under Verilator and under the simulator.
+Agent 0's GO leaves at cycle 184 of the round with 31 fills outstanding,
+and its GOAck 5 to 7 cycles later. Agent 1's RdOwn follows at 188, the slice
+sends BISnpInv to agent 0 at 267 and GO_E to agent 1 at 281 to 285. The read
+of L, accepted at 109, returns agent 1's store with its first beat at 629 to
+640, against a bound of 263 to 265, and two grants of L came while it
+waited. In a probe outside the suite with the fills answered after 45
+cycles, and the check of outstanding fills left out, the same runs passed:
+the read returned agent 2's store 14 to 21 cycles after agent 0's GO, 59 to
+62 cycles inside its bound, and agent 1's GO followed 11 to 22 cycles after
+the read's first beat.
 
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
