@@ -583,6 +583,35 @@ specification left unbounded, and was not part of the reviews.
        Assertion ``TurnBeginsHeld`` in ``ia_slice_pipe_turn``, the
        property ``WatchExact`` of the host hold proof, and the deliberate
        bug ``count_in_hold`` of the host fault script.
+   * - D13
+     - high
+     - Memory answers reads of slice s 500 cycles late, and 43 read misses
+       of one set X keep every client tracker entry, the rest waiting for
+       one. Agents give lines back with DirtyEvict every 8 cycles. Agent 0
+       is granted line L while a client read of L waits, so a turn of L
+       begins, and agent 1 asks for L after agent 0's GO. Each release,
+       including the host data entries of the DirtyEvicts, woke the
+       waiting misses of set X, which failed again at once, and the retry
+       queue replayed them in age order. From agent 0's GOAck to the end
+       of the count, six of them took every replay slot, the read of L had
+       no pass, and agent 1 was granted L ahead of it. A retry ranks below
+       host answers and installs, so a replay slot had no bound under host
+       traffic either.
+     - Until the turn's count starts, the retry queue offers the woken
+       accesses of the turn's line ahead of every other woken entry, and
+       the arbiter puts that replay ahead of host messages, installs and
+       new requests once it has waited 4 cycles. The count starts only
+       after the line's woken accesses have had their replay, or once
+       the line has been free for 23 cycles, so the turn ends within 86
+       cycles of the line's last release. The host request bounds keep
+       T + 149 and T + R + 183, with 10 cycles to spare.
+     - Top-level tests ``host_turn_slow_fill`` (reduced and full build)
+       and ``host_turn_hold_churn``. Assertions ``TurnLineFirst`` in
+       ``ia_retry_queue`` and ``TurnReplaySlotWithin21`` in
+       ``ia_slice_pipe_arb``, the properties ``HeadExact`` and
+       ``TurnBusyExact`` of the retry queue proof with their deliberate
+       test bugs, the unit tests of the queue and the arbiter, and the
+       deliberate bug ``turn_age_order`` of the host fault script.
 
 Two pieces of logic that could never run were taken out of the RTL after
 the coverage work had excluded them. The client read side let a parity's

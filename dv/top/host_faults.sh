@@ -85,6 +85,11 @@ edits = {
                       "  assign end_count   = run_q && (!claim_held_i || other_seen_q) && (count_q == '0);\n",
                       '        if (claim_held_i) begin\n',
                       '        if (claim_held_i && !other_seen_q) begin\n'),
+    # a design fault: the retry queue replays its woken entries in age order only, so entries that keep being woken
+    # and failing take the replay slots ahead of the woken accesses of a turn's line
+    'turn_age_order': ('rtl/slice/ia_retry_queue.sv',
+                       "  assign head_vec    = (turn_ready != '0) ? head_turn : head_all;\n",
+                       '  assign head_vec    = head_all;\n'),
 }
 path, *pairs = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -107,6 +112,7 @@ fault_tests() {
     no_turn) printf 'host_claim_turn 241\nhost_turn_lines 611\n' ;;
     one_turn) printf 'host_turn_two_lines 621\nhost_turn_two_lines_set 622\n' ;;
     count_in_hold) printf 'host_turn_go_lock 701\n' ;;
+    turn_age_order) printf 'host_turn_slow_fill 711\nhost_turn_hold_churn 721\n' ;;
     *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
@@ -120,10 +126,11 @@ first_check() {
     no_turn) echo "host_claim_turn|host_claim_turn: grant [0-9]+ of the line came with no client access started" ;;
     one_turn) echo "host_turn_two_lines|host_turn_two_lines: grants [0-9]+ and [0-9]+ of [LM] " ;;
     count_in_hold) echo "host_turn_go_lock|host_turn_go_lock: grants [0-9]+ and [0-9]+ of L " ;;
+    turn_age_order) echo "host_turn_slow_fill|host_turn_slow_fill: round [0-9]+: the read of L \\(AR " ;;
   esac
 }
 
-FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn one_turn count_in_hold}
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn one_turn count_in_hold turn_age_order}
 status=0
 for fault in $FAULTS; do
   list=$BUILD_DIR/$fault.list
