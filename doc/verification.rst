@@ -2655,8 +2655,18 @@ the link grants 32 DBI credits.
        has stored. Agent 1 sends RdOwn of L in the cycle after agent 0's GO
        data and stores into its copy once its GOAck has left
 
-On this tree every run fails on the test's own checks, in 7 of its 12
-rounds. Eight holds showed at the pins without a break from cycle 38 to 42
+With the replay of the turn's line first, all three runs pass. In each of
+the 12 rounds the read's first beat came 12 to 14 cycles after agent 0's
+GOAck with 60 to 62 cycles to its bound, it returned agent 0's GO data, and
+one grant of L came during its wait. Agent 1 was granted 88 to 286 cycles
+after agent 0's GOAck, later than the read's start. Eight holds showed at
+the pins from cycle 38 to 42 of each round until agent 3's answer, all
+twelve writes waited at agent 0's GOAck, and 2 to 4 answers, GOAcks and
+WbCmps that could wake them reached the pins within G + 60 cycles of the
+GO.
+
+On the tree before that change every run failed on the test's own checks,
+in 7 of its 12 rounds. Eight holds showed at the pins without a break from cycle 38 to 42
 of each round until agent 3's answer at 119 to 138. Agent 0's GO came 147
 to 176 cycles into the round, and its GOAck 4 to 6 cycles later. At that
 GOAck all twelve writes waited, and each waited 121 to 611 cycles from its
@@ -2689,9 +2699,10 @@ came 18 to 33 cycles after the GOAck.
      - 479, 483, 18, 20
      - 276, 435, 282, 118
 
-Verilator and the simulator gave the same figures. A run took 7 to 9 s of
-processor time under Verilator and 17 to 19 s under the simulator. We
-measured these with ``dv/top/run.sh`` on a list of the three rows.
+Verilator and the simulator gave the same figures on the tree before. A
+run took 7 to 9 s of processor time under Verilator and 17 to 19 s under
+the simulator. We measured these with ``dv/top/run.sh`` on a list of the
+three rows, and the runs after the change under the simulator.
 
 host_turn_slow_fill holds one read to the start bound of Slice actions
 while slow fills keep the slice's tracker busy. The read of L waits through
@@ -2717,11 +2728,19 @@ granted, fails as an invalid load. The memory model takes a read latency
 and spread of its own and the host model a delay range per agent for its
 answers to BISnpData for this case.
 
-On this tree all three runs fail on the test's own checks in every round,
-nine in all, with the same figures under Verilator and under the simulator.
-Agent 0's GO leaves at cycle 184 of the round with 31 fills outstanding,
-and its GOAck 5 to 7 cycles later. Agent 1's RdOwn follows at 188, the slice
-sends BISnpInv to agent 0 at 267 and GO_E to agent 1 at 281 to 285. The read
+With the replay of the turn's line first, all three runs pass under the
+simulator. In each of the nine rounds the read of L returned agent 2's
+store with its first beat at cycle 201 to 204, 17 to 20 cycles after agent
+0's GO and 61 cycles inside its bound, while 31 fills were outstanding.
+The slice sent BISnpInv to agent 0 at 211 or 212 and granted agent 1 at
+226 to 230, after the read's start, so one grant of L came during the
+read's wait.
+
+On the tree before that change all three runs failed on the test's own
+checks in every round, nine in all, with the same figures under Verilator
+and under the simulator. Agent 0's GO left at cycle 184 of the round with 31 fills outstanding,
+and its GOAck 5 to 7 cycles later. Agent 1's RdOwn followed at 188, the slice
+sent BISnpInv to agent 0 at 267 and GO_E to agent 1 at 281 to 285. The read
 of L, accepted at 109, returns agent 1's store with its first beat at 629 to
 640, against a bound of 263 to 265, and two grants of L came while it
 waited. In a probe outside the suite with the fills answered after 45
