@@ -2562,7 +2562,13 @@ host_turn_two_lines and host_turn_two_lines_set (14 and 19 errors), each
 first on the test's own check. The deliberate bug ``count_in_hold`` lets
 the count run under the line's host hold once a held-off request of
 another line has passed. Run on this tree, it failed host_turn_go_lock
-seed 701 with 6 errors, first on the test's own check.
+seed 701 with 6 errors, first on the test's own check. The deliberate bug
+``turn_age_order`` makes the retry queue replay its woken entries in age
+order only, without the preference for the turn's line and without that
+preference's assertion. Run on this tree, it failed host_turn_slow_fill
+seed 711 (9 errors, the read of L of round 1 had its first beat at cycle
+640 and returned agent 1's store) and host_turn_hold_churn seed 721 (6
+errors, first beat at 556), each first on the test's own check.
 
 host_turn_go_lock judges the first pair of grants of L in each of its
 rounds, which the rule above leaves out. A write of L accepted before

@@ -86,10 +86,13 @@ edits = {
                       '        if (claim_held_i) begin\n',
                       '        if (claim_held_i && !other_seen_q) begin\n'),
     # a design fault: the retry queue replays its woken entries in age order only, so entries that keep being woken
-    # and failing take the replay slots ahead of the woken accesses of a turn's line
+    # and failing take the replay slots ahead of the woken accesses of a turn's line (two edits in one file: the
+    # queue's own assertion of the order goes too, so that the tests' checks are the ones that meet the fault)
     'turn_age_order': ('rtl/slice/ia_retry_queue.sv',
                        "  assign head_vec    = (turn_ready != '0) ? head_turn : head_all;\n",
-                       '  assign head_vec    = head_all;\n'),
+                       '  assign head_vec    = head_all;\n',
+                       "  `IA_ASSERT(TurnLineFirst, (turn_ready != '0) |-> turn_q[head_slot_o])\n",
+                       ''),
 }
 path, *pairs = edits[fault]
 text = open(f'{src}/{path}').read()
