@@ -337,7 +337,8 @@ Retry queue
 A new request takes its retry-queue slot when it enters S0 and keeps it
 until its pass succeeds, so the full condition counts passes in flight and
 the age of the slots is arrival order. The queue replays its oldest woken
-entry. The order check compares a pass in S1 with every older slot of its
+entry, except that the woken entries of the line of a turn of the clients
+go first (see the turn below). The order check compares a pass in S1 with every older slot of its
 line. A pass that involves a write waits behind all of them, and a read
 waits behind the older reads of its own port. Reads of one line from
 different ports may pass each other. The port of the pass is taken from its
@@ -957,17 +958,48 @@ request passes set no claim, and a pass of the owed line reports its line
 locked to the directory engine, so it is neither granted nor snoops. The
 turn ends at a client start on the line's way, at a miss allocation into
 it, at a walker clear of it or a tag error in the set, or when a 6-bit
-count of 63 cycles runs out. The count runs in the cycles in which the owed
-line has neither a host hold nor a walker lock, and is loaded again in
-every cycle in which it has one. The host hold table tells this through a
-second compare of its entries, against the claim's set and way, beside the
-S1 lookup. It counts an ended hold until its release has been announced,
-because the passes that sleep on a hold wake only at the announcement. The
-client accesses of the owed line sleep on the GO lock of the grant that
-began the turn and make no pass while it lasts, so a count driven by passes
-could run out under a late GOAck. The turn costs 8 flops: the turn and the
-count in ``ia_slice_pipe_turn``, and the retry queue's answer in the lookup
-stage.
+count of 63 cycles runs out. The count is loaded again, and its start
+flag cleared, in every cycle in which the owed line has a host hold or a
+walker lock. The host hold table tells this through a second compare of
+its entries, against the claim's set and way, beside the S1 lookup. It
+counts an ended hold until its release has been announced, because the
+passes that sleep on a hold wake only at the announcement. The client
+accesses of the owed line sleep on the GO lock of the grant that began the
+turn and make no pass while it lasts, so a count driven by passes could
+run out under a late GOAck.
+
+Once the line is free, the count waits for the replay of the client
+accesses that the release woke. It starts at the first client pass of the
+owed line that reaches S2 and finds no host hold or walker lock there, or
+in the first cycle in which the retry queue has no slot of the line woken
+or in flight, and at the latest after 23 free cycles. One 7-bit count
+does both: values from 85 down to 63 are the wait, a start jumps it to the
+turn's 63 cycles, and it is loaded with 85 while the line is held. The
+cap keeps the host bounds off the replay's slot, which no stall of the
+pipeline can then lengthen. Passes that wait for a tracker entry, a pool buffer or a
+hold entry are woken by every release and fail again at once while slow
+fills keep the client entries, so in age order they can take every replay
+slot for as long as releases keep coming. The retry queue therefore
+marks the slots of the owed line, from a registered compare of each slot's
+set and tag against the turn's (the turn keeps the tag of the granting
+pass's line), and offers the oldest woken one of them ahead of every other
+woken slot until the count starts. The two picks are made in parallel
+from the same age matrix and chosen at the end, which adds one
+multiplexer to the head path. Once the count runs, every slot replays in
+age order again, because two read hits of the line that keep failing for
+a response credit would otherwise take every replay slot until the count
+ran out. The queue also tells the S0 arbiter when its head is a slot of
+the owed line. A retry ranks below host answers, host writebacks and
+installs, so the arbiter counts the cycles in which that head waits, and
+after 4 of them puts it ahead of everything but a due share of the walker
+or scrubber and a boosted host request. Each of these, like the pass
+before the boost, can cost one cycle of the set gate, and they take at
+most one slot in four, one in 64 and one in 11, so the replay has its slot
+within 16 cycles (assertion ``TurnReplaySlotWithin21`` checks the 21 that
+the specification counts). The turn costs 49 flops: the turn, the 7-bit
+count and the 21-bit tag in ``ia_slice_pipe_turn``, the retry queue's
+answer in the lookup stage, one flag per slot in the retry queue, and the
+3-bit wait in the arbiter.
 
 The slice keeps one turn, so a grant of another line during a turn could
 not begin one for that line, and the line could see a second grant before
@@ -982,9 +1014,10 @@ goes to the directory engine, beside the registered answer of the retry
 queue.
 
 A turn begun by a host pass whose counted access started in the cycle of
-its lookup may see no pass of its own line again. Its count runs from the
-release of the grant's GO lock, so it ends 63 cycles later, and a request
-of another line that it holds off waits no longer than that.
+its lookup may see no pass of its own line again. The release of the
+grant's GO lock wakes no slot of the line, so the count starts at once and
+the turn ends 63 cycles later, and a request of another line that it holds
+off waits no longer than that.
 
 ``make synth-unit UNIT=ia_slice UNIT_SIZE=full UNIT_KEEP="ia_slice_pipe_turn
 ia_slice_pipe_look ia_retry_queue"`` counts 7, 979 and 1,446 flops in those

@@ -2533,6 +2533,20 @@ counters.
        arrive, agent 2 sends RdShared of M and then agent 1 RdOwn of L.
        Agents answer back-invalidates 1 to 4 cycles after them and send
        the other GOAcks 1 to 4 cycles after the second beat
+   * - host_turn_slow_fill
+     - 711, 712, and 711 of the full build
+     - Line L of slice 1 in three rounds, each with a new L (sets 20 to 22)
+       and a new set X (sets 40 to 42). L is written by a client and held
+       modified by agent 2, and agents 4 to 7 hold 48 other lines of the
+       slice modified. From cycle 0 of the round the slice's memory port
+       answers reads 500 to 520 cycles after AR, and ports 2 to 7 read 43
+       missing lines of X (partition 3). Agent 0 sends RdShared of L at
+       cycle 100, agent 2 answers its BISnpData 40 cycles later, and port 0
+       reads L in the cycle after that BISnpData. In the cycle after agent
+       0's GO data agent 1 sends RdOwn of L and stores into its copy once
+       granted. From cycle 100 one of agents 4 to 7 sends a DirtyEvict every
+       8 cycles. Other answers and GOAcks come 1 to 4 cycles after the
+       message they answer
 
 In ``make test`` of the merged tree host_turn_lines had 218 and 212
 grants of L, no failing pair and at most 15 and 16 grants during one
@@ -2548,7 +2562,13 @@ host_turn_two_lines and host_turn_two_lines_set (14 and 19 errors), each
 first on the test's own check. The deliberate bug ``count_in_hold`` lets
 the count run under the line's host hold once a held-off request of
 another line has passed. Run on this tree, it failed host_turn_go_lock
-seed 701 with 6 errors, first on the test's own check.
+seed 701 with 6 errors, first on the test's own check. The deliberate bug
+``turn_age_order`` makes the retry queue replay its woken entries in age
+order only, without the preference for the turn's line and without that
+preference's assertion. Run on this tree, it failed host_turn_slow_fill
+seed 711 (9 errors, the read of L of round 1 had its first beat at cycle
+640 and returned agent 1's store) and host_turn_hold_churn seed 721 (6
+errors, first beat at 556), each first on the test's own check.
 
 host_turn_go_lock judges the first pair of grants of L in each of its
 rounds, which the rule above leaves out. A write of L accepted before
@@ -2578,6 +2598,162 @@ holds, all 16 runs pass, with a client write of L starting between agent
 same errors before the change, and passed after it, under the simulator
 as under Verilator. We measured these with ``dv/top/run.sh``, the script of ``make test``, on
 lists of these rows.
+
+Replays behind writes that wait for a hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+host_turn_hold_churn checks the bound of a turn of the clients (Slice
+actions) while older client writes wait for a host hold and releases keep
+coming. Every round runs on fresh lines of slice 1. Agent 3 holds L
+modified, so agent 0's RdShared of L sends BISnpData to agent 3, and the
+read of L that port 0 sends meanwhile waits on that snoop. Agent 0's grant
+therefore begins a turn of L, and after it L is held only in S, so the
+read is a hit that needs no tracker entry, buffer or hold of its own. The
+snoop of L and seven client writes of lines that agents 4 to 7 share fill
+the slice's eight holds, and twelve writes of shared lines of one set,
+accepted before the read, wait for a hold.
+
+The test fails a round in three cases:
+
+- The read returns other data than agent 0's GO data, which is the line
+  before agent 1's store.
+- Its first beat comes more than G + 60 + 14 cycles after agent 0's GO at
+  the port. G is agent 0's GO to GOAck at the port, S is 0, and the 14
+  cycles are the hit latency target (Performance targets), which contains
+  the read's path from its start to its first beat. The GO leaves at least
+  4 cycles after the granting pass, so counting from the GO gives the
+  design 4 cycles more than the specification.
+- More than one GO of L reaches the port between the read's AR and its
+  first beat. Agent 1 must invalidate agent 0 before its grant, so a GO of
+  agent 1 ordered after the read's start would need its answers and a
+  replay within the read's path to the first beat to be counted.
+
+The holds are shown at the pins. A line of the slice with a back-invalidate
+unanswered or a GO without its GOAck holds one, and a waiting write waits
+from its AW to the first back-invalidate of its line. A round is an
+invalid load when the read's AR is not at least 14 cycles before agent 3's
+answer, when the pins show no eight holds before the read's AR, or when no
+write waits at agent 0's GOAck. The test's own checks are made after the
+fourth round, so every run reports all its rounds. The host model takes
+answer delays for each agent for this case and then keeps the order of
+back-invalidates per agent only, so the slow agents hold up no other, and
+the link grants 32 DBI credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Seed
+     - What it drives
+   * - host_turn_hold_churn
+     - 721, 722, and 721 of the full build
+     - Four rounds. Agent 3 takes L with RdOwn and stores into it, two of
+       agents 4 to 7 take each of 19 lines with RdShared, and agents 4 to 7
+       take 80 lines with RdOwn and store into them. Agent 0 then sends
+       RdShared of L. Once the BISnpData of L is at the pins, ports 1 to 7
+       write the seven lines of one set, and once eight holds show at the
+       pins, the twelve lines of another set. Port 0 reads L 8 cycles
+       after the last of their AWs. Agent 3 answers back-invalidates 110
+       to 130 cycles after them and agents 4 to 7 150 to 300 cycles, the
+       others 1 to 4. From the round's start one of agents 4 to 7 sends a
+       DirtyEvict every 8 cycles until the read has its data and agent 1
+       has stored. Agent 1 sends RdOwn of L in the cycle after agent 0's GO
+       data and stores into its copy once its GOAck has left
+
+With the replay of the turn's line first, all three runs pass. In each of
+the 12 rounds the read's first beat came 12 to 14 cycles after agent 0's
+GOAck with 60 to 62 cycles to its bound, it returned agent 0's GO data, and
+one grant of L came during its wait. Agent 1 was granted 88 to 286 cycles
+after agent 0's GOAck, later than the read's start. Eight holds showed at
+the pins from cycle 38 to 42 of each round until agent 3's answer, all
+twelve writes waited at agent 0's GOAck, and 2 to 4 answers, GOAcks and
+WbCmps that could wake them reached the pins within G + 60 cycles of the
+GO.
+
+On the tree before that change every run failed on the test's own checks,
+in 7 of its 12 rounds. Eight holds showed at the pins without a break from cycle 38 to 42
+of each round until agent 3's answer at 119 to 138. Agent 0's GO came 147
+to 176 cycles into the round, and its GOAck 4 to 6 cycles later. At that
+GOAck all twelve writes waited, and each waited 121 to 611 cycles from its
+AW to its first back-invalidate, which came at most 25 cycles after a hold
+ended at the pins. In each failing round the read's first beat came 356
+to 483 cycles after agent 0's GOAck (bound exceeded by 282 to 409 cycles),
+after agent 1's grant, and it returned agent 1's store. Within G + 60
+cycles of agent 0's GO, 9 or 10 answers, GOAcks and WbCmps reached the pins
+in the failing rounds and 3 to 5 in the passing ones, where the first beat
+came 18 to 33 cycles after the GOAck.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 32 32
+
+   * - Run
+     - Rounds that fail
+     - Read's first beat after agent 0's GOAck, rounds 1 to 4
+     - Agent 1's GO after agent 0's GOAck, rounds 1 to 4
+   * - reduced 721
+     - 1, 2
+     - 401, 386, 20, 33
+     - 247, 157, 296, 255
+   * - reduced 722
+     - 1, 3, 4
+     - 356, 19, 480, 475
+     - 173, 258, 223, 193
+   * - full 721
+     - 1, 2
+     - 479, 483, 18, 20
+     - 276, 435, 282, 118
+
+Verilator and the simulator gave the same figures on the tree before. A
+run took 7 to 9 s of processor time under Verilator and 17 to 19 s under
+the simulator. We measured these with ``dv/top/run.sh`` on a list of the
+three rows, and the runs after the change under the simulator.
+
+host_turn_slow_fill holds one read to the start bound of Slice actions
+while slow fills keep the slice's tracker busy. The read of L waits through
+agent 0's grant, which therefore begins a turn of L, and a read hit of a
+line that agents hold only in S needs no tracker entry, buffer or hold
+entry, so the fills do not lift the bound. Each round is judged at the pins
+after the third round has run:
+
+- The read returns agent 0's GO data, which is agent 2's store, and not
+  agent 1's later store. The golden model alone accepts either, because the
+  read's window covers agent 1's store, so the test compares the line itself.
+- The read's first R beat comes within G + 60 + 14 cycles of agent 0's GO,
+  where G runs from that GO to its GOAck and S is zero. The 14 cycles are
+  the hit target of Performance targets, which covers the read's way from
+  its start to the port. That target is set on an idle block, and nothing
+  else uses port 0's R channel or the slice's read data in that stretch.
+- At most one grant of L reaches the port after the read's AR and more than
+  14 cycles before its first R beat.
+
+A round whose read is not accepted while agent 2's snoop is open, which has
+no fill outstanding at agent 0's GO, or in which agent 0 or agent 1 is not
+granted, fails as an invalid load. The memory model takes a read latency
+and spread of its own and the host model a delay range per agent for its
+answers to BISnpData for this case.
+
+With the replay of the turn's line first, all three runs pass under the
+simulator. In each of the nine rounds the read of L returned agent 2's
+store with its first beat at cycle 201 to 204, 17 to 20 cycles after agent
+0's GO and 61 cycles inside its bound, while 31 fills were outstanding.
+The slice sent BISnpInv to agent 0 at 211 or 212 and granted agent 1 at
+226 to 230, after the read's start, so one grant of L came during the
+read's wait.
+
+On the tree before that change all three runs failed on the test's own
+checks in every round, nine in all, with the same figures under Verilator
+and under the simulator. Agent 0's GO left at cycle 184 of the round with 31 fills outstanding,
+and its GOAck 5 to 7 cycles later. Agent 1's RdOwn followed at 188, the slice
+sent BISnpInv to agent 0 at 267 and GO_E to agent 1 at 281 to 285. The read
+of L, accepted at 109, returns agent 1's store with its first beat at 629 to
+640, against a bound of 263 to 265, and two grants of L came while it
+waited. In a probe outside the suite with the fills answered after 45
+cycles, and the check of outstanding fills left out, the same runs passed:
+the read returned agent 2's store 14 to 21 cycles after agent 0's GO, 59 to
+62 cycles inside its bound, and agent 1's GO followed 11 to 22 cycles after
+the read's first beat.
 
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3457,10 +3633,13 @@ side took 87 s of the last run.
      - proof, unbounded
      - ``ia_dir_hold_props.sv``
    * - ia_retry_queue
-     - The offered head is the oldest woken request, unchanged, woken
-       exactly when its event comes, and the oldest waiting request waits
-       at most 16 cycles (2^(TimerBits+1)) to be offered, event or not.
-       Slots are neither lost nor handed out twice (Entries 4, TimerBits 3)
+     - The offered head is the oldest woken request of the turn's line when
+       one is woken, else the oldest woken request, unchanged, woken
+       exactly when its event comes. The oldest waiting request is offered
+       within 16 cycles (2^(TimerBits+1)) without a woken request of the
+       turn's line, event or not. turn_busy_o is set exactly when a request
+       of the turn's line is woken or in flight. Slots are neither lost nor
+       handed out twice (Entries 4, TimerBits 3)
      - proof, unbounded
      - ``ia_retry_queue_props.sv``
    * - ia_fe_rob
@@ -3578,8 +3757,46 @@ passing on only allocations into a free slot, takes of an offered head and
 outcomes of passes in flight. Releases, pool frees, row writes and the
 outcome of every pass are free. The passes of the real pipeline end within
 three cycles and keep same-line order, which the harness does not need.
-The wait bound is exact: with 15 cycles the proof fails. The proof took
-39 to 57 s in ``make formal``.
+
+The reference also marks the slots of the turn's line. A slot is marked in
+a cycle when, in the cycle before, it was in use, the turn input was set,
+and the set and tag of its line were those of the turn. The turn input, set
+and tag are free in every cycle. When a marked slot is woken, the offered
+head must be the oldest woken marked slot, and otherwise the oldest woken
+slot. turn_busy_o must be set exactly when a marked slot is woken or in
+flight.
+
+With free turns the oldest request can wait without bound, because the
+turn's line goes first for as long as its slots keep being woken. The wait
+bound therefore counts only the cycles in which no marked slot is woken,
+and the oldest request may be passed in the others. We chose this over an
+assumption that the turn ends, because the queue's input gives no such
+bound: the turn's count is loaded again whenever its line is held. The
+bound is still exact, since with 15 cycles the proof fails. In three runs
+of the job alone (``dv/formal/ia_retry_queue.sby``, as ``make formal`` runs
+it) the unbounded proof took 22 to 31 s on the shared machine. The earlier
+harness, without the turn, took 39 to 57 s in ``make formal``.
+
+The ``props`` simulation moves the turn about every 16 cycles, three times
+in four onto the line of a slot in use, over six lines in four sets. In
+seed 1 a request of the turn's line was replayed ahead of the woken oldest
+request 248 times, and the testbench fails a run with fewer than 100.
+
+The unit testbench (``retry_queue`` in ``dv/suite.txt``) runs the queue at
+its design size of 16 entries beside a slot model with the same marks and
+head rule, and checks turn_busy_o in every cycle. A directed case puts two
+requests in the queue, an older one of one line and a younger one of
+another line in the same set, whose tag the turn names. While the younger
+one waits for its line, the older one is offered and turn_busy_o is low.
+Once both are woken the younger one must be offered first. turn_busy_o
+must stay high through its two cycles in flight, drop after its success
+and rise again when the turn moves to the older one's line. The random part
+moves the turn too. The run counts the cycles in which the turn's line went
+ahead of an older woken request (1,021 in seed 1) and fails if there are
+none. On copies of the RTL in
+which the head ignores the marks, turn_busy_o leaves out requests in
+flight, or the compare leaves out the tag, the test failed in the directed
+case.
 
 Read side of a client port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3677,16 +3894,28 @@ each. The script is not part of CI. The table gives the last run.
    * - ia_retry_queue
      - ``ia_retry_queue.sv``: a waiting entry is never woken by the stale
        timer
-     - Fails in 34 s (HeadExact)
+     - Fails in 20 s (HeadExact)
    * - ia_retry_queue
      - A replayed entry stays offered while its pass is in flight
-     - Fails in 11 s (HeadExact)
+     - Fails in 4 s (HeadExact)
    * - ia_retry_queue
      - The youngest woken entry is offered first
-     - Fails in 10 s (HeadExact)
+     - Fails in 3 s (HeadExact)
+   * - ia_retry_queue
+     - The head ignores the turn's line
+     - Fails in 4 s (HeadExact)
+   * - ia_retry_queue
+     - turn_busy_o leaves out the entries of the line in flight
+     - Fails in 3 s (TurnBusyExact)
+   * - ia_retry_queue
+     - Entries of the turn's set are marked whatever their tag
+     - Fails in 2 s (TurnBusyExact)
+   * - ia_retry_queue
+     - Free slots are marked by the line they last held
+     - Fails in 2 s (TurnBusyExact)
    * - ia_retry_queue
      - Not a bug: the harness's wait bound one cycle shorter (15)
-     - Fails in 50 s (OldestBounded), so the bound of 16 is exact
+     - Fails in 23 s (OldestBounded), so the bound of 16 is exact
    * - ia_fe_rob
      - ``ia_fe_rob.sv``: a held half is written at the address of the line
        arriving in that cycle
@@ -3719,14 +3948,17 @@ A run stops at the first failed property, which the table names. abc
 bmc3 does not name it, so the read side's rows give none. The cover runs reached every cover of
 the directory engine within 24 cycles, of the holds within 12, of the
 retry queue within 16 (a full queue whose oldest entry still waits while a
-younger one is woken), of the reorder buffer within 12 (a read of the
+younger one is woken, and a younger entry of the turn's line woken beside
+the woken oldest entry of another line), of the reorder buffer within 12 (a read of the
 tracked beat while a half is held) and of the read side within 10. The
 simulation test bug runs only when ``SIM_RUN`` names the simulator command,
 as the Makefile sets it, and the script counts it as missed otherwise. The
 whole script took 3 minutes. The rows of ia_dir_hold come from a later run
 of that job alone, after the watch property was added, in which its cover
 run also reached the two covers of the watch (a line held only by an end
-not yet announced, and a watched held victim) within 12 cycles.
+not yet announced, and a watched held victim) within 12 cycles. The rows of
+ia_retry_queue come from a run of that job alone after the turn's
+properties were added, which took 62 s.
 
 Protocol models
 ---------------

@@ -81,6 +81,11 @@ struct HostLinkCfg {
   int goack_delay_min = 1, goack_delay_max = 1;
   // An agent whose range here has a nonzero max draws its GOAck delays from it instead.
   std::array<std::pair<int, int>, kNumAgents> agent_goack_delay{};
+  // An agent whose range here has a nonzero max draws its answer delays from it instead. While any agent has one,
+  // the link keeps the order of back-invalidates per agent only, so a slow agent holds up no other.
+  std::array<std::pair<int, int>, kNumAgents> agent_answer_delay{};
+  // An agent whose range here has a nonzero max draws the delays of its answers to BISnpData from it instead.
+  std::array<std::pair<int, int>, kNumAgents> agent_snoop_data_delay{};
 };
 
 class HostModel {
@@ -141,6 +146,8 @@ class HostModel {
   bool bi_outstanding(int agent, uint64_t line) const;
   // agents and lines with a back-invalidate at the pins whose answer has not been sent
   const std::set<std::pair<int, uint64_t>>& open_back_invalidates() const { return bi_open_; }
+  // agents and lines whose GO reached the pins and whose GOAck has not left
+  const std::set<std::pair<int, uint64_t>>& open_grants() const { return go_open_; }
   // DBI credits that the block holds and has not used
   int dbi_credits_at_block() const { return given_[0]; }
   // HREQ credits that the block holds, once the link is up
@@ -162,6 +169,7 @@ class HostModel {
   uint64_t requests_done = 0;
   std::function<void(int agent, uint64_t line)> on_grant;  // sees every completed host request
   std::function<void(int agent, uint64_t line, bool dirty)> on_snoop;  // sees every back-invalidate answered
+  std::function<void(const HostMsg& snoop, uint64_t cycle)> on_back_invalidate;  // sees every one at the pins
   uint64_t writebacks_done = 0;
   uint64_t snoops_answered = 0;
   uint64_t wrong_answers_sent = 0;
@@ -229,6 +237,7 @@ class HostModel {
   void check_entry(int agent, uint64_t line, bool exclusive);
   void check_data(const HostData& d, const Line& l, uint64_t cycle);
   void deliver(const Inbound& item, uint64_t cycle);
+  void deliver_per_agent(uint64_t cycle);
   void answer_snoop(int agent, const HostMsg& snoop, uint64_t cycle);
   void finish_go(int agent, uint64_t line, uint64_t cycle);
   std::vector<HostData> beats_of(int agent, uint64_t line, const Line& l) const;
@@ -256,6 +265,7 @@ class HostModel {
   std::map<std::pair<int, uint64_t>, int> open_beats_;  // agent and line of a message with one beat sent
   std::array<int, kNumSlices> open_per_slice_{};
   std::set<std::pair<int, uint64_t>> bi_open_;
+  std::set<std::pair<int, uint64_t>> go_open_;
   std::deque<Inbound> dbi_in_, drsp_in_;  // DRSP and DDAT share one queue, in arrival order
   std::deque<HostPinsOut> forced_;
   uint64_t cycle_ = 0;
