@@ -1020,10 +1020,10 @@ the turn ends 63 cycles later, and a request of another line that it holds
 off waits no longer than that.
 
 ``make synth-unit UNIT=ia_slice UNIT_SIZE=full UNIT_KEEP="ia_slice_pipe_turn
-ia_slice_pipe_look ia_retry_queue"`` counts 7, 979 and 1,446 flops in those
-modules and 19,942 in the slice, and estimates +49.9 ps of setup slack (from
-a register of the data array's output buffer to the write data of a memory
-interface macro).
+ia_slice_pipe_look ia_retry_queue ia_slice_pipe_arb"`` counts 29, 979, 1,462
+and 155 flops in those modules and 19,983 in the slice, and estimates
++20.0 ps of setup slack, from the quota flags at the slice's ports to a
+ready bit of the retry queue.
 
 The decision itself is ``ia_dir_engine``, a combinational function of the
 pass (kind, agent, op), the tag entry of the line (residency, sharers,

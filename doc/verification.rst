@@ -3536,6 +3536,27 @@ A layout that kept logic without a load (``set_opt_config -keep_logic 1``)
 kept every quota flag bit but was still refused by the checker for other
 undriven inputs, and missed setup at WC by 324 ps, so it was not kept.
 
+On the tree with the replay of the turn's line first, a layout of the
+860 x 760 um die failed in global routing after the repair of timing
+(GRT-0232): the first route ended 132,154 tracks over the derated capacity,
+and after the repairs 7,149 nets had to cross the strip above the front
+end's last tile, from (680, 660) to (750, 760) um, where the router counted
+6,965 tracks. The die is now 860 x 780 um, which leaves 55 um above the
+column. On the final RTL of that change the layout met sign-off: global
+routing ended 12,901 tracks over the derated capacity after the repairs
+(tightest area 114% at (714, 772) um, 0.6% of the die above 100%), with 0
+unrouted of 451,072 signal nets, 0 router DRC violations, setup +201.1 ps
+at WC and +1,156.5 ps at BC, and hold +20.7 ps at WC and +17.5 ps at BC,
+for 509,158 standard cells before fill (91,390 of them tap cells) and 214
+macros. The reset check from X passed on both netlists. The whole-block
+equivalence job proved the synthesized netlist in 127 s and the routed one
+in 149 s, and the slice (231 s) and glue jobs proved the synthesized
+netlist. The front-end job on the synthesized netlist ran out of its
+budget twice (exit 2 after 1,525 and 1,534 s, 623 registers without a
+partner) on a machine loaded with other runs, where it had been proved in
+261 s on the tree before, and it counts as a failure. The layout took 18.5
+minutes and the equivalence step 35 minutes, with a peak of 8.8 GB.
+
 Front-end unit testbench
 ------------------------
 

@@ -200,6 +200,8 @@ most tests use.
 | Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 1,663 cycles with at most 31 grants of the line during one access (one line); 539 and 602 cycles with at most 6 and 7 grants (four lines of a set); grants at most 75, 157 and 147 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (429, 812 and 800) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
 | Client writes of eight ports, two each in flight, to a line that three agents take with RdOwn while three more agents use three other lines of its set; and to two lines of one slice that two groups of three agents take, 12,000 cycles | no two grants of a line with no client start between them while a write of it waited; 218 and 212 grants (one line), 141 and 140, 123 and 123 (two lines); at most 16 grants during one write | at most one grant between two client starts of a line, k + 2 grants during an access (Slice actions) | `make test` (host_turn_lines, host_turn_two_lines, host_turn_two_lines_set) |
 | Client writes of two lines while an agent holds each under a GO lock of 130 to 260 and 350 to 700 cycles, and requests of both lines follow the second GO, six rounds a run | a client write of L started between the two grants of L in each of the 96 rounds of 16 runs; the second grant came 64 to 112 cycles after the first GOAck | at most one grant between two client starts of a line (Slice actions) | `make test` (host_turn_go_lock; its runner on seeds 701 to 710 of the reduced build and 701 to 706 of the full build) |
+| Client read of L that waits through agent 0's grant while 31 read misses to slow memory (500 to 520 cycles) hold the client tracker entries and DirtyEvicts release an entry every 8 cycles; agent 1 asks for L right after agent 0's GO, three rounds a run | first R beat 17 to 20 cycles after agent 0's GO, 61 cycles inside the bound, with agent 2's store (agent 0's GO data); agent 1 granted 42 to 46 cycles after agent 0's GO, one grant of L during the read's wait (on the design before the replay of the turn's line first: first beat 445 to 456 cycles after the GO, with agent 1's store, after two grants) | G + S + 60 cycles from the grant plus the 14-cycle hit path; at most one grant between two client starts (Slice actions) | `make test` (host_turn_slow_fill; reduced 711, 712 and full 711) |
+| Client read of L in a turn while twelve older client writes wait for a host hold (all eight held by slow snoops) and DirtyEvicts come every 8 cycles, four rounds a run | first beat 12 to 14 cycles after agent 0's GOAck, 60 to 62 cycles inside the bound, with agent 0's GO data, one grant of L during the wait (on the design before: 7 of 12 rounds failed, the first beat up to 483 cycles after the GOAck with agent 1's store) | as above | `make test` (host_turn_hold_churn; reduced 721, 722 and full 721) |
 | Client accesses while eight ports keep four writes and stashes each in flight to a line that three agents take in turn | longest access 1,852 cycles, at most 32 grants of the line during one access, grants at most 72 cycles (before the lanes took turns at the pool's cap, two stashes of port 0 waited through all 150 grants) | at most 17 + 8(m + 1) + 2 grants; grants within 444 | `make test` (claim_stress_writes) |
 | Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 38, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
 | Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 321; 49 and 439 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
@@ -211,17 +213,17 @@ most tests use.
 | CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
 | Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients); 1,315 to 2,415 over seeds 50 to 200 before the turn (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
-| Flops outside macros per slice, full build | 19,935 in each slice | at most 20,000 | `make synth` |
+| Flops outside macros per slice, full build | 19,977 in each slice | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +21.2 ps (reorder buffer bank register of port 0 to RRESP); beyond a setup margin of 278 ps, +30.5 ps (a write-side register of port 3 to the W ready of port 3) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
-| Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 874,671 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: whole block proved (380 s, with the synthesis stages as hints), front end (261 s), slice (527 s) and glue (1 s) proved; routed netlist: whole block proved (390 s), and the checker refuses the front end, slice and glue jobs (exit 3) because the layout leaves nets without a source on the kept modules' inputs; the five front-end unit jobs fail on both netlists because the layout's synthesis keeps only `ia_fe` and `ia_slice` (see Known issues) | every unit proved | `make pnr` (equivalence step) |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 760 um die, 522,042 standard cells before fill (87,423 of them tap cells) and 214 macros, 0 unrouted of 468,146 signal nets, 0 router DRC violations; setup +213.5 ps (WC) and +1,114.8 ps (BC), hold +32.0 ps (WC) and +23.3 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +3.9 ps (reorder buffer bank register of port 1 to RRESP); beyond a setup margin of 278 ps, +34.4 ps (a quota flag register to a ready bit of slice 1's retry queue) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
+| Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 878,526 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
+| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: whole block proved (127 s, with the synthesis stages as hints), slice (231 s) and glue (1 s) proved, front end undecided (exit 2 after 1,525 s, and again after 1,534 s, on a loaded machine; proved in 261 s on the tree before); routed netlist: whole block proved (149 s), and the checker refuses the front end, slice and glue jobs (exit 3) because the layout leaves nets without a source on the kept modules' inputs; the five front-end unit jobs fail on both netlists because the layout's synthesis keeps only `ia_fe` and `ia_slice` (see Known issues) | every unit proved | `make pnr` (equivalence step) |
+| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 780 um die, 509,158 standard cells before fill (91,390 of them tap cells) and 214 macros, 0 unrouted of 451,072 signal nets, 0 router DRC violations; setup +201.1 ps (WC) and +1,156.5 ps (BC), hold +20.7 ps (WC) and +17.5 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
 | Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
 | Longest default run of the models on one thread | 98 s of search (host model, CLEAN_INV with the turn), 651 s of user time for all 16 runs of the list; pipeline model 93 s of processor time, its run at the maximum 35 s, the tracker runs 2 to 3 s (`make model MODEL_RUNS="pipe trk"`) | at most 300 s | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (800 of 800), 99.9% of branches (1,394 of 1,396: an else arm in the directory engine and a branch of the row stage not taken), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 78 of 79 SV cover properties (4 more excluded; `CoverTurnCount`, a turn ended by its 63-cycle count, not reached); from the 50 runs of the selection and 17 tests added since | at least 90% each, every plan cover point | `make coverage` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (810 of 810), 99.9% of branches (1,398 of 1,400: an else arm in the directory engine and a branch of the row stage not taken), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 81 of 83 SV cover properties (4 more excluded; `CoverTurnCount`, a turn ended by its 63-cycle count, and `CoverTurnRunIdle`, a turn's count started with no access of its line woken, not reached); from the 71 runs of the selection and the tests added since | at least 90% each, every plan cover point | `make coverage` |
 | The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
 | Equivalence of two units before and after the removal of logic that cannot run | `ia_slice_pipe` (51,321 cells) proved in 355 s; `ia_fe_rd` with its reorder buffer (7,784 cells) proved in 813 s with the synthesis stages as hints (undecided after 1,127 s without them, a failure) | proved | `tools/eq_revision.sh` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
@@ -240,19 +242,18 @@ through `tools/pnr.sh`, which also checks the synthesized and routed
 netlists against the RTL as a whole and unit by unit: the front end
 (`ia_fe`), the slice (`ia_slice`) and the glue of the trial top.
 
-On a clean clone of the final RTL and tests, before the last commit of
-README figures from that run, `bash .ci/run` passed in 33.7 minutes on
-the machine's eight cores and closed with "217 passed, 0 failed", with
-one known issue failing (write_stream seed 40). The cores were shared
-with a test build of 2 jobs. Its steps took about 224 processor-minutes
-(user and system time as each step prints it): `make test` 8,878 s, of
-which 1,860 s of wall time were the 183 top-level runs, `make coverage`
-3,736 s (a 945-s build and 67 runs in 735 s), formal 10 of 10 and
-mutants 41 killed and 7 proved equivalent. The simulator's two builds
-in `make test` took only 23 and 22 s of wall time, so they were likely
-served from a cache that earlier builds of the same sources had left on
-this machine, and a machine without it will take longer. The two-core
-time was not measured on this tree.
+On a clean clone of the final RTL, tests and documents, before the last
+commits of README figures from that run, `bash .ci/run` passed in 20.4
+minutes on the machine's eight cores and closed with "223 passed, 0
+failed", with one known issue failing (write_stream seed 40). The cores
+were shared with a regression run of 2 jobs. Its steps took about 82
+processor-minutes (user and system time as each step prints it): `make
+test` 2,990 s, of which 1,136 s of wall time were the top-level runs,
+`make coverage` 1,511 s (a 739-s build and 71 runs in 409 s), formal 10 of
+10 and mutants 41 killed and 7 proved equivalent. Its builds were likely
+served in part from a cache that earlier builds of the same sources had
+left on this machine, and a machine without it will take longer. The
+two-core time was not measured on this tree.
 
 On two cores (`taskset -c 0,1`, JOBS=2) a clean clone of an earlier tree,
 with the first form of the turn of the clients and before the write-data
@@ -340,15 +341,22 @@ as a known issue without failing the run.
   macros are placed by a script of ours (`syn/pnr/fe_macros.tcl`) in a
   column of one tile per client port beside the pins, and the slice's
   macros are left to the macro placer, whose arrangement changes with the
-  netlist. On this tree global routing ended 10,910 tracks over the
-  derated capacity (11,107 after the repairs' incremental routes), with
-  its tightest area at 112% inside the slice's fence and 0.5% of the die
-  above 100%, and detailed routing cleared every violation. In the stock
+  netlist. On this tree global routing ended 15,304 tracks over the
+  derated capacity (12,901 after the repairs' incremental routes), with
+  its tightest area at 114% above the front end's column and 0.6% of the
+  die above 100%, and detailed routing cleared every violation. The die
+  is 20 um taller than before this tree, because on the 760 um die global
+  routing failed after the repair of timing (GRT-0232), with 7,149 nets
+  to cross the strip above the column where the router counted 6,965
+  tracks. In the stock
   ASAP7 BC library the XOR2 and XNOR2 arcs are skipped, and the macros
   have one timing file for both corners.
 - Equivalence: the equivalence step of `make pnr` exits with a failure.
   The whole block is proved on the synthesized and on the routed netlist,
-  and the front end, the slice and the glue on the synthesized netlist.
+  and the slice and the glue on the synthesized netlist. The front end's
+  job on the synthesized netlist ran out of its budget twice on this tree
+  (623 registers without a partner), on a machine loaded with other runs;
+  the front-end RTL is unchanged since it was proved in 261 s.
   The layout's synthesis keeps only `ia_fe` and `ia_slice`, so the
   front-end unit jobs (reorder buffer, read and write sides, port engine,
   crossbar) fail on both netlists. The checker refuses the routed front
@@ -372,21 +380,23 @@ as a known issue without failing the run.
   so it is a proof of a renamed reference.
 - Timing margin: synthesis spends all the time a path does not need on
   area, so the worst slack of `make synth` stays close to zero whatever
-  the RTL (+21.2 ps on this tree). `make synth SYNTH_SETUP_MARGIN=278`
+  the RTL (+3.9 ps on this tree). `make synth SYNTH_SETUP_MARGIN=278`
   takes a tenth of the period off every path and still met the clock by
-  +30.5 ps, on a client port's W ready (from a write-side register of
-  port 3). The four worst paths to outputs in that run end at W ready, so
-  the reorder buffers' paths into RRESP kept at least +53.0 ps beyond the
-  margin there. A reorder
+  +34.4 ps, from a quota flag register to a ready bit of a slice's retry
+  queue; on the tree before it was +30.5 ps, on a client port's W ready
+  (from a write-side register of port 3), and the four worst paths to
+  outputs in that run ended at W ready, so the reorder buffers' paths into
+  RRESP kept at least +53.0 ps beyond the margin there. A reorder
   buffer that checks each bank before the bank choice took those paths above +81.7 ps beyond
   the margin but cost about 17,000 cells, and the worst path moved to a
   client port's W ready (+17.2 ps), which waits for the write crossbar's
   choice among the eight ports, so it was not kept. Before repair the data
   array's bank choice into the enables and addresses of its 64 macros
-  reaches -2,258 ps in the slice's unit synthesis of this tree, and the
-  trial block's synthesis estimate is +8 ps (309,943 cells). Registering the macro inputs would add a cycle to the hit path's
+  reaches -2,284 ps in the slice's unit synthesis of this tree, and
+  the trial block's synthesis estimate is +21 ps on this tree (313,992
+  cells), on a path from the retry queue's ready bits into the tracker. Registering the macro inputs would add a cycle to the hit path's
   credit loop and drop a slice to 0.80 hit reads a cycle. The routed trial
-  block has +213.5 ps of setup slack at WC.
+  block has +201.1 ps of setup slack at WC.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
   not seen). INVAL writes dirty data back, which the specification allows,
@@ -414,10 +424,11 @@ as a known issue without failing the run.
 - Error logging: the bounds that keep the error gatherers and the tag error
   backlog from overflowing, and each source's batch limit, are argued and
   checked by simulation assertions only.
-- Coverage: the cover property `CoverTurnCount` (a turn of the clients
-  ended by its 63-cycle count) is not reached by the runs of `make
-  coverage`, since a turn now begins only while client accesses of its line
-  wait and so ends when one of them starts. `make coverage-full` ran on the tree before the hit claim, the
+- Coverage: the cover properties `CoverTurnCount` (a turn of the clients
+  ended by its 63-cycle count) and `CoverTurnRunIdle` (a turn's count
+  started in a cycle with no access of its line woken or in flight) are not
+  reached by the runs of `make coverage`, since a turn begins only while
+  client accesses of its line wait and so ends when one of them starts. `make coverage-full` ran on the tree before the hit claim, the
   walker share and the retry queue's read order, and its report was
   written from the runs of `make coverage` of that tree with the six
   full-build tests added, not by one call of the target on a loaded
