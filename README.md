@@ -189,29 +189,29 @@ most tests use.
 | CLEAN_INV of 16 lines while all eight ports write one of them, cycles | 409 | at most 2,004 (the bound of Maintenance operations with the measured write spacing) | `make test` (maint_write_stream_bound) |
 | CLEAN_INV of 8 lines while two agents take one of them from each other with RdOwn, cycles | 343 | at most 2,012 (host round trip 12 cycles) | `make test` (maint_agents_bound) |
 | CLEAN of every line while all eight ports read at full rate, reduced build, cycles | 898 (3.51 a set) | at most (WalkShare + 3) x SetsPerSlice + 64 = 1,856 | `make test` (maint_saturated) |
-| CLEAN_INV with nothing to write back while all eight ports write half lines of, and read, every set of slice 0, cycles | 1,021 (3.99 a set) | at most 1,936 | `make test` (maint_saturated_writes) |
-| Nine maintenance operations (CLEAN, INVAL and CLEAN_INV by range and by partition) while all eight ports load one slice with read misses, write hits or stashes, cycles | at most 1,207, 1,063 and 1,111 | at most 3,309 to 4,701 each (the walk of 1,856 plus the work terms of Maintenance operations) | `make test` (maint_load_read_miss, maint_load_write_hit, maint_load_stash) |
+| CLEAN_INV with nothing to write back while all eight ports write half lines of, and read, every set of slice 0, cycles | 910 (3.55 a set) | at most 1,936 | `make test` (maint_saturated_writes) |
+| Nine maintenance operations (CLEAN, INVAL and CLEAN_INV by range and by partition) while all eight ports load one slice with read misses, write hits or stashes, cycles | at most 1,207, 1,114 and 1,099 | at most 3,309 to 4,701 each (the walk of 1,856 plus the work terms of Maintenance operations) | `make test` (maint_load_read_miss, maint_load_write_hit, maint_load_stash) |
 | Grant of a host request whose partition is at its maximum, no other traffic, cycles | 74 | no later than a host miss below its maximum in the same kind of set (74) | `make test` (host_at_max_bound) |
 | Grant of a host request at its maximum whose one line in the set eight ports keep writing, cycles | 84 | at most 111 | `make test` (host_at_max_wait_bound) |
-| Grant of a host request at its maximum whose four lines in the set are pending or written by eight ports, cycles | 305 | at most 619 | `make test` (host_at_max_claim_busy) |
+| Grant of a host request at its maximum whose four lines in the set are pending or written by eight ports, cycles | 293 | at most 619 | `make test` (host_at_max_claim_busy) |
 | Host RdShared hitting a line that three ports write every 6 cycles each, cycles from sending to grant | at most 30 (not granted within 1,000 before the claim) | at most 1,000 (the case's bound) | `make test` (host_case_hit_wait) |
 | Granting pass of a host request hitting a line that eight ports write, cycles after the request reaches its slice; two agents in turn | 25 over 57 grants; 49 over 76 grants, 31 of which met a turn of the clients | at most T + 52 = 52; at most T + R + 86, or T + 149 after a turn, = 182 | `make test` (host_hit_claim_eight, host_hit_claim_turns) |
 | Client writes of eight ports to a line that three agents take in turn, 0 to 7 cycles after each grant, 60 grants | 59 writes complete beside the 60 grants, the slowest over 8 grants in 366 cycles; the first client start at most 22 cycles after a GO (on the design before the turn, 60 grants and no write in 1,731 cycles) | at most k + 2 = 9 grants; G + S + 60 cycles from the grant (Slice actions) | `make test` (host_claim_turn) |
-| Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 1,663 cycles with at most 31 grants of the line during one access (one line); 539 and 602 cycles with at most 6 and 7 grants (four lines of a set); grants at most 75, 157 and 147 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (429, 812 and 800) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
-| Client writes of eight ports, two each in flight, to a line that three agents take with RdOwn while three more agents use three other lines of its set; and to two lines of one slice that two groups of three agents take, 12,000 cycles | no two grants of a line with no client start between them while a write of it waited; 218 and 212 grants (one line), 141 and 140, 123 and 123 (two lines); at most 16 grants during one write | at most one grant between two client starts of a line, k + 2 grants during an access (Slice actions) | `make test` (host_turn_lines, host_turn_two_lines, host_turn_two_lines_set) |
-| Client writes of two lines while an agent holds each under a GO lock of 130 to 260 and 350 to 700 cycles, and requests of both lines follow the second GO, six rounds a run | a client write of L started between the two grants of L in each of the 96 rounds of 16 runs; the second grant came 64 to 112 cycles after the first GOAck | at most one grant between two client starts of a line (Slice actions) | `make test` (host_turn_go_lock; its runner on seeds 701 to 710 of the reduced build and 701 to 706 of the full build) |
+| Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 1,663 cycles with at most 31 grants of the line during one access (one line); 541 and 593 cycles with at most 8 and 8 grants (four lines of a set); grants at most 75, 130 and 129 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (429, 788 and 846) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
+| Client writes of eight ports, two each in flight, to a line that three agents take with RdOwn while three more agents use three other lines of its set; and to two lines of one slice that two groups of three agents take, 12,000 cycles | no two grants of a line with no client start between them while a write of it waited; 206 and 213 grants (one line), 140 and 140, 124 and 126 (two lines); at most 16 grants during one write | at most one grant between two client starts of a line, k + 2 grants during an access (Slice actions) | `make test` (host_turn_lines, host_turn_two_lines, host_turn_two_lines_set) |
+| Client writes of two lines while an agent holds each under a GO lock of 130 to 260 and 350 to 700 cycles, and requests of both lines follow the second GO, six rounds a run | a client write of L started between the two grants of L in each of the 96 rounds of 16 runs; the second grant came 62 to 104 cycles after the first GOAck | at most one grant between two client starts of a line (Slice actions) | `make test` (host_turn_go_lock; its runner on seeds 701 to 710 of the reduced build and 701 to 706 of the full build) |
 | Client read of L that waits through agent 0's grant while 31 read misses to slow memory (500 to 520 cycles) hold the client tracker entries and DirtyEvicts release an entry every 8 cycles; agent 1 asks for L right after agent 0's GO, three rounds a run | first R beat 17 to 20 cycles after agent 0's GO, 61 cycles inside the bound, with agent 2's store (agent 0's GO data); agent 1 granted 42 to 46 cycles after agent 0's GO, one grant of L during the read's wait (on the design before the replay of the turn's line first: first beat 445 to 456 cycles after the GO, with agent 1's store, after two grants) | G + S + 60 cycles from the grant plus the 14-cycle hit path; at most one grant between two client starts (Slice actions) | `make test` (host_turn_slow_fill; reduced 711, 712 and full 711) |
 | Client read of L in a turn while twelve older client writes wait for a host hold (all eight held by slow snoops) and DirtyEvicts come every 8 cycles, four rounds a run | first beat 12 to 14 cycles after agent 0's GOAck, 60 to 62 cycles inside the bound, with agent 0's GO data, one grant of L during the wait (on the design before: 7 of 12 rounds failed, the first beat up to 483 cycles after the GOAck with agent 1's store) | as above | `make test` (host_turn_hold_churn; reduced 721, 722 and full 721) |
 | Client accesses while eight ports keep four writes and stashes each in flight to a line that three agents take in turn | longest access 1,852 cycles, at most 32 grants of the line during one access, grants at most 72 cycles (before the lanes took turns at the pool's cap, two stashes of port 0 waited through all 150 grants) | at most 17 + 8(m + 1) + 2 grants; grants within 444 | `make test` (claim_stress_writes) |
-| Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 38, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
-| Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 321; 49 and 439 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
+| Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 37, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
+| Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 337; 39 and 433 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
 | FIXED read bursts of one line while an agent stores it with RdOwn and gives it back, trials returning a beat of older data after a newer one | 0 of 41 (9 of 41 before the retry queue's read order) | none | `make test` (host_fixed_read_own) |
 | Occupancy of a partition with a maximum of zero after a host request into every set, two rounds | 1,024 and 1,024 | exactly 4 x SetsPerSlice, at most 1,031 | `make test` (host_at_max_excess) |
 | GO spacing of one slice; of four slices together, cycles | 5.00; 2.00 | 5; 2 (one DDAT beat a cycle) | `make test` (host_go_stream) |
 | Grant spacing with one credit per outbound channel returned the cycle after delivery, cycles | 4.00 | 4 | `make test` (host_stall_one_credit) |
 | Reorder buffer errors of all eight ports in the same cycles, cycles from a damaged beat to its count in ERR_COUNT | at most 4 (336 beats in 6 rounds) | at most 6 | `make test` (fe_err_all_ports) |
 | CLEAN of 8 dirty lines and a host RdShared of a line not resident, beside a slice whose tracker read misses of eight ports keep full, cycles | DONE after 1,252 and the grant after 1,156 (13,675 and 10,485 before the owed entries) | at most 8,723 and 1,494 (the longest transaction in flight plus the bounds of Maintenance operations and of the owed entry) | `make test` (progress_full_tracker) |
-| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,600 to 1,811 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients); 1,315 to 2,415 over seeds 50 to 200 before the turn (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
+| Longest wait of a host request at the link in host_victims_tight, with all 8 HREQ credits held at times | 1,645 to 1,839 cycles over seeds 8, 37, 93 and 101 (1,571 to 1,771 before the turn of the clients); 1,315 to 2,415 over seeds 50 to 200 before the turn (`make host-seeds`, plain Verilator) | within the test's watchdog of 20,000 | `make test` (host_victims_tight) |
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
 | Flops outside macros per slice, full build | 19,977 in each slice | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
@@ -275,13 +275,15 @@ as a known issue without failing the run.
   within its check). Outside a turn of the clients, a woken client access
   still replays in age order behind older woken accesses, which are woken
   again by each release while they wait for a tracker entry, a buffer or a
-  hold entry, and no bound is stated for that wait. claim_stress_set fails at seeds 220,000,419 and
-  270,000,514 of `make host-seeds` (both trees): an access waited through
-  6 and 4 grants of its line while 2 and 0 other accesses of it
-  completed. A probe found no breach of the rule there. Five and three of
-  those grants came before the access reached its slice, behind its
-  port's older writes and its wait for a pool entry, and the test's check
-  of one grant between two starts counts every grant from AW to B.
+  hold entry, and no bound is stated for that wait. claim_stress_set's check
+  of one grant between two starts counts every grant from AW to B,
+  including grants that come before the access reaches its slice (behind
+  its port's older writes and its wait for a pool entry), so it can fail
+  where the rule holds. On the tree before, seeds 220,000,419 and
+  270,000,514 of `make host-seeds` failed that way (a probe found no
+  breach of the rule); both pass on this tree, as did a sweep of 350 runs
+  of the claim and turn tests (20 seeds of 16 tests at a stride of
+  10,000,019, and 10 more seeds of the three claim stress tests).
   By reasoning, not seen: the end of a held victim's hold on the turn's
   way is counted as a hold of the line until it is announced.
 - Write rate: write_stream misses the 1.9 lines per cycle that the
