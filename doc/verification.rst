@@ -3553,8 +3553,9 @@ equivalence job proved the synthesized netlist in 127 s and the routed one
 in 149 s, and the slice (231 s) and glue jobs proved the synthesized
 netlist. The front-end job on the synthesized netlist ran out of its
 budget twice (exit 2 after 1,525 and 1,534 s, 623 registers without a
-partner) on a machine loaded with other runs, where it had been proved in
-261 s on the tree before, and it counts as a failure. The layout took 18.5
+partner) on a machine loaded with other runs, so the step failed on it,
+and run alone on a quiet machine (``make pnr PNR_STEPS=eqcheck
+PNR_EQ_NETLISTS=synth PNR_EQ_UNITS=fe``) it was proved in 134 s. The layout took 18.5
 minutes and the equivalence step 35 minutes, with a peak of 8.8 GB.
 
 Front-end unit testbench

@@ -217,7 +217,7 @@ most tests use.
 | Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +3.9 ps (reorder buffer bank register of port 1 to RRESP); beyond a setup margin of 278 ps, +34.4 ps (a quota flag register to a ready bit of slice 1's retry queue) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
 | Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 878,526 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: whole block proved (127 s, with the synthesis stages as hints), slice (231 s) and glue (1 s) proved, front end undecided (exit 2 after 1,525 s, and again after 1,534 s, on a loaded machine; proved in 261 s on the tree before); routed netlist: whole block proved (149 s), and the checker refuses the front end, slice and glue jobs (exit 3) because the layout leaves nets without a source on the kept modules' inputs; the five front-end unit jobs fail on both netlists because the layout's synthesis keeps only `ia_fe` and `ia_slice` (see Known issues) | every unit proved | `make pnr` (equivalence step) |
+| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: whole block proved (127 s, with the synthesis stages as hints), slice (231 s) and glue (1 s) proved, front end proved in 134 s on a quiet machine (`PNR_STEPS=eqcheck PNR_EQ_NETLISTS=synth PNR_EQ_UNITS=fe`) after two runs of the step on a machine loaded with other runs ran out of budget (exit 2 after 1,525 and 1,534 s); routed netlist: whole block proved (149 s), and the checker refuses the front end, slice and glue jobs (exit 3) because the layout leaves nets without a source on the kept modules' inputs; the five front-end unit jobs fail on both netlists because the layout's synthesis keeps only `ia_fe` and `ia_slice` (see Known issues) | every unit proved | `make pnr` (equivalence step) |
 | Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 780 um die, 509,158 standard cells before fill (91,390 of them tap cells) and 214 macros, 0 unrouted of 451,072 signal nets, 0 router DRC violations; setup +201.1 ps (WC) and +1,156.5 ps (BC), hold +20.7 ps (WC) and +17.5 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
 | Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
@@ -355,10 +355,10 @@ as a known issue without failing the run.
   have one timing file for both corners.
 - Equivalence: the equivalence step of `make pnr` exits with a failure.
   The whole block is proved on the synthesized and on the routed netlist,
-  and the slice and the glue on the synthesized netlist. The front end's
-  job on the synthesized netlist ran out of its budget twice on this tree
-  (623 registers without a partner), on a machine loaded with other runs;
-  the front-end RTL is unchanged since it was proved in 261 s.
+  and the front end, the slice and the glue on the synthesized netlist.
+  The front end's job was proved only when run alone on a quiet machine
+  (134 s); in the step itself, beside other runs, it ran out of its
+  budget twice (623 registers without a partner).
   The layout's synthesis keeps only `ia_fe` and `ia_slice`, so the
   front-end unit jobs (reorder buffer, read and write sides, port engine,
   crossbar) fail on both netlists. The checker refuses the routed front
