@@ -18,9 +18,16 @@ MACROS_F := rtl/macros/macros.f
 INCDIRS  := -Irtl/common
 TOP      := ia_llc_top
 
-BUILDS          := full reduced
+BUILDS          := full reduced trial
 PARAMS_full     := SetsPerSlice=2048 PaWidth=40
 PARAMS_reduced  := SetsPerSlice=256 PaWidth=37
+
+# The layout's trial block (one slice placed) is linted and checked as a build
+# of its own, with its own top and file list.
+RTL_F_trial := rtl/ia_llc_pnr.f
+TOP_trial   := ia_llc_pnr_top
+build_rtl_f = $(or $(RTL_F_$(1)),$(RTL_F))
+build_top   = $(or $(TOP_$(1)),$(TOP))
 MACRO_FILES     := $(shell grep -v '^\s*$$' $(MACROS_F))
 
 .PHONY: all ci lint test elab formal mutants mutant-proofs model coverage coverage-full coverage-select victim-partition host-seeds clean
@@ -58,14 +65,14 @@ lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 lint-verilator-%: | $(BUILD)
 	@echo "lint (verilator), $* build"
 	@$(TIMED) verilator --lint-only -Wall -Wno-fatal --error-limit 200 $(INCDIRS) rtl/lint/waivers.vlt \
-	  -f $(RTL_F) -f $(MACROS_F) --top-module $(TOP) \
+	  -f $(call build_rtl_f,$*) -f $(MACROS_F) --top-module $(call build_top,$*) \
 	  $(foreach p,$(PARAMS_$*),-G$(p)) >$(BUILD)/lint-verilator-$*.log 2>&1; \
 	if grep -E '^%(Warning|Error)' $(BUILD)/lint-verilator-$*.log; then \
 	  echo "lint (verilator): findings in the $* build"; exit 1; fi
 
 lint-slang-%: | $(BUILD)
 	@echo "lint (slang), $* build"
-	@$(TIMED) slang --error-limit=200 $(INCDIRS) -f $(RTL_F) -f $(MACROS_F) --top $(TOP) \
+	@$(TIMED) slang --error-limit=200 $(INCDIRS) -f $(call build_rtl_f,$*) -f $(MACROS_F) --top $(call build_top,$*) \
 	  $(foreach p,$(PARAMS_$*),-G $(p)) >$(BUILD)/lint-slang-$*.log 2>&1 || \
 	  { cat $(BUILD)/lint-slang-$*.log; exit 1; }
 	@if grep -E ' (warning|error): ' $(BUILD)/lint-slang-$*.log; then \
@@ -81,9 +88,9 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 
 elab-%: | $(BUILD)
 	@echo "elaboration check, $* build"
-	@$(TIMED) $(ELAB_CHECK) --top $(TOP) $(INCDIRS) --empty-blackboxes \
+	@$(TIMED) $(ELAB_CHECK) --top $(call build_top,$*) $(INCDIRS) --empty-blackboxes \
 	  $(foreach f,$(MACRO_FILES),--ours $(f) --blackbox $(basename $(notdir $(f)))) \
-	  $(foreach p,$(PARAMS_$*),-G $(p)) -f $(RTL_F) >$(BUILD)/elab-$*.log 2>&1 || \
+	  $(foreach p,$(PARAMS_$*),-G $(p)) -f $(call build_rtl_f,$*) >$(BUILD)/elab-$*.log 2>&1 || \
 	  { cat $(BUILD)/elab-$*.log; exit 1; }
 	@printf '  passed with %s warnings (see %s)\n' "$$(grep -c Warning $(BUILD)/elab-$*.log)" "$(BUILD)/elab-$*.log"
 

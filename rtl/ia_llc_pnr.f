@@ -1,6 +1,6 @@
 rtl/pkg/ia_llc_pkg.sv
-rtl/pkg/ia_slice_pkg.sv
 rtl/pkg/ia_host_pkg.sv
+rtl/pkg/ia_slice_pkg.sv
 rtl/slice/ia_dir_pkg.sv
 rtl/fe/ia_fe_pkg.sv
 rtl/common/ia_fifo.sv
@@ -10,6 +10,11 @@ rtl/common/ia_ram.sv
 rtl/common/ia_secded_enc.sv
 rtl/common/ia_secded_dec.sv
 rtl/common/ia_err_gather.sv
+rtl/cfg/ia_cfg_argmax.sv
+rtl/cfg/ia_cfg_counters.sv
+rtl/cfg/ia_cfg_errlog.sv
+rtl/cfg/ia_cfg_maint.sv
+rtl/cfg/ia_cfg.sv
 rtl/fe/ia_fe_rob.sv
 rtl/fe/ia_fe_rd.sv
 rtl/fe/ia_fe_wr.sv
@@ -50,4 +55,9 @@ rtl/slice/ia_slice_pipe_row.sv
 rtl/slice/ia_maint_walk.sv
 rtl/slice/ia_slice_pipe.sv
 rtl/slice/ia_slice.sv
+rtl/top/ia_host_store.sv
+rtl/top/ia_host_credit.sv
+rtl/top/ia_host_out.sv
+rtl/top/ia_host_port.sv
+rtl/top/ia_quota.sv
 rtl/top/ia_llc_pnr_top.sv

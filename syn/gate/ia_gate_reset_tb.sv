@@ -46,13 +46,25 @@ module ia_gate_reset_tb;
   logic                                       mem_r_ready;
   mem_r_t                                     mem_r;
 
-  logic         [NumQueues-1:0][PartBits-1:0] part_table;
-  slice_cfg_t                                 slice_cfg;
-  quota_flags_t                               quota;
-  logic                                       init_done;
-  occ_count_t   [NumParts-1:0]                occ;
-  logic                                       occ_approx;
-  err_event_t   [SliceErrSources-1:0]         err;
+  logic                                       host_link_ready_out;
+  logic                                       hreq_credit;
+  logic                                       hwb_credit;
+  logic                                       hrsp_credit;
+  logic                                       hdat_credit;
+  logic                                       dbi_valid;
+  ia_host_pkg::dbi_msg_t                      dbi;
+  logic                                       drsp_valid;
+  ia_host_pkg::drsp_msg_t                     drsp;
+  logic                                       ddat_valid;
+  ia_host_pkg::ddat_msg_t                     ddat;
+
+  logic                                       apb_psel;
+  logic                                       apb_penable;
+  logic         [15:0]                        apb_paddr;
+  logic                                       apb_pready;
+  logic         [31:0]                        apb_prdata;
+  logic                                       apb_pslverr;
+  logic                                       irq;
 
   // STIMULUS
   // Every input is driven to a known idle value from time zero, and the
@@ -77,9 +89,6 @@ module ia_gate_reset_tb;
   assign mem_ar_ready = 1'b1;
   assign mem_r_valid  = 1'b0;
   assign mem_r        = '0;
-  assign part_table   = '0;
-  assign slice_cfg    = '0;
-  assign quota        = '0;
 
   // DUT
   ia_llc_pnr_top u_dut (
@@ -115,26 +124,45 @@ module ia_gate_reset_tb;
     .mem_r_valid_i (mem_r_valid),
     .mem_r_ready_o (mem_r_ready),
     .mem_r_i       (mem_r),
-    .part_table_i  (part_table),
-    .slice_cfg_i   (slice_cfg),
-    .quota_i       (quota),
-    .init_done_o   (init_done),
-    .occ_o         (occ),
-    .occ_approx_o  (occ_approx),
-    .err_o         (err)
+    .host_link_ready_i(1'b1),
+    .host_link_ready_o(host_link_ready_out),
+    .hreq_valid_i  (1'b0),
+    .hreq_i        ('0),
+    .hreq_credit_o (hreq_credit),
+    .hwb_valid_i   (1'b0),
+    .hwb_i         ('0),
+    .hwb_credit_o  (hwb_credit),
+    .hrsp_valid_i  (1'b0),
+    .hrsp_i        ('0),
+    .hrsp_credit_o (hrsp_credit),
+    .hdat_valid_i  (1'b0),
+    .hdat_i        ('0),
+    .hdat_credit_o (hdat_credit),
+    .dbi_valid_o   (dbi_valid),
+    .dbi_o         (dbi),
+    .dbi_credit_i  (1'b0),
+    .drsp_valid_o  (drsp_valid),
+    .drsp_o        (drsp),
+    .drsp_credit_i (1'b0),
+    .ddat_valid_o  (ddat_valid),
+    .ddat_o        (ddat),
+    .ddat_credit_i (1'b0),
+    .apb_psel_i    (apb_psel),
+    .apb_penable_i (apb_penable),
+    .apb_pwrite_i  (1'b0),
+    .apb_paddr_i   (apb_paddr),
+    .apb_pwdata_i  ('0),
+    .apb_pstrb_i   ('0),
+    .apb_pprot_i   ('0),
+    .apb_pready_o  (apb_pready),
+    .apb_prdata_o  (apb_prdata),
+    .apb_pslverr_o (apb_pslverr),
+    .irq_o         (irq)
   );
 
   // CONTROL OUTPUTS
-  // Valids, readies, the init flag, the occupancy counters and the error
-  // event valids. Payloads may stay unknown while their valid is low.
-  logic [SliceErrSources-1:0] err_valid;
-
-  always_comb begin
-    for (int unsigned source = 0; source < SliceErrSources; source++) begin
-      err_valid[source] = err[source].valid;
-    end
-  end
-
+  // Valids, readies, credits, the link level, the APB handshake and the
+  // interrupt. Payloads may stay unknown while their valid is low.
   function automatic int unsigned unknown_controls();
     int unsigned count;
     count = 0;
@@ -148,29 +176,57 @@ module ia_gate_reset_tb;
     count += $countbits(mem_b_ready, 'x, 'z);
     count += $countbits(mem_ar_valid, 'x, 'z);
     count += $countbits(mem_r_ready, 'x, 'z);
-    count += $countbits(init_done, 'x, 'z);
-    count += $countbits(occ, 'x, 'z);
-    count += $countbits(occ_approx, 'x, 'z);
-    count += $countbits(err_valid, 'x, 'z);
+    count += $countbits(host_link_ready_out, 'x, 'z);
+    count += $countbits({hreq_credit, hwb_credit, hrsp_credit, hdat_credit}, 'x, 'z);
+    count += $countbits({dbi_valid, drsp_valid, ddat_valid}, 'x, 'z);
+    count += $countbits(apb_pready, 'x, 'z);
+    count += $countbits(irq, 'x, 'z);
     return count;
   endfunction
 
   task automatic show_controls(string when);
     $display("%s: aw_ready %b w_ready %b b_valid %b ar_ready %b r_valid %b", when, cl_aw_ready,
              cl_w_ready, cl_b_valid, cl_ar_ready, cl_r_valid);
-    $display("%s: mem valids aw %b w %b ar %b readies b %b r %b init_done %b occ_approx %b",
-             when, mem_aw_valid, mem_w_valid, mem_ar_valid, mem_b_ready, mem_r_ready, init_done,
-             occ_approx);
-    $display("%s: occ %h err valids %b", when, occ, err_valid);
+    $display("%s: mem valids aw %b w %b ar %b readies b %b r %b", when, mem_aw_valid,
+             mem_w_valid, mem_ar_valid, mem_b_ready, mem_r_ready);
+    $display("%s: link ready %b credits %b valids %b pready %b irq %b", when, host_link_ready_out,
+             {hreq_credit, hwb_credit, hrsp_credit, hdat_credit}, {dbi_valid, drsp_valid, ddat_valid},
+             apb_pready, irq);
+  endtask
+
+  // STATUS READ
+  // The init flags of STATUS, read over APB, tell when the tag array clear
+  // has ended. The slices left out report with the placed one.
+  localparam logic [15:0] StatusAddr = 16'h0008;
+
+  task automatic read_status(output logic [31:0] data, output logic error);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_paddr   <= StatusAddr;
+    @(negedge clk);
+    apb_penable <= 1'b1;
+    do @(negedge clk); while (apb_pready !== 1'b1);
+    data  = apb_prdata;
+    error = apb_pslverr;
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    @(negedge clk);
   endtask
 
   // SEQUENCE
   int unsigned errors;
-  int unsigned init_cycle;
+  int unsigned cycle;
+  logic [31:0] status;
+  logic        status_error;
+  logic        init_done;
 
   initial begin
-    errors = 0;
-    rst_n  = 1'b0;
+    errors      = 0;
+    init_done   = 1'b0;
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    apb_paddr   = '0;
+    rst_n       = 1'b0;
     repeat (ResetCycles) @(negedge clk);
     if (unknown_controls() != 0) begin
       show_controls("in reset");
@@ -181,25 +237,38 @@ module ia_gate_reset_tb;
     rst_n = 1'b1;
     repeat (SyncCycles) @(negedge clk);
 
-    init_cycle = 0;
-    while (init_cycle < InitLimit + CyclesAfterInit) begin
+    // Each STATUS read takes three cycles, and the controls are checked
+    // after every read.
+    cycle = SyncCycles;
+    while (cycle < InitLimit + CyclesAfterInit) begin
       if (unknown_controls() != 0) begin
-        show_controls($sformatf("cycle %0d after reset", init_cycle + SyncCycles));
+        show_controls($sformatf("cycle %0d after reset", cycle));
         $error("%0d control output bits unknown %0d cycles after reset", unknown_controls(),
-               init_cycle + SyncCycles);
+               cycle);
         errors++;
         break;
       end
-      if (init_done === 1'b1 && init_cycle < InitLimit) begin
-        $display("init_done rose %0d cycles after reset", init_cycle + SyncCycles);
-        init_cycle = InitLimit;
+      if (!init_done) begin
+        read_status(status, status_error);
+        cycle += 3;
+        if (status_error !== 1'b0 || $isunknown(status[NumSlices-1:0])) begin
+          $error("STATUS read gave %h with PSLVERR %b", status, status_error);
+          errors++;
+          break;
+        end
+        if (status[NumSlices-1:0] == '1) begin
+          $display("init_done read %0d cycles after reset", cycle);
+          init_done = 1'b1;
+          cycle = InitLimit;
+        end
+      end else begin
+        @(negedge clk);
+        cycle++;
       end
-      init_cycle++;
-      @(negedge clk);
     end
 
-    if (init_done !== 1'b1) begin
-      $error("init_done is %b at the end of the run", init_done);
+    if (!init_done) begin
+      $error("STATUS never showed every slice's init done");
       errors++;
     end
     show_controls("end");
