@@ -120,7 +120,7 @@ run_gate_job() {
   rm -rf "$dir"
   mkdir -p "$dir"
   local status=0
-  (cd "$dir" && timeout 1800 poppy sim -nospecify "$repo/rtl/pkg/ia_llc_pkg.sv" "$cell_dir"/asap7sc7p5t_*_RVT_TT_*.v \
+  (cd "$dir" && timeout 1800 poppy sim -nospecify "$repo/rtl/pkg/ia_llc_pkg.sv" "$repo/rtl/pkg/ia_host_pkg.sv" "$cell_dir"/asap7sc7p5t_*_RVT_TT_*.v \
      "$cell_dir/empty.v" "${macro_models[@]}" "$file" "$repo/syn/gate/ia_gate_reset_tb.sv" \
      --top ia_gate_reset_tb > sim.log 2>&1) || status=$?
   local verdict=FAIL
