@@ -6,14 +6,14 @@ export PLATFORM        = asap7
 
 export SDC_FILE = $(PNR_SETTINGS_DIR)../ia_llc.sdc
 
-# The front end and the slice stay modules of their own in the layout, so
+# The units that synthesis keeps stay modules of their own in the layout, so
 # that the routed netlist can be proved equal to the RTL one unit at a time.
 export OPENROAD_HIERARCHICAL = 1
 
 # MACROS
 # Data and tag arrays, the data array write entries, the memory interface
-# buffers, and the reorder buffers and read burst queues of the eight client
-# ports.
+# buffers, the reorder buffers and read burst queues of the eight client
+# ports, and the event counter banks of the configuration unit.
 PNR_MACROS = fakeram7_256x256 \
              fakeram7_256x32 \
              fakeram7_256x34 \
@@ -60,10 +60,12 @@ export RTLMP_FENCE_UX = 560
 export RTLMP_FENCE_UY = 755
 export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-590 -exclude bottom:0-590
 
-# RESET TIMING
+# RESET TIMING AND KEPT MODULES
 # The reset tree is built by the first repair after global placement, so the
-# stages before it time data pins only.
-export PRE_FLOORPLAN_TCL    = $(PNR_SETTINGS_DIR)data_pins_only.tcl
+# stages before it time data pins only. Before the floorplan removes dead
+# logic, floorplan_pre.tcl also keeps the drivers of kept modules' unread
+# inputs.
+export PRE_FLOORPLAN_TCL    = $(PNR_SETTINGS_DIR)floorplan_pre.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_SETTINGS_DIR)data_pins_only.tcl
 
 # REPAIRS
