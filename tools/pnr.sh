@@ -24,7 +24,7 @@ done
 [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set"
 
 top=ia_llc_pnr_top
-units=(ia_fe ia_slice)
+units=(ia_fe ia_slice ia_host_port ia_cfg ia_quota ia_fe_port ia_fe_rd ia_fe_wr ia_fe_rob ia_fe_xbar)
 config=syn/pnr/config.mk
 sdc=syn/ia_llc.sdc
 repo=$(pwd)
@@ -54,8 +54,8 @@ for lib in "${libs[@]}"; do
 done
 
 # SYNTHESIS
-# The front end and the slice stay modules of their own, so that the
-# equivalence check can take them one at a time.
+# The units of the top and the front end's parts stay modules of their own,
+# so that the equivalence check can take them one at a time.
 run_synth() {
   mkdir -p "$synth_dir"
   grep -v -E '^[[:space:]]*($|#|//|[-+])' rtl/ia_llc_pnr.f | grep -v '^rtl/macros/' > "$synth_dir/sources.txt"

@@ -3,23 +3,26 @@
 #
 # Each unit is proved against the RTL in a job of its own, from the same
 # hierarchical netlist. Units whose instances sit in the top (ia_fe,
-# ia_slice and the glue) take the top with the kept modules beside them as
-# boxes, so that parameters and the reset synchronizer reach them as in the
-# block. Deeper units are proved alone, one job for each set of parameters,
-# in a wrapper that gives the RTL module the parameters of its place and the
-# netlist module its ports. The block job takes the whole top with no box,
-# which is the one job that the stages of synthesis fit as hints. Only exit
-# 0 passes.
+# ia_slice, ia_host_port, ia_cfg, ia_quota and the glue) take the top with
+# the kept modules beside them as boxes, so that parameters and the reset
+# synchronizer reach them as in the block. Deeper units are proved alone,
+# one job for each set of parameters, in a wrapper that gives the RTL module
+# the parameters of its place and the netlist module its ports. The block
+# job takes the whole top with no box, which is the one job that the stages
+# of synthesis fit as hints. Only exit 0 passes.
 
 # UNITS
 # Proved bottom up; a unit's kept submodules are boxes in its job.
-eq_units_default="fe_rob fe_rd fe_wr fe_port fe_xbar fe slice glue block"
+eq_units_default="fe_rob fe_rd fe_wr fe_port fe_xbar fe slice host cfg quota glue block"
 
 declare -A eq_module=(
   [block]=$top
   [glue]=$top
   [fe]=ia_fe
   [slice]=ia_slice
+  [host]=ia_host_port
+  [cfg]=ia_cfg
+  [quota]=ia_quota
   [fe_port]=ia_fe_port
   [fe_rd]=ia_fe_rd
   [fe_rob]=ia_fe_rob
@@ -36,6 +39,9 @@ declare -A eq_budget=(
   [glue]=120
   [fe]=1800
   [slice]=900
+  [host]=300
+  [cfg]=600
+  [quota]=120
   [fe_port]=60
   [fe_rd]=120
   [fe_rob]=120
@@ -196,7 +202,7 @@ run_eqcheck() {
       budget=${PNR_EQ_BUDGET:-${eq_budget[$job]}}
       case $job in
         block) run_eq_top_job "$kind-$job" "$candidate" "" "$budget" || failed=1 ;;
-        glue | fe | slice) run_eq_top_job "$kind-$job" "$candidate" "${eq_module[$job]}" "$budget" || failed=1 ;;
+        glue | fe | slice | host | cfg | quota) run_eq_top_job "$kind-$job" "$candidate" "${eq_module[$job]}" "$budget" || failed=1 ;;
         *) run_eq_unit_jobs "$kind-$job" "$candidate" "${eq_module[$job]}" "$budget" || failed=1 ;;
       esac
     done
