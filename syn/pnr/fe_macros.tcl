@@ -38,8 +38,9 @@ proc place_tile_macro {inst x y pins_right} {
 }
 
 # FIND THE MACROS
-set rob_pattern {^u_fe/gen_port\\\[(\d+)\\\]\.u_port\.u_rd\.u_rob\.gen_bank\\\[(\d+)\\\]\.u_ram\.gen_macro\\\[(\d+)\\\]}
-set bursts_pattern {^u_fe/gen_port\\\[(\d+)\\\]\.u_port\.u_rd\.u_bursts\.gen_macro\\\[0\\\]}
+# A kept module's instance name ends in a slash, a flattened one in a dot.
+set rob_pattern {^u_fe/gen_port\\\[(\d+)\\\][./]u_port[./]u_rd[./]u_rob[./]gen_bank\\\[(\d+)\\\]\.u_ram\.gen_macro\\\[(\d+)\\\]}
+set bursts_pattern {^u_fe/gen_port\\\[(\d+)\\\][./]u_port[./]u_rd[./]u_bursts\.gen_macro\\\[0\\\]}
 array set macro {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
