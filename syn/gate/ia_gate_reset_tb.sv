@@ -4,12 +4,28 @@ module ia_gate_reset_tb;
   timeunit 1ps; timeprecision 1ps;
 
   import ia_llc_pkg::*;
+  import ia_host_pkg::HreqCredits;
+  import ia_host_pkg::HwbCredits;
+  import ia_host_pkg::HrspCredits;
+  import ia_host_pkg::HdatCredits;
 
   localparam int unsigned ClockPeriod = 2778;
+  localparam int unsigned SampleDelay = ClockPeriod / 4;  // after the falling edge
   localparam int unsigned ResetCycles = 8;
-  localparam int unsigned SyncCycles = 4;  // reset synchronizer depth plus one
-  localparam int unsigned InitLimit = 2000;  // cycles allowed for the tag array clear
   localparam int unsigned CyclesAfterInit = 64;
+
+  // The client ports accept no transfer before every slice has cleared its
+  // tag array, and must accept one by SetsPerSlice/8 + 16 cycles after
+  // rst_ni rises, so INIT_DONE is set by then.
+  localparam int unsigned InitBound = ReducedSetsPerSlice / 8 + 16;
+
+  // PREADY is low until the second rising edge after rst_ni rises and for
+  // one cycle more, so a read set up at the release waits two cycles in its
+  // access phase. Later reads of STATUS have no wait state.
+  localparam int unsigned FirstReadWaits = 2;
+
+  // HREQ, HWB, HRSP and HDAT
+  localparam int unsigned InitialCredits[4] = '{HreqCredits, HwbCredits, HrspCredits, HdatCredits};
 
   logic                                       clk;
   logic                                       rst_n;
@@ -67,8 +83,8 @@ module ia_gate_reset_tb;
   logic                                       irq;
 
   // STIMULUS
-  // Every input is driven to a known idle value from time zero, and the
-  // netlist's flops and macros start unknown.
+  // Every input is driven to a known value from time zero, idle but for the
+  // first reads below, and the netlist's flops and macros start unknown.
   initial begin
     clk = 1'b0;
     forever #(ClockPeriod / 2) clk = ~clk;
@@ -79,8 +95,6 @@ module ia_gate_reset_tb;
   assign cl_w_valid   = '0;
   assign cl_w         = '0;
   assign cl_b_ready   = '1;
-  assign cl_ar_valid  = '0;
-  assign cl_ar        = '0;
   assign cl_r_ready   = '1;
   assign mem_aw_ready = 1'b1;
   assign mem_w_ready  = 1'b1;
@@ -179,9 +193,18 @@ module ia_gate_reset_tb;
     count += $countbits(host_link_ready_out, 'x, 'z);
     count += $countbits({hreq_credit, hwb_credit, hrsp_credit, hdat_credit}, 'x, 'z);
     count += $countbits({dbi_valid, drsp_valid, ddat_valid}, 'x, 'z);
-    count += $countbits(apb_pready, 'x, 'z);
+    count += $countbits({apb_pready, apb_pslverr}, 'x, 'z);
     count += $countbits(irq, 'x, 'z);
     return count;
+  endfunction
+
+  // Every valid, ready and credit output, the link level, PREADY and the
+  // interrupt are low while rst_ni is low.
+  function automatic int unsigned high_in_reset();
+    return $countones({cl_aw_ready, cl_w_ready, cl_b_valid, cl_ar_ready, cl_r_valid,
+                       mem_aw_valid, mem_w_valid, mem_b_ready, mem_ar_valid, mem_r_ready,
+                       host_link_ready_out, hreq_credit, hwb_credit, hrsp_credit, hdat_credit,
+                       dbi_valid, drsp_valid, ddat_valid, apb_pready, apb_pslverr, irq});
   endfunction
 
   task automatic show_controls(string when);
@@ -189,88 +212,193 @@ module ia_gate_reset_tb;
              cl_w_ready, cl_b_valid, cl_ar_ready, cl_r_valid);
     $display("%s: mem valids aw %b w %b ar %b readies b %b r %b", when, mem_aw_valid,
              mem_w_valid, mem_ar_valid, mem_b_ready, mem_r_ready);
-    $display("%s: link ready %b credits %b valids %b pready %b irq %b", when, host_link_ready_out,
-             {hreq_credit, hwb_credit, hrsp_credit, hdat_credit}, {dbi_valid, drsp_valid, ddat_valid},
-             apb_pready, irq);
+    $display("%s: link ready %b credits %b valids %b pready %b pslverr %b irq %b", when,
+             host_link_ready_out, {hreq_credit, hwb_credit, hrsp_credit, hdat_credit},
+             {dbi_valid, drsp_valid, ddat_valid}, apb_pready, apb_pslverr, irq);
   endtask
+
+  // CYCLE CHECKS
+  // The controls are checked at every falling edge, for their levels while
+  // rst_ni is low and for unknown bits from its release on. The credit
+  // pulses of the four inbound channels are counted.
+  int unsigned errors;
+  int unsigned released_cycles;  // rising edges since rst_ni rose
+  int unsigned reset_faults;
+  int unsigned unknown_faults;
+  int unsigned credit_pulses[4];
+  logic        checking;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n === 1'b1) released_cycles++;
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!checking) continue;
+      if (rst_n !== 1'b1) begin
+        if (unknown_controls() != 0 || high_in_reset() != 0) begin
+          if (reset_faults == 0) begin
+            show_controls("in reset");
+            $error("control outputs unknown or high in reset");
+          end
+          reset_faults++;
+        end
+      end else begin
+        if (unknown_controls() != 0) begin
+          if (unknown_faults == 0) begin
+            show_controls($sformatf("cycle %0d after reset", released_cycles));
+            $error("%0d control output bits unknown %0d cycles after reset", unknown_controls(),
+                   released_cycles);
+          end
+          unknown_faults++;
+        end
+        credit_pulses[0] += int'(hreq_credit === 1'b1);
+        credit_pulses[1] += int'(hwb_credit === 1'b1);
+        credit_pulses[2] += int'(hrsp_credit === 1'b1);
+        credit_pulses[3] += int'(hdat_credit === 1'b1);
+      end
+    end
+  end
+
+  // FIRST READS
+  // Every port raises a one-beat read of line 0, a line of slice 0, as
+  // rst_ni rises and holds it until ARREADY, which must come by InitBound.
+  // Memory never answers, so the reads stay outstanding to the end.
+  logic [NumPorts-1:0] ar_pending;
+  logic [NumPorts-1:0] ar_taking;
+
+  assign cl_ar_valid = ar_pending;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      cl_ar[port]       = '0;
+      cl_ar[port].id    = AxiIdWidth'(port);
+      cl_ar[port].size  = 3'd5;
+      cl_ar[port].burst = AxiBurstIncr;
+    end
+  end
+
+  initial begin
+    ar_pending = '0;
+    wait (rst_n === 1'b1);
+    ar_pending = '1;
+    while (ar_pending != '0 && released_cycles < InitBound) begin
+      #(SampleDelay);
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        ar_taking[port] = ar_pending[port] && (cl_ar_ready[port] === 1'b1);
+      end
+      @(negedge clk);
+      ar_pending &= ~ar_taking;
+    end
+    if (ar_pending != '0) begin
+      $error("ports %b took no read by %0d cycles after reset", ar_pending, InitBound);
+      errors++;
+    end else begin
+      $display("every port took its read by %0d cycles after reset", released_cycles);
+    end
+  end
 
   // STATUS READ
   // The init flags of STATUS, read over APB, tell when the tag array clear
-  // has ended. The slices left out report with the placed one.
+  // has ended. The slices left out report with the placed one. Inputs change
+  // after the falling edge, and PREADY, PRDATA and PSLVERR are sampled a
+  // quarter period before the rising edge that would end the access phase.
   localparam logic [15:0] StatusAddr = 16'h0008;
 
-  task automatic read_status(output logic [31:0] data, output logic error);
+  task automatic read_status(input int unsigned wait_limit, output logic [31:0] data,
+                             output logic error, output logic ended);
+    int unsigned waits;
     apb_psel    <= 1'b1;
     apb_penable <= 1'b0;
     apb_paddr   <= StatusAddr;
     @(negedge clk);
     apb_penable <= 1'b1;
-    do @(negedge clk); while (apb_pready !== 1'b1);
+    waits = 0;
+    #(SampleDelay);
+    while (apb_pready !== 1'b1 && waits < wait_limit) begin
+      @(negedge clk);
+      #(SampleDelay);
+      waits++;
+    end
+    ended = (apb_pready === 1'b1);
     data  = apb_prdata;
     error = apb_pslverr;
+    @(negedge clk);
     apb_psel    <= 1'b0;
     apb_penable <= 1'b0;
     @(negedge clk);
   endtask
 
   // SEQUENCE
-  int unsigned errors;
-  int unsigned cycle;
   logic [31:0] status;
   logic        status_error;
+  logic        read_ended;
   logic        init_done;
+  int unsigned read_start;
 
   initial begin
-    errors      = 0;
-    init_done   = 1'b0;
-    apb_psel    = 1'b0;
-    apb_penable = 1'b0;
-    apb_paddr   = '0;
-    rst_n       = 1'b0;
+    errors          = 0;
+    released_cycles = 0;
+    reset_faults    = 0;
+    unknown_faults  = 0;
+    credit_pulses   = '{default: 0};
+    checking        = 1'b0;
+    init_done       = 1'b0;
+    apb_psel        = 1'b0;
+    apb_penable     = 1'b0;
+    apb_paddr       = '0;
+    rst_n           = 1'b0;
+    @(negedge clk);
+    checking = 1'b1;
     repeat (ResetCycles) @(negedge clk);
-    if (unknown_controls() != 0) begin
-      show_controls("in reset");
-      $error("%0d control output bits unknown in reset", unknown_controls());
-      errors++;
-    end
-
     rst_n = 1'b1;
-    repeat (SyncCycles) @(negedge clk);
 
-    // Each STATUS read takes three cycles, and the controls are checked
-    // after every read.
-    cycle = SyncCycles;
-    while (cycle < InitLimit + CyclesAfterInit) begin
-      if (unknown_controls() != 0) begin
-        show_controls($sformatf("cycle %0d after reset", cycle));
-        $error("%0d control output bits unknown %0d cycles after reset", unknown_controls(),
-               cycle);
+    // The first read is set up at the release and waits for PREADY. The
+    // flags a read returns are those of its setup cycle.
+    while (!init_done) begin
+      read_start = released_cycles;
+      read_status(read_start == 0 ? FirstReadWaits : 0, status, status_error, read_ended);
+      if (!read_ended) begin
+        $error("STATUS read set up %0d cycles after reset got no PREADY", read_start);
         errors++;
         break;
       end
-      if (!init_done) begin
-        read_status(status, status_error);
-        cycle += 3;
-        if (status_error !== 1'b0 || $isunknown(status[NumSlices-1:0])) begin
-          $error("STATUS read gave %h with PSLVERR %b", status, status_error);
-          errors++;
-          break;
-        end
-        if (status[NumSlices-1:0] == '1) begin
-          $display("init_done read %0d cycles after reset", cycle);
-          init_done = 1'b1;
-          cycle = InitLimit;
-        end
-      end else begin
-        @(negedge clk);
-        cycle++;
+      if (status_error !== 1'b0 || $isunknown(status)) begin
+        $error("STATUS read gave %h with PSLVERR %b", status, status_error);
+        errors++;
+        break;
+      end
+      if (status[NumSlices-1:0] == '1) begin
+        $display("init_done read %0d cycles after reset", read_start);
+        init_done = 1'b1;
+      end else if (read_start >= InitBound) begin
+        $error("STATUS showed %b in INIT_DONE %0d cycles after reset", status[NumSlices-1:0],
+               read_start);
+        errors++;
+        break;
       end
     end
 
-    if (!init_done) begin
-      $error("STATUS never showed every slice's init done");
+    // Both link levels are high once init is done, so the block grants
+    // every initial credit and no more while the link sends nothing.
+    repeat (CyclesAfterInit) @(negedge clk);
+    if (host_link_ready_out !== 1'b1) begin
+      $error("host_link_ready_o is %b %0d cycles after reset", host_link_ready_out,
+             released_cycles);
       errors++;
     end
+    if (credit_pulses != InitialCredits) begin
+      $error("credit pulses HREQ %0d HWB %0d HRSP %0d HDAT %0d, expected %0d %0d %0d %0d",
+             credit_pulses[0], credit_pulses[1], credit_pulses[2], credit_pulses[3],
+             InitialCredits[0], InitialCredits[1], InitialCredits[2], InitialCredits[3]);
+      errors++;
+    end
+
+    errors += int'(reset_faults != 0) + int'(unknown_faults != 0);
     show_controls("end");
     if (errors == 0) begin
       $display("GATE RESET: PASS, every control output known after reset");
