@@ -378,6 +378,19 @@ simulator, and Verilator serves the coverage run (see Line and branch coverage).
      - 1
      - Full-line write and read back on every port, a read from another
        port, a read of untouched memory, a narrow unaligned burst
+   * - trial_smoke
+     - reduced
+     - 1
+     - Traffic on lines of slice 0 alone, so that the layout's trial block
+       answers all of it. A read miss on each port and hits from other
+       ports, which must not reach memory, narrow, FIXED, WRAP and sparse
+       accesses, full-line writes, six full-line stashes from ports 0 and 1
+       that must neither read nor write memory and are read back as hits, a
+       partial stash, RdShared of a dirty and of a missing line, RdOwn with
+       its GOAck, a DirtyEvict read back by a client, a client write that
+       back-invalidates a sharer, 20 lines written into one set, ID and
+       AGENT_PART over APB, and ERR_STATUS zero at the end. The gatesim step
+       of ``make pnr`` runs it on the trial block's synthesized netlist too
    * - bursts
      - reduced
      - 2
