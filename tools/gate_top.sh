@@ -8,6 +8,8 @@ fail() {
 
 # OPTIONS
 netlist=""
+rtl_list=""
+trial=0
 out=""
 test_name=smoke
 seed=1
@@ -19,6 +21,8 @@ macro_list=rtl/macros/macros.f
 while [[ $# -gt 0 ]]; do
   case $1 in
     --netlist) netlist=$2; shift 2 ;;
+    --rtl) rtl_list=$2; shift 2 ;;
+    --trial) trial=1; shift ;;
     --out) out=$2; shift 2 ;;
     --test) test_name=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
@@ -28,24 +32,51 @@ while [[ $# -gt 0 ]]; do
     *) fail "unknown option $1" ;;
   esac
 done
-[[ -n $netlist && -n $out ]] || fail "usage: $0 --netlist FILE --out DIR [--test NAME] [--seed N] [--sets N --pa N] [--jobs N]"
-[[ -s $netlist ]] || fail "netlist $netlist not found; run make synth SYNTH_SIZE=reduced first"
-[[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set, so the kit's cell models cannot be found"
+usage="usage: $0 (--netlist FILE | --rtl LIST) --out DIR [--trial] [--test NAME] [--seed N] [--sets N --pa N] [--jobs N]"
+[[ -n $out && ( -n $netlist || -n $rtl_list ) && ! ( -n $netlist && -n $rtl_list ) ]] || fail "$usage"
+# The copy drops the DUT's parameters, so the RTL runs only as the trial
+# block, whose defaults are the reduced size. make test runs the top's RTL.
+[[ -z $rtl_list || $trial -eq 1 ]] || fail "--rtl runs the trial block only, so it needs --trial"
 command -v poppy > /dev/null || fail "poppy is not on PATH"
 
 repo=$(pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
-cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
-models=("$cell_dir"/asap7sc7p5t_*_RVT_TT_*.v "$cell_dir/empty.v")
+
+# DESIGN
+# A netlist runs with the kit's TT cell models. A file list of the RTL, named
+# from the repository root, runs the same testbench on the RTL instead.
+design=()
+if [[ -n $netlist ]]; then
+  [[ -s $netlist ]] || fail "netlist $netlist not found; synthesize it first"
+  [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set, so the kit's cell models cannot be found"
+  netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
+  cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+  design=("$repo/rtl/pkg/ia_llc_pkg.sv" "$repo/rtl/pkg/ia_host_pkg.sv" "$cell_dir"/asap7sc7p5t_*_RVT_TT_*.v
+          "$cell_dir/empty.v" "$netlist")
+else
+  [[ -s $repo/$rtl_list ]] || fail "file list $rtl_list not found"
+  while read -r file; do
+    [[ $file == [-+]* ]] && fail "option $file in $rtl_list; only file names are taken"
+    design+=("$repo/$file")
+  done < <(grep -v -E '^[[:space:]]*($|#|//)' "$repo/$rtl_list")
+fi
+
+# The trial block is synthesized at the reduced size and has one memory port,
+# so a wrapper gives it the top's ports in the testbench.
+dut=ia_llc_top
+if [[ $trial -eq 1 ]]; then
+  [[ $sets -eq 256 && $pa -eq 37 ]] || fail "the trial block has 256 sets and 37 address bits, not $sets and $pa"
+  dut=tb_trial_wrap
+  design+=("$repo/dv/top/tb_trial_wrap.sv")
+fi
 
 # TESTBENCH COPY
 # The netlist has no RAM wrappers for the backdoor to reach, so the copy keeps
 # the exported names and makes every backdoor call stop the run. The DUT is
 # instantiated without parameters, which synthesis has already applied.
 tb=$out/tb_top_netlist.sv
-awk '
+awk -v dut="$dut" '
   /^`ifndef SYNTHESIS/ { backdoor = 1; print; next }
   backdoor && /^`endif/ { backdoor = 0; print; next }
   backdoor {
@@ -61,11 +92,11 @@ awk '
     next
   }
   /^[[:space:]]*ia_llc_top #\(/ { skip_params = 1; next }
-  skip_params && /^[[:space:]]*\) u_dut \(/ { print "  ia_llc_top u_dut ("; skip_params = 0; next }
+  skip_params && /^[[:space:]]*\) u_dut \(/ { print "  " dut " u_dut ("; skip_params = 0; next }
   skip_params { next }
   { print }
 ' "$repo/dv/top/tb_top.sv" > "$tb"
-grep -q 'ia_llc_top u_dut (' "$tb" || fail "the DUT instance was not found in dv/top/tb_top.sv"
+grep -q "^  $dut u_dut (" "$tb" || fail "the DUT instance was not found in dv/top/tb_top.sv"
 [[ $(grep -c 'backdoor call in a netlist run' "$tb") -ge 1 ]] || fail "no backdoor task was replaced"
 
 macro_models=()
@@ -77,15 +108,14 @@ done < "$macro_list"
 # BUILD
 env_dir=$repo/dv/env
 tests=("$env_dir"/tests/*.cpp)
-echo "building the top-level testbench on $netlist into $out"
+echo "building the top-level testbench on ${netlist:-$rtl_list} ($dut) into $out"
 start=$(date +%s)
 set +e
 (cd "$out" && poppy verilate --cc --exe --build -j "$jobs" --Mdir "$out/obj" -o tb_top \
   --top-module tb_top -GSetsPerSlice="$sets" -GPaWidth="$pa" \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-O1 -std=c++17 -DIA_SETS_PER_SLICE=$sets -DIA_PA_WIDTH=$pa -I$env_dir -I$repo/sw" \
-  "$repo/rtl/pkg/ia_llc_pkg.sv" "$repo/rtl/pkg/ia_host_pkg.sv" "${models[@]}" "${macro_models[@]}" \
-  "$netlist" "$tb" \
+  "-I$repo/rtl/common" "${design[@]}" "${macro_models[@]}" "$tb" \
   "$env_dir/ia_main.cpp" "$env_dir/ia_tb.cpp" "$env_dir/ia_golden.cpp" "$env_dir/ia_axi_client.cpp" \
   "$env_dir/ia_mem_model.cpp" "$env_dir/ia_host_model.cpp" "$env_dir/ia_traffic.cpp" \
   "$env_dir/ia_test_util.cpp" "$env_dir/ia_part_model.cpp" "${tests[@]}") > "$out/build.log" 2>&1
