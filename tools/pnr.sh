@@ -129,6 +129,18 @@ run_gate_job() {
   [[ $verdict == PASS ]]
 }
 
+# One top-level test of the harness on the synthesized netlist, through a
+# wrapper that gives the block the top's ports.
+run_gate_top() {
+  local status=0 verdict=FAIL
+  rm -rf "$out/gate/top"
+  bash "$repo/tools/gate_top.sh" --netlist "$netlist" --trial --out "$out/gate/top" --test trial_smoke --seed 1 \
+    --jobs "$threads" > "$out/gate/top.log" 2>&1 || status=$?
+  [[ $status -eq 0 ]] && grep -q '^TEST trial_smoke seed 1 build [0-9/]*: PASS ' "$out/gate/top.log" && verdict=PASS
+  printf '%-34s %s, exit %s\n' "trial_smoke, synthesized" "$verdict" "$status" | tee -a "$out/gate/result.txt"
+  [[ $verdict == PASS ]]
+}
+
 run_gatesim() {
   mkdir -p "$out/gate"
   rm -f "$out/gate/result.txt"
@@ -140,7 +152,8 @@ run_gatesim() {
     echo "reset from X, routed: no $routed" | tee -a "$out/gate/result.txt"
     failed=1
   fi
-  [[ $failed -eq 0 ]] || fail "a gate-level reset run did not pass"
+  run_gate_top || failed=1
+  [[ $failed -eq 0 ]] || fail "a gate-level run did not pass, see $out/gate/result.txt"
 }
 
 # The checks go on when one fails, and the script fails after them.
