@@ -1,5 +1,12 @@
 source [file join [file dirname [info script]] data_pins_only.tcl]
 
+# KEPT MODULES
+# Buffers, clock trees and new logic keep to one side of each kept module's
+# ports, and the copies of a module stay alike, so that the routed netlist
+# has the modules and ports of the synthesized one for the equivalence jobs.
+# The setting is stored in the design and holds for every later stage.
+set_opt_config -keep_module_ports 1 -share_modules 1
+
 # UNREAD INPUTS OF KEPT MODULES
 # A kept module's input that nothing inside reads leaves its driver without
 # a load, and the removal of dead logic at the start of the floorplan would
