@@ -84,7 +84,7 @@ run_synth() {
 flow() {
   (cd "$flow_dir" && make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$repo/$config" "WORK_HOME=$flow_dir" \
      "OPENROAD_EXE=$(command -v laypnr)" "SYNTH_NETLIST_FILES=$netlist" "NUM_CORES=$threads" \
-     PNR_KEEP_MODULES=1 "$@")
+     "$@")
 }
 
 run_layout() {
