@@ -8,9 +8,9 @@ proc read_rtl {args} {
   read_rtl_as_given -undefined fixed {*}$args
 }
 
-# The front end and the slice keep the ports of the text, so that the
-# equivalence check can pair them with the black boxes of gatesyn ref and
-# take one unit at a time. No constant passes their borders.
+# The kept units keep the ports of the text, so that the equivalence check
+# can pair them with the black boxes of gatesyn ref and take one unit at a
+# time. No constant passes their borders.
 rename set_keep_hierarchy set_keep_hierarchy_as_given
 proc set_keep_hierarchy {args} {
   set_keep_hierarchy_as_given -ports {*}$args
