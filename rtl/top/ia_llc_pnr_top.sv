@@ -274,34 +274,49 @@ module ia_llc_pnr_top
   // They hold no line and never take a request, so traffic mapped to them
   // stalls at its port. They report reset and maintenance done with the
   // placed slice, so the configuration unit's operations finish.
+  //
+  // Their other outputs come from a register that holds zero, not from tie
+  // cells. A tie would reach thousands of pins inside a unit through its
+  // port, and the layout neither splits a tie across a unit's port nor
+  // buffers it, so global routing could not carry such a net.
+  logic absent_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      absent_q <= 1'b0;
+    end else begin
+      absent_q <= 1'b0;
+    end
+  end
+
   for (genvar s = 0; s < NumSlices; s++) begin : gen_idle
     if (s != PlacedSlice) begin : gen_tie
       assign slice_init_done[s]  = slice_init_done[PlacedSlice];
       assign slice_maint_done[s] = slice_maint_done[PlacedSlice];
-      assign sl_req_ready[s]     = 1'b0;
-      assign sl_wd_ready[s]      = '0;
-      assign sl_wd_entry[s]      = '0;
-      assign sl_rsp_valid[s]     = 1'b0;
-      assign sl_rsp[s]           = '0;
-      assign sl_ack_valid[s]     = 1'b0;
-      assign sl_ack[s]           = '0;
-      assign sl_hreq_ready[s]    = 1'b0;
-      assign sl_hwb_ready[s]     = 1'b0;
-      assign sl_hrsp_ready[s]    = 1'b0;
-      assign sl_hdat_free[s]     = 1'b0;
-      assign sl_dbi_valid[s]     = 1'b0;
-      assign sl_dbi_more[s]      = 1'b0;
-      assign sl_dbi[s]           = '0;
-      assign sl_drsp_valid[s]    = 1'b0;
-      assign sl_drsp_more[s]     = 1'b0;
-      assign sl_drsp[s]          = '0;
-      assign sl_ddat_valid[s]    = 1'b0;
-      assign sl_ddat_more[s]     = 1'b0;
-      assign sl_ddat[s]          = '0;
-      assign occ[s]              = '0;
-      assign occ_approx[s]       = 1'b0;
-      assign slice_stat[s]       = '0;
-      assign slice_err[s]        = '0;
+      assign sl_req_ready[s]     = absent_q;
+      assign sl_wd_ready[s]      = {WdLanes{absent_q}};
+      assign sl_wd_entry[s]      = {$bits(sl_wd_entry[s]){absent_q}};
+      assign sl_rsp_valid[s]     = absent_q;
+      assign sl_rsp[s]           = {$bits(slice_rsp_t){absent_q}};
+      assign sl_ack_valid[s]     = absent_q;
+      assign sl_ack[s]           = {$bits(slice_ack_t){absent_q}};
+      assign sl_hreq_ready[s]    = absent_q;
+      assign sl_hwb_ready[s]     = absent_q;
+      assign sl_hrsp_ready[s]    = absent_q;
+      assign sl_hdat_free[s]     = absent_q;
+      assign sl_dbi_valid[s]     = absent_q;
+      assign sl_dbi_more[s]      = absent_q;
+      assign sl_dbi[s]           = {$bits(dbi_msg_t){absent_q}};
+      assign sl_drsp_valid[s]    = absent_q;
+      assign sl_drsp_more[s]     = absent_q;
+      assign sl_drsp[s]          = {$bits(drsp_msg_t){absent_q}};
+      assign sl_ddat_valid[s]    = absent_q;
+      assign sl_ddat_more[s]     = absent_q;
+      assign sl_ddat[s]          = {$bits(ddat_msg_t){absent_q}};
+      assign occ[s]              = {$bits(occ[s]){absent_q}};
+      assign occ_approx[s]       = absent_q;
+      assign slice_stat[s]       = {$bits(slice_stat_t){absent_q}};
+      assign slice_err[s]        = {$bits(slice_err[s]){absent_q}};
     end
   end
 
@@ -426,6 +441,7 @@ module ia_llc_pnr_top
   `IA_ASSERT(NoClientAcceptBeforeInit, !init_done |-> (cl_aw_ready_o == '0) &&
                                                       (cl_ar_ready_o == '0) &&
                                                       (cl_w_ready_o == '0), clk_i, rst_n)
+  `IA_ASSERT(AbsentSlicesIdle, !absent_q, clk_i, rst_n)
   `IA_ASSERT(MemoryIdleBeforeInit, !init_done |-> !mem_aw_valid_o && !mem_ar_valid_o, clk_i,
              rst_n)
 
