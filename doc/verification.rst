@@ -3412,15 +3412,30 @@ M054 and M058). Their lines were moved to where their text now stands, and
 Layout of the trial block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the trial block (the client front end with one
-256 KiB slice) through the stock OpenROAD-flow-scripts flow on ASAP7 at
-360 MHz. The flow's settings are ``syn/pnr/config.mk`` and its constraints
-are ``syn/ia_llc.sdc``, the same file that synthesis reads. The timing
-repairs after the clock tree and after global routing are enabled. The
-front end and the slice stay modules of their own from synthesis to the
-routed netlist, with the ports of the RTL, so that the equivalence proof can
-take them one at a time. The tools that run each step are listed in the
-tools folder.
+``make pnr`` lays out the trial block ``ia_llc_pnr_top`` through the stock
+OpenROAD-flow-scripts flow on ASAP7 at 360 MHz. The block is the whole cache
+at the reduced size (256 sets, 37-bit physical address) with one slice
+placed. The client front end, the host port, the configuration unit, the
+quota unit and slice 0 (256 KiB) are laid out, and slices 1 to 3 and memory
+ports 1 to 3 are left out, so every unit of the design is laid out once.
+The block has the ports of ``ia_llc_top`` with a single memory port.
+
+The block serves lines of slice 0 only. A client access to a line of
+another slice stalls at its port, and each host message to an absent slice
+keeps one credit of its channel. The absent slices report init done and
+maintenance done with slice 0, so STATUS.INIT_DONE reads 0xF and the
+configuration unit's operations finish. ``make lint`` and ``make elab``
+check the block as a third build (``trial``) beside the full and the
+reduced build.
+
+The flow's settings are ``syn/pnr/config.mk`` and its constraints are
+``syn/ia_llc.sdc``, the same file that synthesis reads. The timing repairs
+after the clock tree and after global routing are enabled. Synthesis keeps
+the five units of the top and the five parts of the front end (port engine,
+read side, write side, reorder buffer and crossbar) as modules of their own
+with the ports of the RTL, and the layout keeps them as modules, so that
+the equivalence proof can take them one at a time. The tools that run each
+step are listed in the tools folder.
 
 The sign-off script ``syn/pnr/report.tcl`` runs on the last stage and fails
 on any of the checks below, and also when a figure cannot be found (no
@@ -3437,10 +3452,31 @@ corner without a timed path).
      - 0
    * - Router DRC violations
      - 0
+   * - Ports without both a minimum and a maximum delay
+     - 0
    * - Worst setup slack at WC and at BC
      - 0 ps or more
    * - Worst hold slack at WC and at BC
      - 0 ps or more
+
+The gate-level step runs two testbenches with the kit's TT cell models and
+the macro models. The reset testbench ``syn/gate/ia_gate_reset_tb.sv``
+starts the synthesized and the routed netlist from unknown flops and macro
+contents, with every input known. It fails unless:
+
+- every valid, ready and credit output, ``host_link_ready_o``, PREADY and
+  the interrupt are low while ``rst_ni`` is low, and every such output is
+  known in every cycle after its release,
+- a read of STATUS over APB shows INIT_DONE set within SetsPerSlice/8 + 16
+  cycles of the release (48 cycles), with no PSLVERR,
+- every client port takes a one-beat read of line 0 within the same bound,
+- ``host_link_ready_o`` is high after init, and the block has given exactly
+  its initial credits (8 HREQ, 8 HWB, 8 HRSP and 16 HDAT pulses).
+
+The C++ top-level testbench is also built on the synthesized netlist,
+through a wrapper that gives the block the ports of the top with its memory
+port on memory port 0, and runs ``trial_smoke`` seed 1, which must print
+its pass line.
 
 Port timing
 ^^^^^^^^^^^
@@ -3463,33 +3499,76 @@ Equivalence
 ^^^^^^^^^^^
 
 The block is too large for one proof, so each unit is proved against the
-RTL in a run of its own, on the synthesized and on the routed netlist. In
-each run the reference is the RTL of the whole top with the other units as
-black boxes, and the same units are boxed in a copy of the netlist. Only a
-proof counts as a pass. An undecided run fails.
+RTL in a run of its own, on the synthesized and on the routed netlist. A
+unit of the top is proved inside the top, whose RTL is the reference with
+the other kept modules as black boxes, and the same modules are boxed in a
+copy of the netlist. A part of the front end is proved alone, once for each
+set of parameters that synthesis builds it with, and its kept submodules
+are boxed. A last run takes the whole block with no box. Only a proof
+counts as a pass. An undecided run fails.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 44 40
+   :widths: 14 46 40
 
    * - Unit
      - Reference and candidate
      - Boxed
    * - glue
-     - top module, reset synchronizer, configuration registers
-     - front end and slice
+     - top module with the reset synchronizer and the ties of the slices
+       left out
+     - front end, slice, host port, configuration unit and quota unit
    * - fe
      - top module with the client front end
-     - slice
+     - port engines, crossbar and the other four units of the top
    * - slice
      - top module with the placed slice and its macros
-     - front end
+     - the other four units of the top
+   * - host
+     - top module with the host port
+     - the other four units of the top
+   * - cfg
+     - top module with the configuration unit and its counter macros
+     - the other four units of the top
+   * - quota
+     - top module with the quota unit
+     - the other four units of the top
+   * - fe_port
+     - port engine, one run for each port
+     - read side and write side
+   * - fe_rd
+     - read side, one run for each port
+     - reorder buffer
+   * - fe_wr
+     - write side, one run for each port
+     - none
+   * - fe_rob
+     - reorder buffer, one run for each set of parameters (one in this
+       synthesis)
+     - none
+   * - fe_xbar
+     - crossbar
+     - none
+   * - block
+     - the whole top, with the stages of synthesis as hints
+     - none
 
-Where the reference holds an x that the RTL leaves open (the slice's
-reference names four, among them the read index of the pool output stage's
-waiter lists), the job lets the netlist take any value there, and the
-checker's pass line says so. Elsewhere the netlist must agree with every
-value of an x.
+Where the reference holds an x that the RTL leaves open, the job lets the
+netlist take any value there, and the checker's pass line says so. The
+references of the slice and the block name four (among them the read index
+of the pool output stage's waiter lists), and that of the configuration
+unit one constant. Elsewhere the netlist must agree with every value of an
+x.
+
+The floorplan starts by removing logic without a load. An input of a kept
+module that nothing inside the module reads leaves its driver without a
+load, so the removal took the driver out, and the checker refuses a net
+without a source that it compares at a box pin (``candidate-undriven-net``,
+exit 3). Before the floorplan, a hook of the layout's settings
+(``syn/pnr/floorplan_pre.tcl``) therefore marks every net that reaches only
+unread inputs of kept modules ``dont_touch``, which keeps its driver. It
+marked 377 nets on this tree. The nets have no sink, so nothing is timed or
+buffered on them.
 
 Results of this state
 ^^^^^^^^^^^^^^^^^^^^^
@@ -3497,79 +3576,97 @@ Results of this state
 The front end's 104 macros are placed by ``syn/pnr/fe_macros.tcl`` (a
 ``MACRO_PLACEMENT_TCL`` script) in a column of one tile per client port
 beside the pins, each bank's pin edge facing a street shared with its pair.
-The slice's macros are fenced into the left 560 um of the 860 x 760 um
-die and placed by the macro placer, and the pins sit on the top and bottom
-edges from x = 590 um. With the macro placer's own arrangement of the front
-end, the last two attempts had not converged in global routing (42,310 and
-78,428 tracks of overflow).
+The script finds them whether the port engines and read sides are kept
+modules or flattened. The slice's 110 macros and the configuration unit's
+20 counter macros (ten of 64x28 and ten of 64x20) are fenced into the left
+560 um of the 860 x 780 um die and placed by the macro placer. The pins
+sit on the right edge and on the top and bottom edges from x = 590 um.
+With the macro placer's own arrangement of the front end, global routing
+had not converged.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 54
+   :widths: 40 60
 
    * - Measure (``make pnr``)
      - Result
    * - Synthesized trial block (step synth)
-     - 310,662 cells, 35,263 registers; the synthesis estimate of the
-       layout meets 360 MHz with 17 ps to spare
+     - 376,363 cells, 39,504 registers; the synthesis estimate of the
+       layout meets 360 MHz with 1 ps to spare, on a path inside the slice
    * - Cells of the layout
-     - 514,587 standard cells before fill, 90,108 of them tap cells, and
-       214 macros, 41% utilization
+     - 573,263 standard cells before fill, 91,951 of them tap cells and
+       26,576 tie cells, and 234 macros, 42% utilization
    * - Global routing
-     - 2,136 tracks over the derated capacity at the end
+     - 6,225 tracks over the derated capacity after the repairs
    * - Detailed routing and sign-off script
-     - 0 unrouted of 457,951 signal nets, 0 router DRC violations, every
-       port with a minimum and a maximum delay
+     - 0 unrouted of 516,894 signal nets, 0 router DRC violations, every
+       port with a minimum and a maximum delay; verdict "sign-off met"
    * - Setup slack with extracted parasitics
-     - +211.0 ps at WC, +1,179.8 ps at BC
+     - +170.0 ps at WC, +991.8 ps at BC
    * - Hold slack with extracted parasitics
-     - +19.0 ps at WC, +21.4 ps at BC
+     - +32.8 ps at WC, +22.7 ps at BC
    * - Reset check from X (step gatesim)
      - passes on the synthesized and on the routed netlist
+   * - ``trial_smoke`` seed 1 on the synthesized netlist (step gatesim)
+     - passes in 1,239 cycles, after a build of about a minute
    * - Equivalence of the synthesized netlist
-     - glue proved; front end undecided after 107 s and slice after
-       888 s (exit 2), so both fail; the five front-end unit jobs fail because
-       the layout's synthesis keeps only ``ia_fe`` and ``ia_slice``
+     - every job proved: fe_rob 4 s, fe_rd 3 s for each of the 8 ports,
+       fe_wr 13 to 15 s, fe_port 2 to 4 s, fe_xbar 15 s, fe 2 s, slice
+       254 s, host 4 s, cfg 11 s, quota 2 s, glue 2 s, and the block in
+       340 s (10.1 GB)
    * - Equivalence of the routed netlist
-     - every job refused by the checker, because inputs of the kept
-       modules are undriven after the layout removed logic without a load
-       (32 of the slice's 64 quota flag bits among them)
+     - block proved in 495 s (10.3 GB); the six jobs of the top refused
+       (exit 3) and the 26 jobs of the front end's parts failed without a
+       reference, so the step fails (see below)
 
-The tree before the hold-off of other lines' requests during a turn, laid
-out with the same settings, also met sign-off (0 unrouted of 457,070 nets,
-0 DRC violations, setup +133.0 ps at WC and +1,121.7 ps at BC, hold
-+14.9 ps at WC and +15.6 ps at BC) after global routing ended 22,503 tracks
-over the derated capacity. On that tree the slice's synthesized-netlist
-proof was undecided after 887 s, and the reset check from X passed on the
-synthesized and the routed netlist (init_done 34 cycles after reset), as
-it did on this tree. Its
-stages took 1:17 for the floorplan, 3:48 for placement, 1:44 for the clock
-tree, 4:13 for global and 3:44 for detailed routing, with a peak of 8.7 GB.
-A layout that kept logic without a load (``set_opt_config -keep_logic 1``)
-kept every quota flag bit but was still refused by the checker for other
-undriven inputs, and missed setup at WC by 324 ps, so it was not kept.
+The figures are of one run of ``make pnr`` on four threads, on a tree that
+differs from this one only in the gate-level step, its testbenches and
+``trial_smoke``, which the RTL, the constraints and the layout's settings do
+not see. Its layout took about 24 minutes, with a peak of 9.4 GB in detailed
+routing, and its equivalence step 29 minutes beside other runs on the
+machine. Its gate-level step ran the reset testbench as it was before its
+last change, which passed on both netlists (INIT_DONE read 37 cycles after
+reset). The current testbench was then run by hand on the same two netlists
+and passed on both, with every port's read taken and INIT_DONE read 35
+cycles after reset. The gate-level step of this tree ran ``trial_smoke`` on
+a copy of the same synthesized netlist (build 61 s). A second run of the
+slice's job on the same synthesized netlist, on a machine loaded with other
+runs, took 537 s.
 
-On the tree with the replay of the turn's line first, a layout of the
-860 x 760 um die failed in global routing after the repair of timing
-(GRT-0232): the first route ended 132,154 tracks over the derated capacity,
-and after the repairs 7,149 nets had to cross the strip above the front
-end's last tile, from (680, 660) to (750, 760) um, where the router counted
-6,965 tracks. The die is now 860 x 780 um, which leaves 55 um above the
-column. On the final RTL of that change the layout met sign-off: global
-routing ended 12,901 tracks over the derated capacity after the repairs
-(tightest area 114% at (714, 772) um, 0.6% of the die above 100%), with 0
-unrouted of 451,072 signal nets, 0 router DRC violations, setup +201.1 ps
-at WC and +1,156.5 ps at BC, and hold +20.7 ps at WC and +17.5 ps at BC,
-for 509,158 standard cells before fill (91,390 of them tap cells) and 214
-macros. The reset check from X passed on both netlists. The whole-block
-equivalence job proved the synthesized netlist in 127 s and the routed one
-in 149 s, and the slice (231 s) and glue jobs proved the synthesized
-netlist. The front-end job on the synthesized netlist ran out of its
-budget twice (exit 2 after 1,525 and 1,534 s, 623 registers without a
-partner) on a machine loaded with other runs, so the step failed on it,
-and run alone on a quiet machine (``make pnr PNR_STEPS=eqcheck
-PNR_EQ_NETLISTS=synth PNR_EQ_UNITS=fe``) it was proved in 134 s. The layout took 18.5
-minutes and the equivalence step 35 minutes, with a peak of 8.8 GB.
+The routed netlist is proved equal to the RTL as a whole, but not unit by
+unit, for three reasons that the runs show:
+
+- The routed netlist still has nets without a source at kept modules'
+  pins, which arise after the floorplan hook has run. In the synthesized
+  netlist the slice reads all 64 quota flag bits. In the routed one,
+  nothing inside the slice reads 20 of them, the quota unit's outputs for
+  those bits are unconnected, and the slice's inputs for them have no
+  source. The fe, host, cfg, quota and glue jobs stop at the first of these
+  nets, and the slice job at the slice's output ``ack_o[6]``, which has no
+  driver inside the slice.
+- The layout gives every kept module ports that the RTL lacks, between 43
+  and 1,424 a module. The wrapper of a front-end part connects every port
+  of the netlist module, so the reference, which holds the RTL module,
+  cannot be written, and each of those 26 jobs fails with "no reference".
+- The layout made seven more modules of the reorder buffer
+  (``ia_fe_rob_u_rob`` to ``ia_fe_rob_u_rob_6``). The fe_rob step takes
+  only modules named after ``ia_fe_rob`` with synthesis's parameter
+  suffix, so on the routed netlist it had a job for port 0's reorder
+  buffer alone, and it would not check the other seven even once the
+  ports agree.
+
+The layout is given ``PNR_KEEP_MODULES=1``, which is meant to keep the kept
+modules' ports and copies through the repairs, and no step's log names a
+port or copy that it could not keep. Where the ports and the nets without a
+source arise in the flow has not been traced.
+
+The trial block before this one held the client front end and one slice,
+with the queue table, the slice settings and the quota flags as inputs, so
+the host port, the configuration unit and the quota unit were never laid
+out. It met sign-off too, but its synthesis kept only the front end and
+the slice, so the five front-end unit jobs could not pass, and the checker
+refused every routed job with boxes, because the layout had left unread
+inputs of the kept modules without a source.
 
 Front-end unit testbench
 ------------------------
