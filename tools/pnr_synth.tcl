@@ -16,6 +16,12 @@ proc set_keep_hierarchy {args} {
   set_keep_hierarchy_as_given -ports {*}$args
 }
 
+# Registers that hold a constant stay registers. The trial block drives the
+# absent slices' outputs from one register that holds zero, because a tie
+# cell there would fan out through the units' ports, which the layout keeps
+# and cannot split a tie across.
+set_keep_registers
+
 rename synthesize synthesize_without_stages
 proc synthesize {args} {
   set_register_policy keep
