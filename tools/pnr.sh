@@ -104,9 +104,15 @@ run_report() {
   flow run "RUN_SCRIPT=$repo/syn/pnr/report.tcl" RUN_LOG_NAME_STEM=7_signoff \
     "PNR_REPORT_DB=$db.odb" "PNR_REPORT_SDC=$db.sdc" > "$out/report.log" 2>&1 || status=$?
   grep -A 20 '^stage ' "$out/report.log" || true
+  local wiring=0
+  flow run "RUN_SCRIPT=$repo/tools/pnr_wiring.tcl" RUN_LOG_NAME_STEM=7_wiring \
+    "PNR_REPORT_DB=$db.odb" > "$out/wiring.log" 2>&1 || wiring=$?
+  grep -E '^(wiring opens|wiring check)' "$out/wiring.log" || true
   [[ $status -eq 0 ]] || fail "sign-off checks failed, see $out/report.log"
   # A script that stops early without an error still exits 0.
   grep -q '^sign-off met$' "$out/report.log" || fail "sign-off gave no verdict, see $out/report.log"
+  [[ $wiring -eq 0 ]] || fail "the wiring check failed, see $out/wiring.log"
+  grep -q '^wiring met$' "$out/wiring.log" || fail "the wiring check gave no verdict, see $out/wiring.log"
 }
 
 # EQUIVALENCE
