@@ -3422,12 +3422,20 @@ corner without a timed path).
      - Limit
    * - Signal nets without a routed wire
      - 0
+   * - Opens and dead ends of the routed metal
+     - 0
    * - Router DRC violations
      - 0
-   * - Worst setup slack at WC and at BC
+   * - Worst setup slack at WC and at BC, recovery of the reset pins included
      - 0 ps or more
-   * - Worst hold slack at WC and at BC
+   * - Worst hold slack at WC and at BC, removal of the reset pins included
      - 0 ps or more
+
+The floorplan turns the recovery and removal checks off until the reset
+tree is built, and the constraints that the flow writes for every later
+stage keep them off, so the sign-off script turns them on again. A net whose
+metal misses one of its pins still has a wire, so the opens are counted by a
+separate check of the routed metal.
 
 Port timing
 ^^^^^^^^^^^

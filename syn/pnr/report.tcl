@@ -1,6 +1,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(PNR_REPORT_DB) $::env(PNR_REPORT_SDC)
 
+# The floorplan turns recovery and removal checks off until the reset tree is
+# built, and the SDC of every later stage carries that setting. They are
+# turned on again here, so that the release of the reset is timed.
+set ::sta_recovery_removal_checks_enabled 1
+
 set failures {}
 set lines {}
 
@@ -109,6 +114,7 @@ if {$port_text eq ""} {
 
 # TIMING
 # A corner without a timed path has no figure, which fails as well. The
+# recovery and removal checks of the reset pins count as setup and hold. The
 # worst paths go to a report of their own for each corner and check.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
