@@ -62,11 +62,13 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-590 -exclude bottom:0-59
 
 # RESET TIMING AND KEPT MODULES
 # The reset tree is built by the first repair after global placement, so the
-# stages before it time data pins only. Before the floorplan removes dead
+# stages before it time data pins only. From the clock tree on, recovery and
+# removal are timed again and repaired. Before the floorplan removes dead
 # logic, floorplan_pre.tcl also keeps the drivers of kept modules' unread
 # inputs.
 export PRE_FLOORPLAN_TCL    = $(PNR_SETTINGS_DIR)floorplan_pre.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_SETTINGS_DIR)data_pins_only.tcl
+export PRE_CTS_TCL          = $(PNR_SETTINGS_DIR)cts_pre.tcl
 
 # REPAIRS
 # Timing is repaired after the clock tree and again after global routing.
