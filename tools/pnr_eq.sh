@@ -192,11 +192,14 @@ run_eqcheck() {
   rm -f "$out/eq/result.txt"
   local failed=0 kind candidate job budget
   for kind in ${PNR_EQ_NETLISTS:-synth routed}; do
-    candidate=$netlist
-    if [[ $kind == routed ]]; then
-      candidate=$routed
-      [[ -s $candidate ]] || { echo "equivalence, routed: no $candidate" | tee -a "$out/eq/result.txt"; failed=1; continue; }
-    fi
+    case $kind in
+      synth) candidate=$netlist ;;
+      routed)
+        candidate=$routed
+        [[ -s $candidate ]] || { echo "equivalence, routed: no $candidate" | tee -a "$out/eq/result.txt"; failed=1; continue; }
+        ;;
+      *) fail "the netlists are synth and routed, not $kind" ;;
+    esac
     for job in ${PNR_EQ_UNITS:-$eq_units_default}; do
       [[ -n ${eq_module[$job]:-} ]] || fail "unknown unit $job"
       budget=${PNR_EQ_BUDGET:-${eq_budget[$job]}}
