@@ -7,22 +7,22 @@ source [file join [file dirname [info script]] data_pins_only.tcl]
 # The setting is stored in the design and holds for every later stage.
 set_opt_config -keep_module_ports 1 -share_modules 1
 
-# UNREAD INPUTS OF KEPT MODULES
-# A kept module's input that nothing inside reads leaves its driver without
-# a load, and the removal of dead logic at the start of the floorplan would
-# take that driver out. The net at the module's pin would then have no
-# source, and the equivalence jobs that compare the pin against the RTL
-# refuse such a netlist. These nets are marked dont_touch, which keeps their
-# drivers. They have no sink, so nothing is timed or buffered on them.
-proc ia_unread_module_inputs {} {
+# UNREAD PORTS OF KEPT MODULES
+# A kept module's input that nothing inside reads, or an output that nothing
+# outside reads, leaves the logic that drives it without a load, and the
+# removal of dead logic at the start of the floorplan would take that logic
+# out. The net at the module's pin would then have no source, and the
+# equivalence jobs that compare the pin against the RTL refuse such a
+# netlist. These nets are marked dont_touch, which keeps their drivers.
+# They have no sink, so nothing is timed or buffered on them.
+proc ia_unread_module_ports {} {
   set nets {}
   foreach modinst [[ord::get_db_block] getModInsts] {
     foreach moditerm [$modinst getModITerms] {
-      set bterm [$moditerm getChildModBTerm]
-      if {$bterm eq "NULL" || [$bterm getIoType] ne "INPUT"} {
-        continue
-      }
       set modnet [$moditerm getModNet]
+      if {$modnet eq "NULL"} {
+        set modnet [$moditerm getChildModNet]
+      }
       if {$modnet eq "NULL"} {
         continue
       }
@@ -30,19 +30,23 @@ proc ia_unread_module_inputs {} {
       if {$net eq "NULL" || [$net isDoNotTouch]} {
         continue
       }
+      set driven 0
       set read 0
       foreach iterm [$net getITerms] {
-        if {[$iterm getIoType] ne "OUTPUT"} {
+        if {[$iterm getIoType] eq "OUTPUT"} {
+          set driven 1
+        } else {
           set read 1
-          break
         }
       }
       foreach port [$net getBTerms] {
-        if {[$port getIoType] ne "INPUT"} {
+        if {[$port getIoType] eq "INPUT"} {
+          set driven 1
+        } else {
           set read 1
         }
       }
-      if {!$read} {
+      if {$driven && !$read} {
         $net setDoNotTouch 1
         lappend nets [$net getName]
       }
@@ -51,5 +55,5 @@ proc ia_unread_module_inputs {} {
   return $nets
 }
 
-set ia_kept_nets [ia_unread_module_inputs]
-puts "dont_touch on [llength $ia_kept_nets] nets that reach only unread inputs of kept modules"
+set ia_kept_nets [ia_unread_module_ports]
+puts "dont_touch on [llength $ia_kept_nets] nets that reach only unread ports of kept modules"
