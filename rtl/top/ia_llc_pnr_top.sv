@@ -277,8 +277,8 @@ module ia_llc_pnr_top
   //
   // Their other outputs come from a register that holds zero, not from tie
   // cells. A tie would reach thousands of pins inside a unit through its
-  // port, and the layout neither splits a tie across a unit's port nor
-  // buffers it, so global routing could not carry such a net.
+  // port, and a layout that keeps the units' ports neither splits such a
+  // tie nor buffers it, so global routing could not carry the net.
   logic absent_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
