@@ -18,8 +18,8 @@ proc set_keep_hierarchy {args} {
 
 # Registers that hold a constant stay registers. The trial block drives the
 # absent slices' outputs from one register that holds zero, because a tie
-# cell there would fan out through the units' ports, which the layout keeps
-# and cannot split a tie across.
+# cell there would fan out through the units' ports, and a layout that keeps
+# those ports cannot split a tie across them.
 set_keep_registers
 
 rename synthesize synthesize_without_stages
