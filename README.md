@@ -44,7 +44,7 @@ make formal    # SymbiYosys proofs of small units (dv/formal)
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make model     # Murphi model checks (outside CI; needs the rumur package)
 make synth     # synthesis of the full build, flop counts and slack (outside CI)
-make pnr       # place and route of one slice at 256 KiB with the front end (outside CI)
+make pnr       # place and route of the trial block, the cache with one 256 KiB slice placed (outside CI)
 make coverage  # line and branch coverage of the reduced-build tests under Verilator
 make coverage-full  # the same with the full-build tests added (outside CI)
 make coverage-select  # choose the coverage runs again from a coverage run of every reduced-build test (outside CI)
@@ -217,43 +217,52 @@ most tests use.
 | Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
 | Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +3.9 ps (reorder buffer bank register of port 1 to RRESP); beyond a setup margin of 278 ps, +34.4 ps (a quota flag register to a ready bit of slice 1's retry queue) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
 | Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 878,526 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: whole block proved (127 s, with the synthesis stages as hints), slice (231 s) and glue (1 s) proved, front end proved in 134 s on a quiet machine (`PNR_STEPS=eqcheck PNR_EQ_NETLISTS=synth PNR_EQ_UNITS=fe`) after two runs of the step on a machine loaded with other runs ran out of budget (exit 2 after 1,525 and 1,534 s); routed netlist: whole block proved (149 s), and the checker refuses the front end, slice and glue jobs (exit 3) because the layout leaves nets without a source on the kept modules' inputs; the five front-end unit jobs fail on both netlists because the layout's synthesis keeps only `ia_fe` and `ia_slice` (see Known issues) | every unit proved | `make pnr` (equivalence step) |
-| Layout trial block (front end and one 256 KiB slice) at 360 MHz on ASAP7 | routed: 860 x 780 um die, 509,158 standard cells before fill (91,390 of them tap cells) and 214 macros, 0 unrouted of 451,072 signal nets, 0 router DRC violations; setup +201.1 ps (WC) and +1,156.5 ps (BC), hold +20.7 ps (WC) and +17.5 ps (BC), with extracted parasitics; the synthesized and the routed netlist leave reset with every control output known | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
+| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: all 33 jobs proved (the whole block in 333 s with the synthesis stages as hints, slice 306 s, configuration unit 11 s, host port 2 s, quota unit 1 s, glue 2 s, front end 1 s, and its parts 2 to 18 s a job); routed netlist: whole block proved (440 s, 10.2 GB); the checker refuses the six jobs of the top (exit 3) and the 26 jobs of the front end's parts get no reference, so the step fails (see Known issues) | every unit proved | `make pnr` (equivalence step) |
+| Layout trial block (the cache at the reduced size with slice 0, front end, host port, configuration and quota units) at 360 MHz on ASAP7 | routed: 860 x 780 um die, 549,481 standard cells before fill (92,517 of them tap cells) and 234 macros, 41% utilization, 0 unrouted of 492,597 signal nets, 0 router DRC violations, 0 opens in the routed metal; setup +120.0 ps (WC) and +1,101.7 ps (BC), hold +20.9 ps (WC) and +19.6 ps (BC), recovery and removal of the reset included, with extracted parasitics; both netlists leave reset from X with every control output known, INIT_DONE set, a read taken on every port and the initial host credits given | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
+| Top-level test on the trial block's synthesized netlist | trial_smoke seed 1 passes (1,239 cycles, 381,114 cells) | passes | `make pnr` (gate-level step) |
 | Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
 | Longest default run of the models on one thread | 98 s of search (host model, CLEAN_INV with the turn), 651 s of user time for all 16 runs of the list; pipeline model 93 s of processor time, its run at the maximum 35 s, the tracker runs 2 to 3 s (`make model MODEL_RUNS="pipe trk"`) | at most 300 s | `make model` |
-| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (810 of 810), 99.9% of branches (1,398 of 1,400: an else arm in the directory engine and a branch of the row stage not taken), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 81 of 83 SV cover properties (4 more excluded; `CoverTurnCount`, a turn ended by its 63-cycle count, and `CoverTurnRunIdle`, a turn's count started with no access of its line woken, not reached); from the 71 runs of the selection and the tests added since | at least 90% each, every plan cover point | `make coverage` |
+| Line and branch points of rtl/ hit by the reduced-build tests of CI, after the exclusions of `dv/coverage_exclusions.tsv` | 100.0% of lines (810 of 810), 99.9% of branches (1,398 of 1,400: an else arm in the directory engine and a branch of the row stage not taken), after 66 line and 50 branch points excluded by 15 rows; 133 of 133 plan cover points; 81 of 83 SV cover properties (4 more excluded; `CoverTurnCount`, a turn ended by its 63-cycle count, and `CoverTurnRunIdle`, a turn's count started with no access of its line woken, not reached); from the 72 runs of the selection and the tests added since | at least 90% each, every plan cover point | `make coverage` |
 | The same with the six full-build tests added, on the tree before the hit claim, the walker share and the retry queue's read order | 789 of 789 lines, 1,372 of 1,372 branches, 70 of 70 SV cover properties, 132 of 132 plan cover points; the full-build tests add no point by source position | at least 90% each | `make coverage-full` (report written from the runs in stages, see Known issues) |
 | Equivalence of two units before and after the removal of logic that cannot run | `ia_slice_pipe` (51,321 cells) proved in 355 s; `ia_fe_rd` with its reorder buffer (7,784 cells) proved in 813 s with the synthesis stages as hints (undecided after 1,127 s without them, a failure) | proved | `tools/eq_revision.sh` |
 | Formal proofs | 10 of 10 passed: 9 unbounded, the client read side bounded to 10 cycles | all | `make formal` |
 | Mutants: 48 rows (28 in control logic), caught or proved equivalent | 41 killed, 7 proved equivalent, 0 known survivors, 0 waived | all, at most two waived | `make mutants`, `make mutant-proofs` |
 
 `make synth`, `make pnr`, `make model`, `make mutant-proofs`, `make coverage-full`
-and `make victim-partition` run outside CI. `make pnr` places and routes one
-slice at 256 KiB with its macros and the front end
-(`rtl/top/ia_llc_pnr_top.sv`). It serves the lines of slice 0 only; an
-access to a line of another slice is never answered and must not be issued
-to it. It has no host port and no configuration unit: the queue table, the
-slice settings and the quota flags are inputs, and the slice's occupancy
-counts and error events are outputs. The layout uses the same constraints as
-synthesis,
-through `tools/pnr.sh`, which also checks the synthesized and routed
-netlists against the RTL as a whole and unit by unit: the front end
-(`ia_fe`), the slice (`ia_slice`) and the glue of the trial top.
+and `make victim-partition` run outside CI. `make pnr` places and routes
+the trial block (`rtl/top/ia_llc_pnr_top.sv`): the whole cache at the
+reduced size with slice 0 placed. The front end, the host port, the
+configuration unit, the quota unit and one 256 KiB slice are laid out with
+their macros, so every unit of the design is laid out, and slices 1 to 3
+and memory ports 1 to 3 are left out. The block has the top's ports with a
+single memory port and serves the lines of slice 0 only. An access to a
+line of another slice stalls at its port and must not be issued to it, and
+a host message to an absent slice keeps one credit of its channel. The
+absent slices report initialization and maintenance done with slice 0.
+`make lint` and `make elab` check the block as a third build (`trial`).
+The layout uses the same constraints as synthesis, through `tools/pnr.sh`,
+which also checks the synthesized and routed netlists against the RTL as a
+whole and unit by unit (the five units of the top, the front end's five
+parts and the glue), starts both netlists from X through reset, and runs
+the top-level test `trial_smoke` on the synthesized netlist. `make pnr`
+fails today, because the unit jobs of the routed netlist do not pass (see
+Equivalence in the known issues). The figures of the layout below come from
+its steps run on this tree's synthesized netlist and layout settings, in
+parts: the layout from the clock tree on was run again from the placement
+of a run with the same netlist and settings, after the recovery check was
+added.
 
-On a clean clone of the final RTL, tests and documents, before the last
-commits of README figures from that run, `bash .ci/run` passed in 20.4
-minutes on the machine's eight cores and closed with "223 passed, 0
-failed", with one known issue failing (write_stream seed 40). The cores
-were shared with a regression run of 2 jobs. Its steps took about 82
-processor-minutes (user and system time as each step prints it): `make
-test` 2,990 s, of which 1,136 s of wall time were the top-level runs,
-`make coverage` 1,511 s (a 739-s build and 71 runs in 409 s), formal 10 of
-10 and mutants 41 killed and 7 proved equivalent. Its builds were likely
-served in part from a cache that earlier builds of the same sources had
-left on this machine, and a machine without it will take longer. The
-two-core time was not measured on this tree.
+On a clean clone of this tree's RTL, tests and layout scripts, before the
+commits of layout settings and documents that followed the last layout
+runs, `bash .ci/run` passed in 27.2 minutes with JOBS=6 on the machine's
+eight cores, which a layout run shared, and closed with "224 passed, 0
+failed", with one known issue failing (write_stream seed 40). `make test`
+took 1,581 s of wall time (6,163 s of user time), `make coverage` 1,169 s
+(a 621-s build and 72 runs in 537 s), formal 10 of 10 and mutants 41
+killed and 7 proved equivalent. The two-core time was not measured on this
+tree.
 
 On two cores (`taskset -c 0,1`, JOBS=2) a clean clone of an earlier tree,
 with the first form of the turn of the clients and before the write-data
@@ -337,49 +346,53 @@ as a known issue without failing the run.
 - stash_rate_loaded meets its targets because a header moves to the
   reader's partition on its first read, so the header partition holds only
   unread headers and the test no longer runs at the header maximum.
-- Layout: the trial block routes and meets setup and hold at WC and BC
-  (`make pnr`), and its routed netlist is proved equal to the RTL as a
-  whole, though not unit by unit (see Equivalence). The front end's
+- Layout: the trial block (the whole cache at the reduced size with slice 0
+  placed, so every unit is laid out) routes and meets setup, hold,
+  recovery and removal at WC and BC (`make pnr`, report step). Global
+  routing ended 7,581 tracks over the derated capacity before the repair
+  of timing, and detailed routing cleared every violation. The front end's
   macros are placed by a script of ours (`syn/pnr/fe_macros.tcl`) in a
-  column of one tile per client port beside the pins, and the slice's
-  macros are left to the macro placer, whose arrangement changes with the
-  netlist. On this tree global routing ended 15,304 tracks over the
-  derated capacity (12,901 after the repairs' incremental routes), with
-  its tightest area at 114% above the front end's column and 0.6% of the
-  die above 100%, and detailed routing cleared every violation. The die
-  is 20 um taller than before this tree, because on the 760 um die global
-  routing failed after the repair of timing (GRT-0232), with 7,149 nets
-  to cross the strip above the column where the router counted 6,965
-  tracks. In the stock
-  ASAP7 BC library the XOR2 and XNOR2 arcs are skipped, and the macros
-  have one timing file for both corners.
-- Equivalence: the equivalence step of `make pnr` exits with a failure.
-  The whole block is proved on the synthesized and on the routed netlist,
-  and the front end, the slice and the glue on the synthesized netlist.
-  The front end's job was proved only when run alone on a quiet machine
-  (134 s); in the step itself, beside other runs, it ran out of its
-  budget twice (623 registers without a partner).
-  The layout's synthesis keeps only `ia_fe` and `ia_slice`, so the
-  front-end unit jobs (reorder buffer, read and write sides, port engine,
-  crossbar) fail on both netlists. The checker refuses the routed front
-  end, slice and glue jobs, because the layout removes logic without a
-  load, which leaves inputs of the kept modules without a source (about
-  629 input bits of `ia_fe` and 91 of `ia_slice`), and those jobs compare
-  them at the box pins. The checker has no setting that reads such a net
-  as a free input. The whole-block job compares the top's outputs,
-  registers and macro pins, which none of these nets reaches, and it does
-  not compare the kept modules' ports. The slice and block jobs treat x in
-  the reference as don't-care, because the reference holds x in the
-  memory interface's output stage and in the top. The front-end units
-  were last proved, on a synthesis that kept them, before this tree's
-  changes. The jobs run in mode `replace`, because payload registers
-  without reset that synthesis turns into constants (an error event's
-  fields while it is not valid) differ under mode `reset`. The split of
-  the memory interface and the data array into four modules was proved
-  against each old module's synthesized netlist at the reduced size, the
-  data array's proof with the scheduler's register names in the reference
-  renamed to their old flat names (the reference is otherwise identical),
-  so it is a proof of a renamed reference.
+  column of one tile per client port beside the pins, and the macros of
+  the slice and the configuration unit are left to the macro placer. The
+  release of the reset is timed and repaired from the clock tree on; before
+  this tree it was never timed, and the layout before it missed recovery at
+  WC by 266.1 ps once it was. In the stock ASAP7 BC library the XOR2 and
+  XNOR2 arcs are skipped, and the macros have one timing file for both
+  corners.
+- Equivalence: the equivalence step of `make pnr` fails, so `make pnr`
+  fails. Every job on the synthesized netlist passes (the whole block, the
+  five units of the top, the glue and the front end's five parts, 33 jobs),
+  and the whole routed netlist is proved equal to the RTL, but the 32 unit
+  jobs of the routed netlist do not pass. The layout adds ports to the kept
+  modules (clock tree and repair nets), so the wrappers of the front end's
+  parts get no reference, and it leaves nets without a source at the pins
+  of the units of the top (for example quota flag inputs of the slice that
+  the repairs no longer read inside it), which the checker refuses
+  (exit 3). A floorplan hook keeps the drivers of unread inputs that the
+  removal of dead logic would take out, which is not enough. Keeping the
+  modules' ports through the layout (`set_opt_config -keep_module_ports 1
+  -share_modules 1`) made the wrappers of the front end's parts pairable,
+  and on that layout the reorder buffer's job and six of the eight write
+  sides' jobs passed on the routed netlist; the others were refused for
+  outputs that nothing outside the module reads, whose drivers the removal
+  of dead logic takes out. On this die that layout's global routing
+  was 1.5 million tracks over capacity after the first routes and still
+  over 52,000 late in its iterations, when the run was stopped, and on a 920 x 840 um die, met setup but
+  missed hold at BC by 0.7 ps on a client port's write data input. A
+  layout with that setting, the hook extended to unread outputs and a hold
+  repair margin of 20 ps was started and had not finished global routing
+  at the end of this work (setup at -59 ps during the repair after global
+  routing), so the setting is not in the tree. The slice, cfg and block
+  jobs treat x in the reference as don't-care, because the reference holds
+  x in the memory interface's output stage, the top and a constant of the
+  configuration unit. The jobs run in mode `replace`, because payload
+  registers without reset that synthesis turns into constants (an error
+  event's fields while it is not valid) differ under mode `reset`. The
+  split of the memory interface and the data array into four modules was
+  proved against each old module's synthesized netlist at the reduced size,
+  the data array's proof with the scheduler's register names in the
+  reference renamed to their old flat names (the reference is otherwise
+  identical), so it is a proof of a renamed reference.
 - Timing margin: synthesis spends all the time a path does not need on
   area, so the worst slack of `make synth` stays close to zero whatever
   the RTL (+3.9 ps on this tree). `make synth SYNTH_SETUP_MARGIN=278`
@@ -395,10 +408,12 @@ as a known issue without failing the run.
   choice among the eight ports, so it was not kept. Before repair the data
   array's bank choice into the enables and addresses of its 64 macros
   reaches -2,284 ps in the slice's unit synthesis of this tree, and
-  the trial block's synthesis estimate is +21 ps on this tree (313,992
-  cells), on a path from the retry queue's ready bits into the tracker. Registering the macro inputs would add a cycle to the hit path's
-  credit loop and drop a slice to 0.80 hit reads a cycle. The routed trial
-  block has +201.1 ps of setup slack at WC.
+  the trial block's synthesis estimate meets the clock with 0 ps to spare
+  on this tree (381,114 cells), on a path from the configuration unit's
+  counter accumulators into the address of a counter macro. Registering the
+  macro inputs would add a cycle to the hit path's credit loop and drop a
+  slice to 0.80 hit reads a cycle. The routed trial block has +120.0 ps of
+  setup slack at WC.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
   not seen). INVAL writes dirty data back, which the specification allows,
