@@ -3574,9 +3574,8 @@ load, so the removal took the driver out, and the checker refuses a net
 without a source that it compares at a box pin (``candidate-undriven-net``,
 exit 3). Before the floorplan, a hook of the layout's settings
 (``syn/pnr/floorplan_pre.tcl``) therefore marks every net that reaches only
-unread inputs of kept modules ``dont_touch``, which keeps its driver. It
-marked 377 nets on this tree. The nets have no sink, so nothing is timed or
-buffered on them.
+unread inputs of kept modules ``dont_touch``, which keeps its driver. The
+nets have no sink, so nothing is timed or buffered on them.
 
 Results of this state
 ^^^^^^^^^^^^^^^^^^^^^
@@ -3589,8 +3588,8 @@ modules or flattened. The slice's 110 macros and the configuration unit's
 20 counter macros (ten of 64x28 and ten of 64x20) are fenced into the left
 560 um of the 860 x 780 um die and placed by the macro placer. The pins
 sit on the right edge and on the top and bottom edges from x = 590 um.
-With the macro placer's own arrangement of the front end, global routing
-had not converged.
+From the clock tree on, ``syn/pnr/cts_pre.tcl`` turns the recovery and
+removal checks on, so the repairs time and mend the release of the reset.
 
 .. list-table::
    :header-rows: 1
@@ -3599,82 +3598,87 @@ had not converged.
    * - Measure (``make pnr``)
      - Result
    * - Synthesized trial block (step synth)
-     - 376,363 cells, 39,504 registers; the synthesis estimate of the
-       layout meets 360 MHz with 1 ps to spare, on a path inside the slice
+     - 381,114 cells, 40,456 registers; the synthesis estimate of the
+       layout meets 360 MHz with 0 ps to spare, on a path from the
+       configuration unit's counter accumulators to a counter macro
+   * - Floorplan hook
+     - 377 nets that reach only unread inputs of kept modules marked
+       ``dont_touch``
    * - Cells of the layout
-     - 573,263 standard cells before fill, 91,951 of them tap cells and
-       26,576 tie cells, and 234 macros, 42% utilization
+     - 549,481 standard cells before fill, 92,517 of them tap cells, and
+       234 macros, 41% utilization
    * - Global routing
-     - 6,225 tracks over the derated capacity after the repairs
+     - 7,581 tracks over the derated capacity before the repair of timing
    * - Detailed routing and sign-off script
-     - 0 unrouted of 516,894 signal nets, 0 router DRC violations, every
-       port with a minimum and a maximum delay; verdict "sign-off met"
-   * - Setup slack with extracted parasitics
-     - +170.0 ps at WC, +991.8 ps at BC
-   * - Hold slack with extracted parasitics
-     - +32.8 ps at WC, +22.7 ps at BC
+     - 0 unrouted of 492,597 signal nets, 0 router DRC violations, 0 opens
+       and dead ends of the routed metal, every port with a minimum and a
+       maximum delay; verdict "sign-off met"
+   * - Setup slack with extracted parasitics, recovery included
+     - +120.0 ps at WC, +1,101.7 ps at BC
+   * - Hold slack with extracted parasitics, removal included
+     - +20.9 ps at WC, +19.6 ps at BC
    * - Reset check from X (step gatesim)
-     - passes on the synthesized and on the routed netlist
+     - passes on the synthesized and on the routed netlist, INIT_DONE read
+       35 cycles after reset
    * - ``trial_smoke`` seed 1 on the synthesized netlist (step gatesim)
-     - passes in 1,239 cycles, after a build of about a minute
+     - passes in 1,239 cycles, after a build of 41 s
    * - Equivalence of the synthesized netlist
-     - every job proved: fe_rob 4 s, fe_rd 3 s for each of the 8 ports,
-       fe_wr 13 to 15 s, fe_port 2 to 4 s, fe_xbar 15 s, fe 2 s, slice
-       254 s, host 4 s, cfg 11 s, quota 2 s, glue 2 s, and the block in
-       340 s (10.1 GB)
+     - all 33 jobs proved: fe_rob 6 s, fe_rd 5 to 6 s for each of the 8
+       ports, fe_wr 14 to 18 s, fe_port 2 to 4 s, fe_xbar 12 s, fe 1 s,
+       slice 306 s, host 2 s, cfg 11 s, quota 1 s, glue 2 s, and the block
+       in 333 s (10.1 GB)
    * - Equivalence of the routed netlist
-     - block proved in 495 s (10.3 GB); the six jobs of the top refused
-       (exit 3) and the 26 jobs of the front end's parts failed without a
-       reference, so the step fails (see below)
+     - block proved in 440 s (10.2 GB); the six jobs of the top refused
+       (exit 3, a net without a source that is compared) and the 26 jobs
+       of the front end's parts without a reference, so the step fails
 
-The figures are of one run of ``make pnr`` on four threads, on a tree that
-differs from this one only in the gate-level step, its testbenches and
-``trial_smoke``, which the RTL, the constraints and the layout's settings do
-not see. Its layout took about 24 minutes, with a peak of 9.4 GB in detailed
-routing, and its equivalence step 29 minutes beside other runs on the
-machine. Its gate-level step ran the reset testbench as it was before its
-last change, which passed on both netlists (INIT_DONE read 37 cycles after
-reset). The current testbench was then run by hand on the same two netlists
-and passed on both, with every port's read taken and INIT_DONE read 35
-cycles after reset. The gate-level step of this tree ran ``trial_smoke`` on
-a copy of the same synthesized netlist (build 61 s). A second run of the
-slice's job on the same synthesized netlist, on a machine loaded with other
-runs, took 537 s.
+The synthesis, floorplan and placement ran in one ``make pnr`` on four
+threads. The stages from the clock tree on were then run again from that
+placement with the recovery hook, which the first run lacked, and the
+report, equivalence and gate-level steps ran on that layout. The stages
+from the clock tree on took about 20 minutes beside other layouts on the
+machine, with a peak of 8.6 GB in detailed routing, and the equivalence
+step about 45 minutes.
 
 The routed netlist is proved equal to the RTL as a whole, but not unit by
-unit, for three reasons that the runs show:
+unit. The layout's later steps give every kept module ports that the RTL
+lacks (clock tree and repair nets), so the wrapper of a front-end part,
+which connects every port of the netlist module, has no reference, and they
+leave nets without a source at the pins of the units of the top, which the
+checker refuses where it compares them. In the synthesized netlist the
+slice reads all 64 quota flag bits, and in an earlier routed netlist
+nothing inside the slice read 20 of them after the repairs, so the quota
+unit's outputs for those bits were unconnected.
 
-- The routed netlist still has nets without a source at kept modules'
-  pins, which arise after the floorplan hook has run. In the synthesized
-  netlist the slice reads all 64 quota flag bits. In the routed one,
-  nothing inside the slice reads 20 of them, the quota unit's outputs for
-  those bits are unconnected, and the slice's inputs for them have no
-  source. The fe, host, cfg, quota and glue jobs stop at the first of these
-  nets, and the slice job at the slice's output ``ack_o[6]``, which has no
-  driver inside the slice.
-- The layout gives every kept module ports that the RTL lacks, between 43
-  and 1,424 a module. The wrapper of a front-end part connects every port
-  of the netlist module, so the reference, which holds the RTL module,
-  cannot be written, and each of those 26 jobs fails with "no reference".
-- The layout made seven more modules of the reorder buffer
-  (``ia_fe_rob_u_rob`` to ``ia_fe_rob_u_rob_6``). The fe_rob step takes
-  only modules named after ``ia_fe_rob`` with synthesis's parameter
-  suffix, so on the routed netlist it had a job for port 0's reorder
-  buffer alone, and it would not check the other seven even once the
-  ports agree.
+Three layouts tried to keep the modules' ports with ``set_opt_config
+-keep_module_ports 1 -share_modules 1`` set before the floorplan:
 
-The layout is given ``PNR_KEEP_MODULES=1``, which is meant to keep the kept
-modules' ports and copies through the repairs, and no step's log names a
-port or copy that it could not keep. Where the ports and the nets without a
-source arise in the flow has not been traced.
+- On the 860 x 780 um die, the absent slices' outputs first came from tie
+  cells, which the layout neither splits across a kept port nor buffers.
+  Four ties held 1,852 to 14,876 pins, and global routing stayed over
+  535,000 tracks over capacity after the repair. With those outputs driven
+  from a register that holds zero (and synthesis keeping constant
+  registers), the first routes were 1.5 million tracks over capacity and
+  the iterations still over 52,000 when the run was stopped.
+- On a 920 x 840 um die with a placement density of 0.55, the layout
+  routed (23,495 tracks over after global routing, 0 unrouted of 539,240
+  nets, 0 opens) and met setup (+100.0 ps at WC, +1,145.0 ps at BC) and
+  hold at WC (+5.4 ps), but missed hold at BC by 0.7 ps (TNS -3.9 ps) on
+  port 5's write data inputs. The wrappers of the front end's parts could
+  be written there: the reorder buffer's job and six of the eight write
+  sides' jobs passed on the routed netlist. The other jobs were refused
+  for outputs of kept modules that nothing outside reads, whose drivers the
+  removal of dead logic took out.
+- The same die with the hook extended to unread outputs (2,299 nets) and a
+  hold repair margin of 20 ps had not finished global routing at the end of
+  this work, with setup at -59 ps during the repair after global routing.
 
 The trial block before this one held the client front end and one slice,
 with the queue table, the slice settings and the quota flags as inputs, so
 the host port, the configuration unit and the quota unit were never laid
-out. It met sign-off too, but its synthesis kept only the front end and
-the slice, so the five front-end unit jobs could not pass, and the checker
-refused every routed job with boxes, because the layout had left unread
-inputs of the kept modules without a source.
+out. It met sign-off too, without recovery timed, but its synthesis kept
+only the front end and the slice, so the five front-end unit jobs could
+not pass, and the checker refused every routed job with boxes.
 
 Front-end unit testbench
 ------------------------
