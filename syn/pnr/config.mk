@@ -38,11 +38,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The 214 macros take about 209,000 um2, 385,000 um2 with their halos, and
-# the standard cells about 50,000 um2. fe_macros.tcl places the front end's
-# 104 macros in a column of one tile per client port between x = 600 and
-# 783 um, and the macro placer packs the slice's 110 macros into the left
-# 555 um, 40 um clear of the column. The pins take the right edge and the
+# The 234 macros take about 210,000 um2, and the standard cells about
+# 60,000 um2. fe_macros.tcl places the front end's 104 macros in a column of
+# one tile per client port between x = 600 and 783 um, and the macro placer
+# packs the slice's 110 macros and the configuration unit's 20 into the
+# left 555 um, 40 um clear of the column. The pins take the right edge and the
 # ends of the top and bottom edges beside the column. With all the macros
 # left to the placer, the reorder banks of several ports packed together
 # and shared the passages beside their pin edges, and global routing
