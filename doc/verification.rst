@@ -3670,8 +3670,9 @@ Three layouts tried to keep the modules' ports with ``set_opt_config
   for outputs of kept modules that nothing outside reads, whose drivers the
   removal of dead logic took out.
 - The same die with the hook extended to unread outputs (2,299 nets) and a
-  hold repair margin of 20 ps had not finished global routing at the end of
-  this work, with setup at -59 ps during the repair after global routing.
+  hold repair margin of 20 ps missed setup after global routing (-75.1 ps
+  at the end of its repair, on a reorder buffer's hold register of port 7)
+  and was stopped in detailed routing.
 
 The trial block before this one held the client front end and one slice,
 with the queue table, the slice settings and the quota flags as inputs, so

@@ -380,9 +380,9 @@ as a known issue without failing the run.
   over 52,000 late in its iterations, when the run was stopped, and on a 920 x 840 um die, met setup but
   missed hold at BC by 0.7 ps on a client port's write data input. A
   layout with that setting, the hook extended to unread outputs and a hold
-  repair margin of 20 ps was started and had not finished global routing
-  at the end of this work (setup at -59 ps during the repair after global
-  routing), so the setting is not in the tree. The slice, cfg and block
+  repair margin of 20 ps missed setup after global routing (-75.1 ps at
+  the end of its repair) and was stopped, so the setting is not in the
+  tree. The slice, cfg and block
   jobs treat x in the reference as don't-care, because the reference holds
   x in the memory interface's output stage, the top and a constant of the
   configuration unit. The jobs run in mode `replace`, because payload
