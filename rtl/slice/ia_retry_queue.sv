@@ -55,6 +55,7 @@ module ia_retry_queue
   input  set_t                turn_set_i,
   input  tag_t                turn_tag_i,
   output logic                turn_busy_o,       // an entry of the line is woken or in flight
+  output logic                turn_asleep_o,     // an entry of the line sleeps on its line or set
   output logic                head_turn_o,       // the head is an entry of the line
 
   // oldest entry, for the withhold rule
@@ -344,16 +345,28 @@ module ia_retry_queue
   // TURN'S LINE
   // Registered, so a new entry counts from the second cycle after its
   // acceptance, while its first pass is still in flight.
+  logic [Entries-1:0] turn_line;
+  logic [Entries-1:0] asleep;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      turn_line[e] = valid_q[e] && (set_of(req_q[e].line, SetBits) == turn_set_i)
+                     && (tag_of(req_q[e].line, SetBits) == turn_tag_i);
+      asleep[e]    = !flight_q[e] && !ready_q[e] && (on_line_q[e] || on_set_q[e]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;
     end else begin
-      for (int unsigned e = 0; e < Entries; e++) begin
-        turn_q[e] <= turn_i && valid_q[e] && (set_of(req_q[e].line, SetBits) == turn_set_i)
-                     && (tag_of(req_q[e].line, SetBits) == turn_tag_i);
-      end
+      turn_q <= turn_i ? turn_line : '0;
     end
   end
+
+  // An entry that sleeps on its line or set waits for a lock of the line or
+  // its way to be released, whether or not the line is preferred.
+  assign turn_asleep_o = (turn_line & asleep) != '0;
 
   // PAYLOAD
   always_ff @(posedge clk_i) begin

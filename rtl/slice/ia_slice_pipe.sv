@@ -258,6 +258,7 @@ module ia_slice_pipe
   tag_t                    turn_tag;
   logic                    turn_held;
   logic                    turn_busy;
+  logic                    turn_asleep;
   logic                    rq_head_turn;
   logic                    host_free;
   logic                    host_done;
@@ -476,6 +477,7 @@ module ia_slice_pipe
     .turn_tag_o          (turn_tag),
     .turn_host_held_i    (turn_held),
     .turn_busy_i         (turn_busy),
+    .turn_asleep_i       (turn_asleep),
     .host_free_i         (host_free),
     .host_done_i         (host_done),
     .host_alloc_i        (host_alloc),
@@ -631,6 +633,7 @@ module ia_slice_pipe
     .turn_set_i     (set_t'(turn_set)),
     .turn_tag_i     (turn_tag),
     .turn_busy_o    (turn_busy),
+    .turn_asleep_o  (turn_asleep),
     .head_turn_o    (rq_head_turn),
     .oldest_valid_o (rq_oldest_valid),
     .oldest_slot_o  (rq_oldest_slot),

@@ -91,6 +91,7 @@ module ia_slice_pipe_dec
   output tag_t                                  turn_tag_o,
   input  logic                                  turn_host_held_i,
   input  logic                                  turn_busy_i,     // its retry slots woken or in flight
+  input  logic                                  turn_asleep_i,   // a slot of it sleeps on a lock
   input  logic                                  host_free_i,
   input  logic                                  host_done_i,
   input  logic                                  host_alloc_i,
@@ -660,7 +661,7 @@ module ia_slice_pipe_dec
     .line_way_i  (line_way),
     .waits_i     (p2_waits_i),
     .success_i   (success),
-    .pass_free_i (!host_held_i && !walk_locked),
+    .pass_free_i (!host_held_i && !walk_locked && !p2_lock_i && !p2_pend_i && !p2_order_i),
     .granted_i   (host_done_i),
     .alloc_i     (do_alloc && miss_alloc),
     .victim_way_i(victim_way),
@@ -669,6 +670,7 @@ module ia_slice_pipe_dec
     .claim_ways_i(claim_ways_q),
     .claim_held_i(turn_host_held_i || claim_walk_locked),
     .line_busy_i (turn_busy_i),
+    .line_asleep_i(turn_asleep_i),
     .turn_o      (turn),
     .turn_first_o(turn_first_o),
     .turn_tag_o  (turn_tag_o),

@@ -19,7 +19,7 @@ module ia_slice_pipe_turn
   input  way_t                     line_way_i,
   input  logic                     waits_i,       // client accesses of the line hold retry slots
   input  logic                     success_i,     // the client pass started
-  input  logic                     pass_free_i,   // the client pass found no host hold or walker lock
+  input  logic                     pass_free_i,   // the client pass found the line neither held nor locked
   input  logic                     granted_i,     // the host request pass granted
   input  logic                     alloc_i,       // a miss allocates
   input  way_t                     victim_way_i,
@@ -30,8 +30,10 @@ module ia_slice_pipe_turn
   input  logic [NumWays-1:0]       claim_ways_i,
   input  logic                     claim_held_i,  // host hold or walker lock on the claimed line
 
-  // retry queue: a slot of the turn's line is woken or its pass is in flight
+  // retry queue: a slot of the turn's line is woken or its pass is in flight,
+  // or a slot of the line sleeps on a lock of the line or of its set
   input  logic                     line_busy_i,
+  input  logic                     line_asleep_i,
 
   output logic                     turn_o,
   output logic                     turn_first_o,  // the line's woken slots replay first
@@ -62,6 +64,7 @@ module ia_slice_pipe_turn
   logic line_pass;
   logic start_count;
   logic running;
+  logic held;
 
   assign on_set  = (set_i == claim_set_i);
   assign on_line = on_set && line_i && claim_ways_i[line_way_i];
@@ -74,7 +77,7 @@ module ia_slice_pipe_turn
   assign end_start   = client_i && success_i && on_line;
   assign end_alloc   = alloc_i && on_set && claim_ways_i[victim_way_i];
   assign end_removed = (maint_i && on_set && ((clear_ways_i & claim_ways_i) != '0)) || (err_i && on_set);
-  assign end_count   = !claim_held_i && (count_q == '0);
+  assign end_count   = !held && (count_q == '0);
   assign end_turn    = turn_q && (end_start || end_alloc || end_removed || end_count);
 
   // A grant of another line with waiting client accesses would need a turn
@@ -92,6 +95,13 @@ module ia_slice_pipe_turn
   // cycles of the turn follow. While the line has a host hold or walker
   // lock, its accesses sleep on it and make no pass, so the count is loaded
   // again.
+  //
+  // A pass of the line can also find the line locked by a transaction, such
+  // as the write of the data that its own snoop brought back. Such a pass
+  // starts nothing, and the access sleeps until the lock's release, so the
+  // line counts as held while an access of it sleeps on the line or its set.
+  // The replay after that release then comes first again.
+  assign held        = claim_held_i || line_asleep_i;
   assign running     = (count_q < CountBits'(TurnCycles));
   assign line_pass   = client_i && on_line && pass_free_i;
   assign start_count = line_pass || !line_busy_i;
@@ -109,7 +119,7 @@ module ia_slice_pipe_turn
       end else if (end_turn) begin
         turn_q <= 1'b0;
       end else if (turn_q) begin
-        if (claim_held_i) begin
+        if (held) begin
           count_q <= CountBits'(CountLoad);
         end else if (!running && start_count) begin
           count_q <= CountBits'(TurnCycles - 2);
@@ -132,8 +142,9 @@ module ia_slice_pipe_turn
   `IA_ASSERT(TurnBeginsHeld, $rose(turn_q) |-> claim_held_i)
   `IA_ASSERT(OtherLineHeldOff, other_pass |-> !granted_i)
   `IA_ASSERT(TurnCountRange, count_q <= CountBits'(CountLoad))
-  `IA_ASSERT(CountWaitCapped, turn_q && !claim_held_i && !running |=> running || claim_held_i || !turn_q
+  `IA_ASSERT(CountWaitCapped, turn_q && !held && !running |=> running || held || !turn_q
                               || (count_q == $past(count_q) - 1'b1))
+  `IA_ASSERT(NoCountWhileAsleep, turn_q && line_asleep_i && !end_turn |=> count_q == CountBits'(CountLoad))
   `IA_ASSERT_KNOWN(TurnKnown, turn_q)
   `IA_COVER(CoverTurn, begin_turn)
   `IA_COVER(CoverTurnAfterOtherLine, begin_turn && !on_line)
@@ -142,8 +153,9 @@ module ia_slice_pipe_turn
   `IA_COVER(CoverTurnHeldOther, other_pass && claim_held_i)
   `IA_COVER(CoverTurnClientStart, turn_q && end_start)
   `IA_COVER(CoverTurnCount, turn_q && end_count)
-  `IA_COVER(CoverTurnRunByPass, turn_q && !running && !claim_held_i && line_pass && !end_turn)
-  `IA_COVER(CoverTurnRunIdle, turn_q && !running && !claim_held_i && !line_busy_i && !end_turn)
-  `IA_COVER(CoverTurnWaitsForReplay, turn_q && !running && !claim_held_i && line_busy_i && !line_pass)
+  `IA_COVER(CoverTurnRunByPass, turn_q && !running && !held && line_pass && !end_turn)
+  `IA_COVER(CoverTurnRunIdle, turn_q && !running && !held && !line_busy_i && !end_turn)
+  `IA_COVER(CoverTurnWaitsForReplay, turn_q && !running && !held && line_busy_i && !line_pass)
+  `IA_COVER(CoverTurnAsleepOnLock, turn_q && line_asleep_i && !claim_held_i)
 
 endmodule
