@@ -172,7 +172,7 @@ bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
   's/^\( *\)\&\& (tag_of(req_q\[e\].line, SetBits) == turn_tag_i);/\1;/' \
   "entries of the turn's set are marked whatever their tag"
 bug ia_retry_queue rtl/slice/ia_retry_queue.sv \
-  's/turn_q\[e\] <= turn_i \&\& valid_q\[e\] \&\&/turn_q[e] <= turn_i \&\&/' \
+  's/turn_line\[e\] = valid_q\[e\] \&\& (set_of/turn_line[e] = (set_of/' \
   "free slots are marked by the line they last held"
 # not a bug: the stated bound is exact, so one cycle less must fail
 bug ia_retry_queue dv/formal/ia_retry_queue_props.sv \

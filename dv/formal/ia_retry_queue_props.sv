@@ -52,6 +52,7 @@ module ia_retry_queue_props
   logic [SlotBits-1:0] oldest_slot;
   logic [SlotBits:0]   count;
   logic                turn_busy;
+  logic                turn_asleep;
   logic                head_turn;
 
   // The pipeline allocates only a free slot, takes only an offered head and
@@ -100,6 +101,7 @@ module ia_retry_queue_props
     .turn_set_i     (turn_set_i),
     .turn_tag_i     (turn_tag_i),
     .turn_busy_o    (turn_busy),
+    .turn_asleep_o  (turn_asleep),
     .head_turn_o    (head_turn),
     .oldest_valid_o (oldest_valid),
     .oldest_slot_o  (oldest_slot),
@@ -198,11 +200,15 @@ module ia_retry_queue_props
 
   // line of each slot against the turn's line
   logic [Entries-1:0] on_turn;
+  logic [Entries-1:0] same_line;  // also when no turn runs
+  logic [Entries-1:0] on_lock;    // waiting for its line or its set
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      on_turn[e] = turn_i && live[e] && (set_of(req_q[e].line, SetBits) == turn_set_i) &&
-                   (tag_of(req_q[e].line, SetBits) == turn_tag_i);
+      same_line[e] = live[e] && (set_of(req_q[e].line, SetBits) == turn_set_i) &&
+                     (tag_of(req_q[e].line, SetBits) == turn_tag_i);
+      on_turn[e]   = turn_i && same_line[e];
+      on_lock[e]   = (state_q[e] == SlotWait) && (want_q[e].line || want_q[e].set);
     end
   end
 
@@ -306,6 +312,7 @@ module ia_retry_queue_props
   logic slots_exact;
   logic oldest_bounded;
   logic turn_busy_exact;
+  logic turn_asleep_exact;
 
   assign head_exact = (head_valid == (woken != '0)) &&
                       (!head_valid || ((head_slot == ref_head) && (head_req == req_q[ref_head])));
@@ -329,6 +336,11 @@ module ia_retry_queue_props
   assign turn_busy_exact = (turn_busy == (((woken | flight) & turn_q) != '0))
                            && (head_turn == ((woken & turn_q) != '0));
 
+  // It is also told, in the same cycle and whether or not a turn runs, of
+  // every slot of the line that waits for a release of its line or a write
+  // of its set.
+  assign turn_asleep_exact = (turn_asleep == ((same_line & on_lock) != '0));
+
 `ifdef FORMAL
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -340,8 +352,10 @@ module ia_retry_queue_props
       assert (slots_exact);
       assert (oldest_bounded);
       assert (turn_busy_exact);
+      assert (turn_asleep_exact);
       cover (live_count == (SlotBits + 1)'(Entries) && (woken != '0) && !woken[ref_oldest]);
       cover (woken[ref_oldest] && !turn_q[ref_oldest] && (turn_woken != '0));
+      cover (turn_asleep && !turn_i);
     end
   end
 `else
@@ -349,8 +363,10 @@ module ia_retry_queue_props
   SlotsExact : assert property (@(posedge clk_i) disable iff (!rst_ni) slots_exact);
   OldestBounded : assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_bounded);
   TurnBusyExact : assert property (@(posedge clk_i) disable iff (!rst_ni) turn_busy_exact);
+  TurnAsleepExact : assert property (@(posedge clk_i) disable iff (!rst_ni) turn_asleep_exact);
   TurnLinePasses : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                    woken[ref_oldest] && !turn_q[ref_oldest] && (turn_woken != '0));
+  AsleepWithoutTurn : cover property (@(posedge clk_i) disable iff (!rst_ni) turn_asleep && !turn_i);
   LongestWait : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                 live[ref_oldest] && (waited_q[ref_oldest] == WaitBits'(WaitBound - 1)));
 `endif

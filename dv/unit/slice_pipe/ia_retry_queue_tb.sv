@@ -54,6 +54,7 @@ module ia_retry_queue_tb;
   set_t                turn_set;
   tag_t                turn_tag;
   logic                turn_busy;
+  logic                turn_asleep;
   logic                head_turn;
   logic                oldest_valid;
   logic [SlotBits-1:0] oldest_slot;
@@ -99,6 +100,7 @@ module ia_retry_queue_tb;
     .turn_set_i     (turn_set),
     .turn_tag_i     (turn_tag),
     .turn_busy_o    (turn_busy),
+    .turn_asleep_o  (turn_asleep),
     .head_turn_o    (head_turn),
     .oldest_valid_o (oldest_valid),
     .oldest_slot_o  (oldest_slot),
@@ -131,6 +133,11 @@ module ia_retry_queue_tb;
   int                  issued;
   int                  waits_seen;
   int                  turn_passes;
+  bit                  count_asleep;      // random phase, whose stimulus must reach the cases below
+  int                  asleep_line;       // turn's line asleep on a line wake
+  int                  asleep_set;        // turn's line asleep on a set wake only
+  int                  asleep_off;        // turn's line asleep while turn_i is low
+  int                  asleep_other;      // turn's line waits, but on no line or set wake
   bit                  id_live[4096];
 
   // passes in the two stages after acceptance
@@ -205,6 +212,41 @@ module ia_retry_queue_tb;
     return turn_on && (line_set(line) == turn_set) && (tag_of(line, SetBits) == turn_tag);
   endfunction
 
+  // The line compare of turn_asleep_o is not gated by turn_i.
+  function automatic bit same_turn_line(la_t line);
+    return (line_set(line) == turn_set) && (tag_of(line, SetBits) == turn_tag);
+  endfunction
+
+  function automatic bit model_sleeps_on_line(int e);
+    return (m_state[e] == SlotWait) && m_on_line[e] && same_turn_line(m_req[e].line);
+  endfunction
+
+  function automatic bit model_sleeps_on_set(int e);
+    return (m_state[e] == SlotWait) && m_on_set[e] && same_turn_line(m_req[e].line);
+  endfunction
+
+  function automatic bit model_turn_asleep();
+    bit asleep = 1'b0;
+    for (int e = 0; e < Entries; e++) asleep |= model_sleeps_on_line(e) || model_sleeps_on_set(e);
+    return asleep;
+  endfunction
+
+  // Counts what the random stimulus reached of turn_asleep_o.
+  task automatic count_turn_asleep();
+    bit on_line  = 1'b0;
+    bit set_only = 1'b0;
+    bit other    = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      on_line  |= model_sleeps_on_line(e);
+      set_only |= model_sleeps_on_set(e) && !m_on_line[e];
+      other    |= (m_state[e] == SlotWait) && same_turn_line(m_req[e].line) && !m_on_line[e] && !m_on_set[e];
+    end
+    if (on_line) asleep_line++;
+    if (set_only) asleep_set++;
+    if ((on_line || set_only) && !turn_on) asleep_off++;
+    if (other && !on_line && !set_only) asleep_other++;
+  endtask
+
   function automatic bit model_line_waits(la_t line);
     bit found = 1'b0;
     for (int k = 0; k < Entries; k++) begin
@@ -232,6 +274,10 @@ module ia_retry_queue_tb;
     if (query_waits !== model_line_waits(query_line)) fail($sformatf("query_waits %0b", query_waits));
     if (query_waits === 1'b1) waits_seen++;
     if (turn_busy !== model_turn_busy()) fail($sformatf("turn_busy %0b expected %0b", turn_busy, model_turn_busy()));
+    if (turn_asleep !== model_turn_asleep()) begin
+      fail($sformatf("turn_asleep %0b expected %0b", turn_asleep, model_turn_asleep()));
+    end
+    if (count_asleep) count_turn_asleep();
     if (head_turn !== (exp_head >= 0 && m_turn[exp_head] && m_state[exp_head] == SlotReady)) begin
       fail($sformatf("head_turn %0b", head_turn));
     end
@@ -481,11 +527,13 @@ module ia_retry_queue_tb;
     set_turn(1'b0, '0);
     p_turn = 0;
     for (int e = 0; e < Entries; e++) begin
-      m_state[e] = SlotFree;
-      m_seq[e]   = 0;
-      m_req[e]   = '0;
-      m_stale[e] = 1'b0;
-      m_turn[e]  = 1'b0;
+      m_state[e]   = SlotFree;
+      m_seq[e]     = 0;
+      m_req[e]     = '0;
+      m_stale[e]   = 1'b0;
+      m_turn[e]    = 1'b0;
+      m_on_line[e] = 1'b0;
+      m_on_set[e]  = 1'b0;
     end
     for (int i = 0; i < 4096; i++) id_live[i] = 1'b0;
     st1_valid = 1'b0;
@@ -608,6 +656,7 @@ module ia_retry_queue_tb;
     #1;
     if (!(head_valid && head_slot == SlotBits'(older))) fail("older woken entry not offered while the turn's entry sleeps");
     if (turn_busy !== 1'b0) fail("turn_busy high while the turn's entry sleeps");
+    if (turn_asleep !== 1'b1) fail("turn_asleep low while the turn's entry sleeps on its line");
     release_ev   = 1'b1;
     release_line = mine;
     tick_directed();
@@ -618,6 +667,7 @@ module ia_retry_queue_tb;
       fail($sformatf("head slot %0d, expected the turn's younger entry in slot %0d", head_slot, younger));
     end
     if (turn_busy !== 1'b1) fail("turn_busy low while the turn's entry is woken");
+    if (turn_asleep !== 1'b0) fail("turn_asleep high after the turn's entry was woken");
     head_take = 1'b1;
     tick_directed();
 
@@ -652,6 +702,7 @@ module ia_retry_queue_tb;
   // RANDOM
   task automatic test_random(int cycles);
     $display("random: %0d cycles", cycles);
+    count_asleep = 1'b1;
     for (int l = 0; l < NumLines; l++) begin
       lines[l] = la_t'({$urandom, $urandom});
     end
@@ -666,6 +717,7 @@ module ia_retry_queue_tb;
       p_turn    = $urandom_range(0, 60);
       repeat (1000) step(1'b0, 1'b0);
     end
+    count_asleep = 1'b0;
     set_turn(1'b0, '0);
     p_turn = 0;
     drain(4000);
@@ -678,6 +730,11 @@ module ia_retry_queue_tb;
     issued    = 0;
     waits_seen = 0;
     turn_passes = 0;
+    count_asleep = 1'b0;
+    asleep_line  = 0;
+    asleep_set   = 0;
+    asleep_off   = 0;
+    asleep_other = 0;
     next_id   = 0;
     // +seed=N reseeds; otherwise the simulator's own seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -693,6 +750,14 @@ module ia_retry_queue_tb;
     if (waits_seen == 0) fail("no line query found a slot");
     $display("cycles in which the turn's line went ahead of an older woken entry %0d", turn_passes);
     if (turn_passes == 0) fail("the turn's line never went ahead of an older woken entry");
+    $display("random cycles with the turn's line asleep on a line wake %0d, on a set wake only %0d",
+             asleep_line, asleep_set);
+    $display("random cycles with it asleep while no turn runs %0d, waiting on another wake only %0d",
+             asleep_off, asleep_other);
+    if (asleep_line == 0) fail("the turn's line never slept on a line wake");
+    if (asleep_set == 0) fail("the turn's line never slept on a set wake alone");
+    if (asleep_off == 0) fail("the turn's line never slept while no turn ran");
+    if (asleep_other == 0) fail("the turn's line never waited on another wake alone");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
