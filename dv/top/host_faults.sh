@@ -70,7 +70,8 @@ edits = {
                  '  assign other_pass  = hreq_i && turn_q && line_i && waits_i && !on_line;\n',
                  "  assign other_pass  = 1'b0;\n"),
     # a design fault: once a held-off request of another line has passed, the turn's count runs under the line's
-    # host hold, so a late GOAck of the grant that began the turn outlasts it (three edits in one file)
+    # host hold, so a late GOAck of the grant that began the turn outlasts it (four edits in one file: the turn's
+    # assertion of a count held while an access sleeps goes too, so that the test's check meets the fault)
     'count_in_hold': ('rtl/slice/ia_slice_pipe_turn.sv',
                       '  logic other_pass;\n',
                       '  logic other_pass;\n'
@@ -81,10 +82,12 @@ edits = {
                       "    else if (begin_turn) other_seen_q <= 1'b0;\n"
                       "    else if (other_pass) other_seen_q <= 1'b1;\n"
                       '  end\n',
-                      "  assign end_count   = run_q && !claim_held_i && (count_q == '0);\n",
-                      "  assign end_count   = run_q && (!claim_held_i || other_seen_q) && (count_q == '0);\n",
-                      '        if (claim_held_i) begin\n',
-                      '        if (claim_held_i && !other_seen_q) begin\n'),
+                      "  assign end_count   = !held && (count_q == '0);\n",
+                      "  assign end_count   = (!held || other_seen_q) && (count_q == '0);\n",
+                      '        if (held) begin\n',
+                      '        if (held && !other_seen_q) begin\n',
+                      "  `IA_ASSERT(NoCountWhileAsleep, turn_q && line_asleep_i && !end_turn |=> count_q == CountBits'(CountLoad))\n",
+                      ''),
     # a design fault: the retry queue replays its woken entries in age order only, so entries that keep being woken
     # and failing take the replay slots ahead of the woken accesses of a turn's line (two edits in one file: the
     # queue's own assertion of the order goes too, so that the tests' checks are the ones that meet the fault)
