@@ -823,20 +823,26 @@ requester, whatever the directory records for it.
   write or a stash), when a miss allocates into the line's way, when the
   walker removes the line, or when a pass finds a tag error in the set. It
   also ends 63 cycles after its count starts, unless the line is held
-  again before then. The line is free in a cycle when the slice has no
+  again before then. The line is held in a cycle when the slice has a
   host hold of it (a grant awaiting GOAck or a snoop, until the slice has
-  woken the passes that wait for its end) and the walker has no lock on
-  its way. The count starts once the line is free and the client accesses
-  of the line that its release woke have had their replay, that is at the
-  first client pass of the line that reaches the decision stage and finds
-  no hold or lock, or in the first cycle in which no client access of the
-  line is woken or has a pass in the pipeline, and at the latest once the
-  line has been free for 23 cycles. Whenever the line is held again, the
-  count stops and starts anew after the next release. While a
-  host request of the line waits, its passes find the GO lock, the snoop
-  of a client access or a walker lock, so these keep the turn open however
-  long they last, and the line's client accesses that sleep on them need
-  no pass to do so. Host request passes play no part in the count.
+  woken the passes that wait for its end), when the walker has a lock on
+  its way, or when a client access of the line sleeps on a lock of the line
+  or of its set until that lock is released. Such a lock is taken by a
+  transaction on the line, for example the write into the line of the data
+  that the access's own snoop brought back, or of a writeback's data. The
+  line is free in every other cycle. The count starts once the line is
+  free and the client accesses of the line that its release woke have had
+  their replay, that is at the first client pass of the line that reaches
+  the decision stage and finds the line neither held nor locked, its fill
+  not pending and no older access of the line ahead of it, or in the first
+  cycle in which no client access of the line is woken or has a pass in
+  the pipeline, and at the latest once the line has been free for 23
+  cycles. Whenever the line is held again, the count stops and starts anew
+  after the next release. While a host request of the line waits, its
+  passes find the GO lock, the snoop of a client access, a walker lock or
+  the lock of a transaction, so these keep the turn open however long they
+  last, and the line's client accesses that sleep on them need no pass to
+  do so. Host request passes play no part in the count.
 - Until the count starts, the slice replays the woken client accesses of
   the turn's line ahead of every other woken client access, so other
   accesses that keep being woken and failing (for want of a tracker entry,
@@ -846,26 +852,35 @@ requester, whatever the directory records for it.
   release (one cycle for the wake, at most 21 for the replay's slot and 2
   cycles to the decision stage), not counting cycles in which the
   pipeline takes no pass at all. The turn ends at most 86 cycles after
-  the release, or 63 cycles after it when the release wakes no client
-  access of the line. A host request of a line that no client takes
+  the line's last release, or 63 cycles after it when the release wakes no
+  client access of the line. A host request of a line that no client takes
   therefore waits at most 86 cycles after the last hold or lock of the
   line ends.
 - The turn bounds the wait of a client access behind host requests of its
   line. The oldest waiting client access of the line starts within
-  G + S + 60 cycles of the grant that began the turn, where G is the time from
-  that grant's GO to its GOAck at the port, and S is the time from the
-  access's back-invalidates to their last answer (zero when it sends none).
+  G + S + W + 60 cycles of the grant that began the turn, where G is the
+  time from that grant's GO to its GOAck at the port, S is the time from the
+  access's back-invalidates to their last answer (zero when it sends none),
+  and W is the time from the pass of that answer to the end of the write
+  into the line of the dirty data that the answer returned, or that a
+  writeback absorbed by the back-invalidate brought (zero when there is
+  none).
   The 60 cycles are 4 for the GO to leave, 4 for the pass of the GOAck, 4 for
   the pass of the last answer, and twice 24 for a replay after a release (one
   cycle for the wake, at most 21 for the replay's slot and 2 cycles to the
-  decision stage). At most one host request of the line is granted between
-  two starts of client accesses of the line while they wait, and client
+  decision stage). A replay that finds the returned data still being written
+  sleeps until the write releases the line, and the replay after that
+  release comes within W + 24 cycles of the answer's pass. W is not seen at
+  the ports and has no fixed bound, because the write waits in the slice
+  behind the fills and writes queued before it, as a fill does. At most
+  one host request of the line is granted between two starts of client
+  accesses of the line while they wait, and client
   accesses of one line start in age order (see Ordering and outcomes). A
   client access with k older accesses of its line waiting in the slice (k is
   at most 15) therefore starts after at most k + 2 grants of host requests of
   its line. Each of these grants comes within its request's bound below, and
-  each of the k + 1 turns that follow ends within G + S + 60 cycles of the
-  grant that began it. The bound assumes the resources that the access needs
+  each of the k + 1 turns that follow ends within G + S + W + 60 cycles of
+  the grant that began it. The bound assumes the resources that the access needs
   (a tracker entry, buffers and a free hold entry for its back-invalidates)
   and no walker lock or tag error on the set. A write reaches its slice
   only once its data holds a pool entry. While client data fills its share
@@ -880,9 +895,10 @@ requester, whatever the directory records for it.
   writeback of an agent that held the line then and the answers to
   back-invalidates already sent. Under a turn the request claims from its
   first pass after the turn ends, so T also covers the host holds of the
-  turn and the client accesses that start before that pass. A request that
+  turn, the locks that its client accesses sleep on and the client
+  accesses that start before that pass. A request that
   a turn of another line holds off counts the rest of that turn in T, which
-  ends within G + S + 60 cycles of the grant that began it, or within 86
+  ends within G + S + W + 60 cycles of the grant that began it, or within 86
   cycles of that line's last release when none of its client accesses
   starts. R is the time
   from the pass that sends the request's own back-invalidates to the pass
