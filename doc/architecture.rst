@@ -957,23 +957,26 @@ and way name the owed line while it lasts. While the turn is up, host
 request passes set no claim, and a pass of the owed line reports its line
 locked to the directory engine, so it is neither granted nor snoops. The
 turn ends at a client start on the line's way, at a miss allocation into
-it, at a walker clear of it or a tag error in the set, or when a 6-bit
-count of 63 cycles runs out. The count is loaded again, and its start
-flag cleared, in every cycle in which the owed line has a host hold or a
-walker lock. The host hold table tells this through a second compare of
-its entries, against the claim's set and way, beside the S1 lookup. It
-counts an ended hold until its release has been announced, because the
-passes that sleep on a hold wake only at the announcement. The client
-accesses of the owed line sleep on the GO lock of the grant that began the
-turn and make no pass while it lasts, so a count driven by passes could
-run out under a late GOAck.
+it, at a walker clear of it or a tag error in the set, or when its count
+of 63 cycles runs out. The count is loaded again in every cycle in which
+the owed line is held, that is, while it has a host hold or a walker lock
+or while a client access of it sleeps on a lock (below). The host hold
+table tells of its holds through a second compare of its entries, against
+the claim's set and way, beside the S1 lookup. It counts an ended hold
+until its release has been announced, because the passes that sleep on a
+hold wake only at the announcement. The client accesses of the owed line
+sleep on the GO lock of the grant that began the turn and make no pass
+while it lasts, so a count driven by passes could run out under a late
+GOAck.
 
 Once the line is free, the count waits for the replay of the client
 accesses that the release woke. It starts at the first client pass of the
-owed line that reaches S2 and finds no host hold or walker lock there, or
-in the first cycle in which the retry queue has no slot of the line woken
-or in flight, and at the latest after 23 free cycles. One 7-bit count
-does both: values from 85 down to 63 are the wait, a start jumps it to the
+owed line that reaches S2 and finds the line neither held nor locked by a
+transaction, its fill not pending and no older access of the line ahead
+(the tracker lock, pending and order results that S2 already has), or in
+the first cycle in which the retry queue has no slot of the line woken or
+in flight, and at the latest after 23 free cycles. One 7-bit count does
+both: values from 85 down to 63 are the wait, a start jumps it to the
 turn's 63 cycles, and it is loaded with 85 while the line is held. The
 cap keeps the host bounds off the replay's slot, which no stall of the
 pipeline can then lengthen. Passes that wait for a tracker entry, a pool buffer or a
@@ -1000,6 +1003,30 @@ the specification counts). The turn costs 49 flops: the turn, the 7-bit
 count and the 21-bit tag in ``ia_slice_pipe_turn``, the retry queue's
 answer in the lookup stage, one flag per slot in the retry queue, and the
 3-bit wait in the arbiter.
+
+A replay of the owed line can find the line locked by a transaction that
+the access itself caused, typically the write into the line of the dirty
+data that its own snoop brought back, or of a writeback that the snoop
+absorbed. That pass starts nothing, and the access sleeps until the lock
+is released, after which it needs a replay slot again. The retry queue
+therefore reports when a slot of the owed line sleeps on a release of its
+line or a write of its set, and the turn counts the line as held while it
+does. The count stays at 85 and the queue keeps offering the line's woken
+slots first, so the replay after the release again comes within 24 cycles
+and the count starts only after it. The report is the compare of each
+slot's set and tag against the turn's, which already feeds the registered
+marks, ANDed with the slot's wake condition and ORed over the slots. It is
+combinational and adds no flop, and ``make synth`` counts 19,977 flops in
+each slice with it, as without it.
+
+A slot sleeps on its line or set only behind a lock of the line or of its
+set, and the release of such a lock wakes it: a tracker release or the
+announced end of a hold wakes the line, and a row write or a walker pass
+of the set wakes the set. A walker lock that ends without a walker pass of
+its set (if a lower set takes over the walker's record) would leave such a
+slot asleep until the second tick of the queue's stale timer, up to two
+ticks of 64 cycles later, and the turn's line held until then. We found
+this by reasoning and have not seen it in a run.
 
 The slice keeps one turn, so a grant of another line during a turn could
 not begin one for that line, and the line could see a second grant before

@@ -479,11 +479,11 @@ specification left unbounded, and was not part of the reviews.
        agents saw 24 grants and 3 client writes in 750 cycles.
      - A grant that made client accesses of its line wait begins a turn
        of the clients. Until a client access of the line starts, or the
-       turn's count of 63 cycles runs out (it runs while the line is free
-       of host holds and walker locks, from the replay of the accesses
-       that the line's release woke), no host request claims and a host request of the line is neither
+       turn's count of 63 cycles runs out (it runs while the line is not
+       held, from the replay of the accesses that the line's release
+       woke), no host request claims and a host request of the line is neither
        granted nor snoops. The specification bounds a client access by
-       k + 2 grants of its line and each turn by G + S + 60 cycles, and
+       k + 2 grants of its line and each turn by G + S + W + 60 cycles, and
        raises the host request's bound to T + 149 (T + R + 183 with a
        snoop) for a request that meets a turn.
      - Top-level test ``host_claim_turn``. On the design before the fix it
@@ -612,6 +612,40 @@ specification left unbounded, and was not part of the reviews.
        ``TurnBusyExact`` of the retry queue proof with their deliberate
        test bugs, the unit tests of the queue and the arbiter, and the
        deliberate bug ``turn_age_order`` of the host fault script.
+   * - D14
+     - high
+     - Port 1 reads line L while agent 1's RdOwn of L waits, so agent 1's
+       grant begins a turn of L, and agent 3 asks for L right after agent
+       1's GO. The read must snoop agent 1, whose answer brings back dirty
+       data. Its replay after the snoop's release found L locked by the
+       write of that data, and that pass started the turn's count. The read
+       slept on the lock and, once woken, replayed in age order behind
+       older passes that slow fills kept failing and every DirtyEvict woke
+       again, so it had no pass before the count ran out. Agent 3 was
+       granted L ahead of it, and the read returned agent 3's store. The
+       same happens when agent 1 gives L back with DirtyEvict right after
+       its GOAck, so that the read's snoop absorbs the writeback and finds
+       its data being written into the line.
+     - A pass that finds the line locked by a transaction, its fill
+       pending or an older access of the line ahead no longer starts the
+       count. The retry queue reports when a slot of the turn's line sleeps
+       on a release of its line or a write of its set, from the slot
+       compare it already has and with no flop added, and the turn counts
+       the line as held while it does, so the count stays loaded and the
+       replay after the release goes first again. Slice actions now counts
+       such a sleep as a hold of the line and bounds the client access by
+       G + S + W + 60, where W runs to the end of the write of the
+       returned data.
+     - Top-level tests ``host_turn_snoop_lock`` (reduced 731 and 732, full
+       731) and ``host_turn_wb_lock`` (reduced 741 and 742, full 741), which
+       failed in every round on the design before the fix and pass with it.
+       ``host_turn_snoop_lock_write`` passes on both designs. Assertion
+       ``NoCountWhileAsleep`` in ``ia_slice_pipe_turn``, the check of
+       turn_asleep_o in the unit testbench of the retry queue, and the
+       property ``TurnAsleepExact`` of the retry queue proof. A read that
+       finds a writeback's data being written with no snoop of its own was
+       not reached, because in every round of host_turn_wb_lock the read
+       snooped agent 1 before the writeback was taken.
 
 Two pieces of logic that could never run were taken out of the RTL after
 the coverage work had excluded them. The client read side let a parity's

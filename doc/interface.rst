@@ -827,9 +827,10 @@ requester, whatever the directory records for it.
   host hold of it (a grant awaiting GOAck or a snoop, until the slice has
   woken the passes that wait for its end), when the walker has a lock on
   its way, or when a client access of the line sleeps on a lock of the line
-  or of its set until that lock is released. Such a lock is taken by a
-  transaction on the line, for example the write into the line of the data
-  that the access's own snoop brought back, or of a writeback's data. The
+  or of its set, until the slice wakes it at that lock's release. Such a
+  lock is taken by a transaction on the line, for example the write into
+  the line of the data that the access's own snoop brought back, or of a
+  writeback's data. The
   line is free in every other cycle. The count starts once the line is
   free and the client accesses of the line that its release woke have had
   their replay, that is at the first client pass of the line that reaches

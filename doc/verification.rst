@@ -988,8 +988,9 @@ line started since the previous grant, when a write completes after more
 than k + 3 grants of the line from its push (k is 7, the writes of the other
 ports, and the third grant is one that can come between the write's lock
 release and its response), when the first client start after a grant comes
-later than 62 cycles after the agent has its GO (G + S + 60 less the 4
-cycles of the GO, with S at most 4 cycles on this link), and when a grant
+later than 62 cycles after the agent has its GO (G + S + W + 60 less the 4
+cycles of the GO, with S at most 4 cycles on this link and W zero, because
+the agents never store and so answer without data), and when a grant
 misses the host request's bound. That bound is taken from the claim probe of
 the testbench, which now records whether a pass of the request met a turn
 and counts client starts only from the request's first pass without one. A
@@ -1786,6 +1787,20 @@ time. The longest host request waits were 12,500 to 14,913 cycles in
 host_victims, 13,830 to 16,796 in host_victims_poison and 1,362 to 1,976
 in host_victims_tight.
 
+With the turn holding its line while an access of it sleeps on a lock, a
+sweep with the simulator at the same stride (eight seeds from 1 to
+70,000,134, two jobs) ran 16 tests: host_claim_turn, host_turn_lines,
+host_turn_lines_idle, host_turn_two_lines, host_turn_two_lines_set,
+host_turn_go_lock, host_turn_hold_churn, host_turn_slow_fill,
+claim_stress_line, claim_stress_writes, claim_stress_set,
+host_hit_claim_turns, host_hit_wait_snoop, host_rand_hot,
+host_victims_tight and maint_host. All 128 runs passed in 711 s of wall
+time. The longest host request waits in host_victims_tight were 1,396 to
+1,765 cycles, claim_stress_line saw at most 40 grants of its line during
+one access, within its check, and host_hit_claim_turns gave the same run
+at every seed. host_turn_snoop_lock and host_turn_wb_lock were not part of
+the sweep.
+
 Maintenance tests
 ~~~~~~~~~~~~~~~~~
 
@@ -2357,6 +2372,9 @@ run:
 - T is taken as G + S + 60 for the turn that the previous grant may have
   begun, a replay of 34 cycles to the claiming pass, and the write spacing
   of eight ports plus S for the last client access that started before it.
+  The W of the turn's bound is taken as zero, because the pins do not show
+  it, although agents store into the lines and their answers return dirty
+  data. The bounds below are therefore tighter than the specification's.
 - A host request must be granted within the quiet grant of a hit plus
   T + 149 cycles, or T + R + 183 with a pass slot of 16 cycles more when it
   must snoop. R is the quiet snooping grant's excess over the quiet hit
@@ -2364,10 +2382,10 @@ run:
   in its slice for the other chain's request, so the bound is twice the
   snooping bound.
 - A client access must respond within its quiet time plus n + 2 host
-  bounds and n + 1 turns of G + S + 60 cycles. Because the pins do not show
-  which accesses wait in the slice, n counts every access of the line that
-  was outstanding at its handshake or that completed before it though
-  handshaken later.
+  bounds and n + 1 turns of G + S + 60 cycles, W again taken as zero.
+  Because the pins do not show which accesses wait in the slice, n counts
+  every access of the line that was outstanding at its handshake or that
+  completed before it though handshaken later.
 - An access may see at most 15 + 2 grants of its line while it waits in
   the slice, and before it enters the slice at most one grant for each
   access that the round robin of the ports lets in ahead of it, eight for
@@ -2631,9 +2649,9 @@ The test fails a round in three cases:
 - The read returns other data than agent 0's GO data, which is the line
   before agent 1's store.
 - Its first beat comes more than G + 60 + 14 cycles after agent 0's GO at
-  the port. G is agent 0's GO to GOAck at the port, S is 0, and the 14
-  cycles are the hit latency target (Performance targets), which contains
-  the read's path from its start to its first beat. The GO leaves at least
+  the port. G is agent 0's GO to GOAck at the port, S and W are 0, and the
+  14 cycles are the hit latency target (Performance targets), which
+  contains the read's path from its start to its first beat. The GO leaves at least
   4 cycles after the granting pass, so counting from the GO gives the
   design 4 cycles more than the specification.
 - More than one GO of L reaches the port between the read's AR and its
@@ -2734,10 +2752,11 @@ after the third round has run:
   agent 1's later store. The golden model alone accepts either, because the
   read's window covers agent 1's store, so the test compares the line itself.
 - The read's first R beat comes within G + 60 + 14 cycles of agent 0's GO,
-  where G runs from that GO to its GOAck and S is zero. The 14 cycles are
-  the hit target of Performance targets, which covers the read's way from
-  its start to the port. That target is set on an idle block, and nothing
-  else uses port 0's R channel or the slice's read data in that stretch.
+  where G runs from that GO to its GOAck and S and W are zero. The 14
+  cycles are the hit target of Performance targets, which covers the
+  read's way from its start to the port. That target is set on an idle
+  block, and nothing else uses port 0's R channel or the slice's read data
+  in that stretch.
 - At most one grant of L reaches the port after the read's AR and more than
   14 cycles before its first R beat.
 
@@ -2767,6 +2786,111 @@ cycles, and the check of outstanding fills left out, the same runs passed:
 the read returned agent 2's store 14 to 21 cycles after agent 0's GO, 59 to
 62 cycles inside its bound, and agent 1's GO followed 11 to 22 cycles after
 the read's first beat.
+
+Replays that meet the write of returned data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+host_turn_snoop_lock and host_turn_wb_lock hold a client access to the
+start bound of Slice actions when the access must snoop the agent whose
+grant began the turn, so that its replay after the snoop finds the line
+locked by the write of that agent's data. Both use the load of
+host_turn_slow_fill: L of slice 1 held modified by agent 2, 48 other lines
+of the slice held modified by agents 4 to 7, memory that answers reads 500
+to 520 cycles after AR, and read misses of a set X from ports 2 to 7 that
+keep the client tracker entries, while one of agents 4 to 7 sends a
+DirtyEvict every 8 cycles from cycle 100. Every release therefore wakes
+older passes that fail again at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Seed
+     - What it drives
+   * - host_turn_snoop_lock
+     - 731, 732, and 731 of the full build
+     - Three rounds. Agent 0 takes L from agent 2 with RdShared and port 0
+       reads L meanwhile, as in host_turn_slow_fill. Agent 1 sends RdOwn of
+       L after agent 0's GO data, agent 0 answers its BISnpInv 20 cycles
+       later, and port 1 reads L in the cycle after that BISnpInv, so the
+       read waits through agent 1's grant, which begins a turn of L. Agent
+       1 stores into its copy once its GOAck has left, and agent 3 sends
+       RdOwn of L in the cycle after agent 1's GO. Port 1's read must
+       snoop agent 1, which answers with its data 1 to 4 cycles later.
+       DirtyEvicts come every 2 cycles from cycle 170 to 240
+   * - host_turn_snoop_lock_write
+     - 733, and 733 of the full build
+     - The same with a full-line write of L from port 1 and 30 reads of X,
+       which leave one client tracker entry for the write. A write takes
+       an entry at its start, and the bound assumes the resources that
+       the access needs
+   * - host_turn_wb_lock
+     - 741, 742, and 741 of the full build
+     - Four rounds. Agent 1 sends RdOwn of L at cycle 100, agent 2 answers
+       its BISnpInv 40 cycles later, and port 1 reads L in the cycle after
+       that BISnpInv, so the read waits through agent 1's grant. Agent 1
+       stores into its copy once its GOAck has left and gives L back with
+       DirtyEvict 0 to 6 cycles later, and agent 3 sends RdOwn of L in the
+       cycle after agent 1's GO data. An answer of agent 1 to the read's
+       BISnpData waits for its WbCmp
+
+A round fails in these cases:
+
+- The access starts too late. G runs from agent 1's GO to its GOAck and S
+  from the access's back-invalidate of agent 1 to its answer, both at the
+  pins. host_turn_snoop_lock checks the read's first R beat against
+  G + S + 60 cycles from agent 1's GO plus the 14-cycle hit target, and
+  the write's B against G + S + 60 plus the AW to B of an idle write hit
+  of L that the run measures ahead of each round (13 cycles).
+  host_turn_wb_lock checks the read's start, taken at the slice by the
+  testbench's probe of the watched line, against G + S + 60 cycles from
+  agent 1's GO, and its first beat against that bound plus 14 cycles.
+- The read returns other data than agent 1's store.
+- Two grants of L come while the access waits. In host_turn_snoop_lock
+  this shows as a BISnpData of the read to agent 3, or as agent 3's GO
+  data without port 1's write, and in host_turn_wb_lock as agent 3's GO
+  before the read's start.
+
+At the end of a run every error counter must be zero, the single writer,
+the agents' copies and a read-back of the lines are checked, and in
+host_turn_wb_lock every writeback must have had its WbCmp.
+
+Both tests take the W of Slice actions as zero, because the pins do not
+show the write of agent 1's data, so their bound is tighter than the
+specification's.
+
+A round in which the access does not wait through agent 1's grant, no
+fill is outstanding at that grant or the snoop of agent 1 returns no data
+(host_turn_snoop_lock) fails as an invalid load.
+
+With the turn holding its line while an access of it sleeps on a lock,
+every run passes. In host_turn_snoop_lock the read's first beat came 23 to
+35 cycles inside its bound with agent 1's store, and the write's B 23 to
+36 cycles inside, with port 1's write in agent 3's GO. In
+host_turn_wb_lock the read started 37 or 38 cycles inside its bound and 12
+cycles after agent 1's answer reached the pins (S 105 to 108 cycles,
+because the answer waits for the WbCmp), and returned agent 1's store. A
+run of host_turn_snoop_lock takes about 13,000 cycles and one of
+host_turn_wb_lock about 17,400.
+
+On the design before that change, all three runs of host_turn_snoop_lock
+failed in every round, with the read's first beat 594 to 610 cycles into
+the round, after agent 3's grant, and agent 3's store.
+host_turn_snoop_lock_write passes on both designs, so it guards the turn
+without reproducing the fault. All three runs of host_turn_wb_lock failed
+in every round, with the read's start 590 to 609 cycles into the round,
+234 to 253 cycles over its bound, and agent 3's store. In all 24 rounds of
+host_turn_wb_lock on the two designs the read snooped agent 1 before the
+slice took the DirtyEvict, so its snoop absorbed the writeback (see Not
+yet tested). We measured these with ``dv/top/run.sh`` on lists of the
+rows.
+
+The assertion ``NoCountWhileAsleep`` of ``ia_slice_pipe_turn`` checks that
+the count is loaded again after every cycle in which a slot of the turn's
+line sleeps, and the cover property ``CoverTurnAsleepOnLock`` marks a turn
+whose line is held only by such a slot. Whether ``make coverage`` reaches
+it has not been measured on this tree.
 
 Ageing of replacement candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3783,8 +3907,9 @@ side took 87 s of the last run.
        exactly when its event comes. The oldest waiting request is offered
        within 16 cycles (2^(TimerBits+1)) without a woken request of the
        turn's line, event or not. turn_busy_o is set exactly when a request
-       of the turn's line is woken or in flight. Slots are neither lost nor
-       handed out twice (Entries 4, TimerBits 3)
+       of the turn's line is woken or in flight, and turn_asleep_o exactly
+       when one waits for a release of its line or a write of its set.
+       Slots are neither lost nor handed out twice (Entries 4, TimerBits 3)
      - proof, unbounded
      - ``ia_retry_queue_props.sv``
    * - ia_fe_rob
@@ -3909,7 +4034,10 @@ and the set and tag of its line were those of the turn. The turn input, set
 and tag are free in every cycle. When a marked slot is woken, the offered
 head must be the oldest woken marked slot, and otherwise the oldest woken
 slot. turn_busy_o must be set exactly when a marked slot is woken or in
-flight.
+flight. turn_asleep_o (property ``TurnAsleepExact``) must be set in the
+same cycle exactly when a slot in use whose line has the turn's set and
+tag waits for a release of its line or a write of its set, whether or not
+the turn input is set, and a cover shows it set with the turn input low.
 
 With free turns the oldest request can wait without bound, because the
 turn's line goes first for as long as its slots keep being woken. The wait
@@ -3920,7 +4048,8 @@ bound: the turn's count is loaded again whenever its line is held. The
 bound is still exact, since with 15 cycles the proof fails. In three runs
 of the job alone (``dv/formal/ia_retry_queue.sby``, as ``make formal`` runs
 it) the unbounded proof took 22 to 31 s on the shared machine. The earlier
-harness, without the turn, took 39 to 57 s in ``make formal``.
+harness, without the turn, took 39 to 57 s in ``make formal``. With
+TurnAsleepExact the unbounded proof took 25 s in its last run.
 
 The ``props`` simulation moves the turn about every 16 cycles, three times
 in four onto the line of a slot in use, over six lines in four sets. In
@@ -3942,6 +4071,21 @@ none. On copies of the RTL in
 which the head ignores the marks, turn_busy_o leaves out requests in
 flight, or the compare leaves out the tag, the test failed in the directed
 case.
+
+The slot model also keeps the event that each waiting request waits for,
+and the testbench compares turn_asleep_o with it in every cycle. In the
+directed case it must be high while the younger request sleeps on its
+line and low once that request is woken. The random part must reach the
+output high for a request asleep on a line wake, for one asleep on a set
+wake alone and while no turn runs, and low while a request of the line
+waits for another event only, or the run fails. Seed 1 gave 4,587, 2,601,
+1,738 and 5,219 cycles of these. In probes outside the suite, on seven
+copies of the RTL that left out the set wake or the line wake, counted
+requests in flight, woken requests or free slots as asleep, gated the
+output with the turn input or took the registered marks for the compare,
+the test failed on its check of turn_asleep_o in each, and the proof
+failed on TurnAsleepExact in the six of them that it was run on (all but
+free slots, which ``dv/formal/bugs.sh`` holds).
 
 Read side of a client port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3994,7 +4138,9 @@ Deliberate test bugs
 bug to a copy of one RTL file, runs the job's proof on the copy and
 expects it to fail. The tree is not changed. It also checks that the
 covers of the unbounded harnesses are reached, by a bounded cover run of
-each. The script is not part of CI. The table gives the last run.
+each. The script is not part of CI. The table gives the last run. The
+retry queue's part (its cover run and eight copies) last ran with
+TurnAsleepExact in the harness and gave 9 of 9 as expected in 55 s.
 
 .. list-table:: Deliberate test bugs of the formal proofs
    :header-rows: 1
@@ -4039,10 +4185,10 @@ each. The script is not part of CI. The table gives the last run.
    * - ia_retry_queue
      - ``ia_retry_queue.sv``: a waiting entry is never woken by the stale
        timer
-     - Fails in 20 s (HeadExact)
+     - Fails in 16 s (HeadExact)
    * - ia_retry_queue
      - A replayed entry stays offered while its pass is in flight
-     - Fails in 4 s (HeadExact)
+     - Fails in 2 s (HeadExact)
    * - ia_retry_queue
      - The youngest woken entry is offered first
      - Fails in 3 s (HeadExact)
@@ -4051,16 +4197,17 @@ each. The script is not part of CI. The table gives the last run.
      - Fails in 4 s (HeadExact)
    * - ia_retry_queue
      - turn_busy_o leaves out the entries of the line in flight
-     - Fails in 3 s (TurnBusyExact)
+     - Fails in 2 s (TurnBusyExact)
    * - ia_retry_queue
      - Entries of the turn's set are marked whatever their tag
      - Fails in 2 s (TurnBusyExact)
    * - ia_retry_queue
-     - Free slots are marked by the line they last held
-     - Fails in 2 s (TurnBusyExact)
+     - Free slots are marked by the line they last held, in the compare
+       that feeds both the marks and turn_asleep_o
+     - Fails in 1 s (TurnBusyExact)
    * - ia_retry_queue
      - Not a bug: the harness's wait bound one cycle shorter (15)
-     - Fails in 23 s (OldestBounded), so the bound of 16 is exact
+     - Fails in 24 s (OldestBounded), so the bound of 16 is exact
    * - ia_fe_rob
      - ``ia_fe_rob.sv``: a held half is written at the address of the line
        arriving in that cycle
@@ -5633,6 +5780,13 @@ Not yet tested
   the bound tests with one line each. A lock taken over by a pass of a
   lower set, whose waiting passes are then woken only by the retry queue's
   64-cycle timer, has not been seen in a test.
+- A read of a turn's line that finds a writeback's data being written
+  without a snoop of its own is not driven, because in every round of
+  host_turn_wb_lock the read snooped agent 1 before the writeback was
+  taken. No test measures the W of the client bound, which the pins do not
+  show. A slot of the turn's line that sleeps on its set after a walker
+  lock ends, and so keeps the turn up until the retry queue's stale timer
+  wakes it, has not been seen in a test.
 - The counter tests check sums and bounds under overlapping traffic. The
   split between hits and misses is exact only in part_counters.
 - Of the maintenance tests only maint_clean_inv_range and

@@ -29,9 +29,10 @@ constexpr uint64_t kLimit = 20000;
 constexpr int64_t kFirstAndReplay = 52;
 constexpr int64_t kSnoopReplay = 34;
 constexpr int64_t kTurn = 97;
-// The turn starts the oldest waiting write within G + S + 60 cycles of the granting pass, 4 of them for the GO to
-// leave. The agent has its GO at on_grant and its GOAck reaches the port 2 cycles later, and the link model delivers
-// each back-invalidate at once and the agent answers it in the same cycle, so S is at most 4 cycles here.
+// The turn starts the oldest waiting write within G + S + W + 60 cycles of the granting pass, 4 of them for the GO
+// to leave. The agent has its GO at on_grant and its GOAck reaches the port 2 cycles later, and the link model
+// delivers each back-invalidate at once and the agent answers it in the same cycle, so S is at most 4 cycles here.
+// W is zero, because the agents never store into the line and so answer without data.
 constexpr uint64_t kStartAfterGo = 2 + 4 + 56;
 
 constexpr int kOlder = kNumPorts - 1;

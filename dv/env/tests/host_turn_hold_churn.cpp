@@ -50,10 +50,10 @@ constexpr uint64_t kRoundLimit = 8000;
 constexpr uint64_t kSettleLimit = 20000;
 
 // BOUND OF THE READ
-// Slice actions: the oldest waiting client access of the line starts within G + S + 60 cycles of the grant that
+// Slice actions: the oldest waiting client access of the line starts within G + S + W + 60 cycles of the grant that
 // began the turn. We count from agent 0's GO at the port, which leaves at least 4 cycles after the granting pass, so
-// the bound ends no earlier than the specification's. G is agent 0's GOAck at the port less its GO. S is 0, because a
-// read of a line that agents hold only in S sends no back-invalidate.
+// the bound ends no earlier than the specification's. G is agent 0's GOAck at the port less its GO. S and W are 0,
+// because a read of a line that agents hold only in S sends no back-invalidate, so no answer returns data.
 constexpr uint64_t kTurnCycles = 60;
 // From its start the read still goes through the data array to R. Performance targets give the first beat of a hit
 // at most 14 cycles after the AR handshake on an idle block, which contains this path. Port 0 has no other read in

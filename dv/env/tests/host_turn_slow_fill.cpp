@@ -23,7 +23,7 @@ unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(
 // agent 0's GO data, agent 1 sends RdOwn of L and stores into its copy once granted. From cycle 100 agents 4 to 7
 // give up one of their lines with DirtyEvict every 8 cycles. A read hit of a line held only in S needs no tracker
 // entry, buffer or hold entry, so the turn's bound of Slice actions holds for it whatever the fills do: the read
-// starts within G + S + 60 cycles of agent 0's grant, returns agent 0's GO data, and agent 1 is granted after it.
+// starts within G + S + W + 60 cycles of agent 0's grant, returns agent 0's GO data, and agent 1 is granted after it.
 constexpr const char* kName = "host_turn_slow_fill";
 constexpr int kRounds = 3;
 constexpr int kSlice = 1;
@@ -54,10 +54,10 @@ constexpr uint64_t kRoundLimit = 4000;
 constexpr uint64_t kSetupLimit = 20000;
 
 // START BOUND
-// Slice actions: the oldest waiting client access of the line starts within G + S + 60 cycles of the grant that
+// Slice actions: the oldest waiting client access of the line starts within G + S + W + 60 cycles of the grant that
 // began the turn, with G from that grant's GO to its GOAck at the port. The granting pass comes 4 cycles or more
-// ahead of its GO at the port, so counting from the GO only loosens the bound. S is zero, because no agent owns L
-// after agent 0's grant and the read sends no back-invalidate.
+// ahead of its GO at the port, so counting from the GO only loosens the bound. S and W are zero, because no agent
+// owns L after agent 0's grant, so the read sends no back-invalidate and no answer returns data to be written.
 constexpr uint64_t kTurnStart = 60;
 // From its start the read still has to reach the port, a stretch the specification gives no figure of its own. The
 // hit target of Performance targets (first read-data beat within 14 cycles of the AR handshake, idle block) covers

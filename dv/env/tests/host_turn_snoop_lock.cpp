@@ -27,9 +27,9 @@ unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(
 // stores into its copy once its GOAck has left, and in the cycle after agent 1's GO agent 3 sends RdOwn of L, and
 // stores into its copy once granted. Port 1's access must therefore take L from agent 1 (BISnpData for the read,
 // BISnpInv for the write, each answered with agent 1's data 1 to 4 cycles later), and agent 1's data is written into
-// the line before the access goes on. The turn's rules of Slice actions then hold: the access starts within G + S + 60
-// cycles of agent 1's grant, and agent 3 is granted only after it has started, so the read returns agent 1's store
-// and the write's data is in agent 3's GO.
+// the line before the access goes on. The turn's rules of Slice actions then hold: the access starts within
+// G + S + W + 60 cycles of agent 1's grant, and agent 3 is granted only after it has started, so the read returns
+// agent 1's store and the write's data is in agent 3's GO.
 constexpr int kRounds = 3;
 constexpr int kSlice = 1;
 constexpr uint64_t kSetL = 20;     // L of round r in set kSetL + r
@@ -70,11 +70,13 @@ constexpr uint64_t kRoundLimit = 4000;
 constexpr uint64_t kSetupLimit = 20000;
 
 // START BOUND
-// Slice actions: the oldest waiting client access of the line starts within G + S + 60 cycles of the grant that
-// began the turn, with G from that grant's GO to its GOAck at the port and S from the access's back-invalidates to
-// their last answer. The granting pass comes 4 cycles or more ahead of its GO at the port, so counting from the GO
-// only loosens the bound. We take S from the access's back-invalidate of L to agent 1 at the pins to the cycle its
-// answer has left, so S holds the link's delays too.
+// Slice actions: the oldest waiting client access of the line starts within G + S + W + 60 cycles of the grant that
+// began the turn, with G from that grant's GO to its GOAck at the port, S from the access's back-invalidates to
+// their last answer, and W from the pass of that answer to the end of the write of agent 1's data into the line.
+// The granting pass comes 4 cycles or more ahead of its GO at the port, so counting from the GO only loosens the
+// bound. We take S from the access's back-invalidate of L to agent 1 at the pins to the cycle its answer has left, so
+// S holds the link's delays too. The pins do not show W, so we take it as zero, which makes the check tighter than
+// the specification's.
 constexpr uint64_t kTurnStart = 60;
 // From its start the read still has to reach the port, a stretch the specification gives no figure of its own. The
 // hit target of Performance targets (first read-data beat within 14 cycles of the AR handshake, idle block) covers

@@ -58,11 +58,13 @@ constexpr uint64_t kRoundLimit = 4000;
 constexpr uint64_t kSetupLimit = 20000;
 
 // START BOUND
-// Slice actions: the oldest waiting client access of the line starts within G + S + 60 cycles of the grant that
+// Slice actions: the oldest waiting client access of the line starts within G + S + W + 60 cycles of the grant that
 // began the turn. G runs from agent 1's GO to its GOAck at the port, and S from the read's BISnpData to agent 1 to
-// its answer, also at the port, and is zero when the read sends none. The granting pass comes 4 cycles or more ahead
-// of its GO at the port, so counting from the GO only loosens the bound. For the same reason a GO of agent 3 no
-// later than the read's start was granted while the read waited.
+// its answer, also at the port, and is zero when the read sends none. W runs from the pass of that answer to the end
+// of the write of the DirtyEvict's data into the line. The pins do not show it, so we take it as zero, which makes
+// the check tighter than the specification's. The granting pass comes 4 cycles or more ahead of its GO at the port,
+// so counting from the GO only loosens the bound. For the same reason a GO of agent 3 no later than the read's start
+// was granted while the read waited.
 constexpr uint64_t kTurnStart = 60;
 // The start is taken at the slice from the testbench's probe of the watched line, and the first R beat at the port.
 // From its start the read still has to reach the port. The hit target of Performance targets (first beat within 14

@@ -401,7 +401,7 @@ struct Figures {
   uint64_t go_to_ack = 0;    // G, the longest GO to GOAck at the pins
   uint64_t snoop_hold = 0;   // longest back-invalidate to answer at the pins
   uint64_t snoop() const { return quiet.hit + snoop_hold; }  // S and the extra R, with the trip through the slice
-  // T: the turn that the previous grant of the slice may have begun ends within G + S + 60 cycles of that grant,
+  // T: the turn that the previous grant of the slice may have begun ends within G + S + W + 60 cycles of that grant,
   // the request claims at its first pass after that, within a replay, and the last client access that started
   // before that pass releases the line within a write of the mix and its back-invalidate.
   uint64_t lock_time() const { return go_to_ack + snoop() + 60 + kReplay + quiet.hold + snoop(); }
@@ -415,8 +415,10 @@ struct Figures {
   // The same from HREQ to GO at the pins: the quiet grant of the same kind adds the link and the GO.
   uint64_t host(bool snoops) const { return quiet.hit + host_in_slice(snoops); }
   // A client access with k older accesses of its line ahead of it starts after at most k + 2 grants of its line,
-  // and each of the k + 1 turns that follow ends within G + S + 60 cycles of its grant. The quiet access of its kind
-  // adds the trips from the port to the slice and back.
+  // and each of the k + 1 turns that follow ends within G + S + W + 60 cycles of its grant. The quiet access of its
+  // kind adds the trips from the port to the slice and back. W, the write of dirty data that an answer returned, is
+  // not seen at the pins and is taken as zero here and in T although agents store, so these bounds are tighter than
+  // the specification's. They are loose anyway, and the grant counts are the checks that catch a held-back line.
   uint64_t client(bool write, uint64_t ahead) const {
     uint64_t quiet_access = write ? quiet.write : quiet.read;
     return quiet_access + (ahead + 2) * host_in_slice(true) + (ahead + 1) * (go_to_ack + snoop() + 60);

@@ -110,10 +110,13 @@ most tests use.
   accesses wait in the slice gives that line a turn of the clients, in
   which no host request claims and none of the line, nor of another line
   whose client accesses wait, is granted until a client access of the line
-  starts or the turn's count of 63 cycles runs out. The count runs while
-  the line is free and starts only after the client accesses that the
-  line's release woke have had their replay, which comes ahead of every
-  other woken access of the slice, so host agents that ask
+  starts or the turn's count of 63 cycles runs out. The count stops while
+  the line is held, that is, while it has a host hold or a walker lock or
+  while a client access of it sleeps on a lock of the line or its set (for
+  example the write of the data that its own snoop brought back). Once the
+  line is free, the count starts only after the client accesses that the
+  release woke have had their replay, which comes ahead of every other
+  woken access of the slice, so host agents that ask
   for lines one after another cannot hold their client accesses back. At the pool's cap on client write data the two write-data lanes
   of a slice take turns, so no port's writes are held behind the other
   lane's.
@@ -196,12 +199,14 @@ most tests use.
 | Grant of a host request at its maximum whose four lines in the set are pending or written by eight ports, cycles | 293 | at most 619 | `make test` (host_at_max_claim_busy) |
 | Host RdShared hitting a line that three ports write every 6 cycles each, cycles from sending to grant | at most 30 (not granted within 1,000 before the claim) | at most 1,000 (the case's bound) | `make test` (host_case_hit_wait) |
 | Granting pass of a host request hitting a line that eight ports write, cycles after the request reaches its slice; two agents in turn | 25 over 57 grants; 49 over 76 grants, 31 of which met a turn of the clients | at most T + 52 = 52; at most T + R + 86, or T + 149 after a turn, = 182 | `make test` (host_hit_claim_eight, host_hit_claim_turns) |
-| Client writes of eight ports to a line that three agents take in turn, 0 to 7 cycles after each grant, 60 grants | 59 writes complete beside the 60 grants, the slowest over 8 grants in 366 cycles; the first client start at most 22 cycles after a GO (on the design before the turn, 60 grants and no write in 1,731 cycles) | at most k + 2 = 9 grants; G + S + 60 cycles from the grant (Slice actions) | `make test` (host_claim_turn) |
+| Client writes of eight ports to a line that three agents take in turn, 0 to 7 cycles after each grant, 60 grants | 59 writes complete beside the 60 grants, the slowest over 8 grants in 366 cycles; the first client start at most 22 cycles after a GO (on the design before the turn, 60 grants and no write in 1,731 cycles) | at most k + 2 = 9 grants; G + S + W + 60 cycles from the grant, W zero here (Slice actions) | `make test` (host_claim_turn) |
 | Client accesses on hot lines that agents take in turn with gaps of 0 to 10 cycles while eight ports keep four accesses each in flight; host grant from HREQ to GO | longest access 1,663 cycles with at most 31 grants of the line during one access (one line); 541 and 593 cycles with at most 8 and 8 grants (four lines of a set); grants at most 75, 130 and 129 cycles | at most 17 + 8(m + 1) + 2 grants of the line during an access, m its port's older accesses of the line (from the k + 2 of Slice actions with the accesses a port can have in flight); grants within the bounds of Slice actions (429, 788 and 846) | `make test` (claim_stress_line, claim_stress_set seeds 403 and 511) |
 | Client writes of eight ports, two each in flight, to a line that three agents take with RdOwn while three more agents use three other lines of its set; and to two lines of one slice that two groups of three agents take, 12,000 cycles | no two grants of a line with no client start between them while a write of it waited; 206 and 213 grants (one line), 140 and 140, 124 and 126 (two lines); at most 16 grants during one write | at most one grant between two client starts of a line, k + 2 grants during an access (Slice actions) | `make test` (host_turn_lines, host_turn_two_lines, host_turn_two_lines_set) |
 | Client writes of two lines while an agent holds each under a GO lock of 130 to 260 and 350 to 700 cycles, and requests of both lines follow the second GO, six rounds a run | a client write of L started between the two grants of L in each of the 96 rounds of 16 runs; the second grant came 62 to 104 cycles after the first GOAck | at most one grant between two client starts of a line (Slice actions) | `make test` (host_turn_go_lock; its runner on seeds 701 to 710 of the reduced build and 701 to 706 of the full build) |
-| Client read of L that waits through agent 0's grant while 31 read misses to slow memory (500 to 520 cycles) hold the client tracker entries and DirtyEvicts release an entry every 8 cycles; agent 1 asks for L right after agent 0's GO, three rounds a run | first R beat 17 to 20 cycles after agent 0's GO, 61 cycles inside the bound, with agent 2's store (agent 0's GO data); agent 1 granted 42 to 46 cycles after agent 0's GO, one grant of L during the read's wait (on the design before the replay of the turn's line first: first beat 445 to 456 cycles after the GO, with agent 1's store, after two grants) | G + S + 60 cycles from the grant plus the 14-cycle hit path; at most one grant between two client starts (Slice actions) | `make test` (host_turn_slow_fill; reduced 711, 712 and full 711) |
+| Client read of L that waits through agent 0's grant while 31 read misses to slow memory (500 to 520 cycles) hold the client tracker entries and DirtyEvicts release an entry every 8 cycles; agent 1 asks for L right after agent 0's GO, three rounds a run | first R beat 17 to 20 cycles after agent 0's GO, 61 cycles inside the bound, with agent 2's store (agent 0's GO data); agent 1 granted 42 to 46 cycles after agent 0's GO, one grant of L during the read's wait (on the design before the replay of the turn's line first: first beat 445 to 456 cycles after the GO, with agent 1's store, after two grants) | G + S + W + 60 cycles from the grant, S and W zero here, plus the 14-cycle hit path; at most one grant between two client starts (Slice actions) | `make test` (host_turn_slow_fill; reduced 711, 712 and full 711) |
 | Client read of L in a turn while twelve older client writes wait for a host hold (all eight held by slow snoops) and DirtyEvicts come every 8 cycles, four rounds a run | first beat 12 to 14 cycles after agent 0's GOAck, 60 to 62 cycles inside the bound, with agent 0's GO data, one grant of L during the wait (on the design before: 7 of 12 rounds failed, the first beat up to 483 cycles after the GOAck with agent 1's store) | as above | `make test` (host_turn_hold_churn; reduced 721, 722 and full 721) |
+| Client read of L that waits through agent 1's grant and must snoop agent 1, whose returned data is then written into L, while 31 read misses to slow memory hold the client tracker entries and DirtyEvicts come every 2 to 8 cycles; agent 3 asks for L right after agent 1's GO, three rounds a run; the same with a full-line write of L | first R beat 23 to 35 cycles inside the bound with agent 1's store, agent 3 never snooped for it; the write's B 23 to 36 cycles inside, with the write in agent 3's GO data (on the design before the turn held its line for a sleeping access: first beat 594 to 610 cycles into the round, after agent 3's grant, with agent 3's store; the write passed on both) | G + S + W + 60 cycles from the grant with W taken as zero, plus the 14-cycle hit path or, for the write, the run's idle AW to B (13); at most one grant between two client starts (Slice actions) | `make test` (host_turn_snoop_lock; reduced 731, 732 and full 731; host_turn_snoop_lock_write; reduced and full 733) |
+| Client read of L through agent 1's grant while agent 1 gives L back with DirtyEvict 0 to 6 cycles after its GOAck and answers the read's snoop only after its WbCmp, under the same slow fills, four rounds a run | read starts 37 to 38 cycles inside the bound with agent 1's store, before agent 3's grant (on the design before: started 590 to 609 cycles into the round, 234 to 253 over the bound, with agent 3's store) | G + S + W + 60 cycles from the grant to the read's start with W taken as zero; at most one grant between two client starts (Slice actions) | `make test` (host_turn_wb_lock; reduced 741, 742 and full 741) |
 | Client accesses while eight ports keep four writes and stashes each in flight to a line that three agents take in turn | longest access 1,852 cycles, at most 32 grants of the line during one access, grants at most 72 cycles (before the lanes took turns at the pool's cap, two stashes of port 0 waited through all 150 grants) | at most 17 + 8(m + 1) + 2 grants; grants within 444 | `make test` (claim_stress_writes) |
 | Grant of a host request hitting a line that eight ports write, three agents in turn, with full-line, partial and mixed accesses and with a snoop, cycles | 37, 36, 41 and 41 | at most 91, 92, 91 and 180 (T + 52 or T + R + 86 of Slice actions with the measured write time, round trip and quiet grant) | `make test` (host_hit_wait_writes, host_hit_wait_partial, host_hit_wait_mixed, host_hit_wait_snoop) |
 | Grant of a host request for a line whose fill is in flight, seven ports writing it; for a line of a running CLEAN that eight ports write, and that CLEAN, cycles | 337; 39 and 433 | at most 398; 91 and 2,222 | `make test` (host_hit_wait_fill, host_hit_wait_walk) |
@@ -290,11 +295,30 @@ as a known issue without failing the run.
   its port's older writes and its wait for a pool entry), so it can fail
   where the rule holds. On the tree before, seeds 220,000,419 and
   270,000,514 of `make host-seeds` failed that way (a probe found no
-  breach of the rule); both pass on this tree, as did a sweep of 350 runs
-  of the claim and turn tests (20 seeds of 16 tests at a stride of
-  10,000,019, and 10 more seeds of the three claim stress tests).
+  breach of the rule). Both passed on the tree before the turn held its
+  line for a sleeping access, as did a sweep of 350 runs of the claim and
+  turn tests (20 seeds of 16 tests at a stride of 10,000,019, and 10 more
+  seeds of the three claim stress tests). On this tree 8 seeds at the same
+  stride of 16 claim, turn and host tests passed (128 runs with the
+  simulator, by the script of `make host-seeds`), and the two seeds were
+  not run again.
+  The W of the client bound (from the pass of the last answer to the end
+  of the write of the dirty data it returned) has no fixed bound, because
+  that write waits behind the fills and writes queued in the slice, and
+  it is not seen at the ports. The tests in which an answer returns dirty
+  data take W as zero, so their checks are tighter than the
+  specification, and no test measures W. host_turn_wb_lock did not reach
+  the window in which a read finds a writeback's data being written
+  without a snoop of its own, because in all 24 rounds the read snooped
+  agent 1 before the writeback was taken.
   By reasoning, not seen: the end of a held victim's hold on the turn's
-  way is counted as a hold of the line until it is announced.
+  way is counted as a hold of the line until it is announced, and a client
+  access of the turn's line that sleeps on a set wake keeps the line held,
+  and the turn up, until it is woken, so a walker lock that ended without
+  a walker pass of its set (see Maintenance below) would keep the turn up
+  until the retry queue's stale timer wakes the access (two ticks of 64
+  cycles), past the 86 cycles after the last release that the host bounds
+  count.
 - Write rate: write_stream misses the 1.9 lines per cycle that the
   specification sets for eight ports writing together. At seed 40 of the
   suite (`make test`) the sums were 1.850 at AW and 1.854 at B. Run by the
@@ -335,7 +359,8 @@ as a known issue without failing the run.
   and 1,976 cycles (host_victims_tight). host_victims and host_victims_poison queue host requests
   faster than the block grants them, and their longest waits reached
   15,241 (seed 199) and 17,509 (seed 51) of the 20,000 cycles their
-  watchdog allows. On this tree a sweep of 30 seeds spaced the same way
+  watchdog allows. On the tree before the turn held its line for a
+  sleeping access, a sweep of 30 seeds spaced the same way
   (1 to 290,000,552) ran the 14 tests, the five tests of the turn of the
   clients and the three claim stress tests on plain Verilator (660 runs,
   8,725 s of processor time with the build). All passed except
