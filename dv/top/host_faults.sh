@@ -96,6 +96,14 @@ edits = {
                        '  assign head_vec    = head_all;\n',
                        "  `IA_ASSERT(TurnLineFirst, (turn_ready != '0) |-> turn_q[head_slot_o])\n",
                        ''),
+    # a design fault: a client pass of the turn's line that finds the line locked, its fill pending or an older access
+    # ahead starts the turn's count, and a slot of the line that sleeps on a lock no longer holds it, so the count can
+    # end the turn before the woken access has its pass (two edits in one file)
+    'turn_lock_count': ('rtl/slice/ia_slice_pipe_dec.sv',
+                        '    .pass_free_i (!host_held_i && !walk_locked && !p2_lock_i && !p2_pend_i && !p2_order_i),\n',
+                        '    .pass_free_i (!host_held_i && !walk_locked),\n',
+                        '    .line_asleep_i(turn_asleep_i),\n',
+                        "    .line_asleep_i(1'b0),\n"),
 }
 path, *pairs = edits[fault]
 text = open(f'{src}/{path}').read()
@@ -119,6 +127,7 @@ fault_tests() {
     one_turn) printf 'host_turn_two_lines 621\nhost_turn_two_lines_set 622\n' ;;
     count_in_hold) printf 'host_turn_go_lock 701\n' ;;
     turn_age_order) printf 'host_turn_slow_fill 711\nhost_turn_hold_churn 721\n' ;;
+    turn_lock_count) printf 'host_turn_snoop_lock 731\nhost_turn_wb_lock 741\n' ;;
     *) printf 'host_rand_mix 41\nhost_rand_hot 43\nhost_set_all_bi 52\nhost_victims 92\n' ;;
   esac
 }
@@ -133,10 +142,11 @@ first_check() {
     one_turn) echo "host_turn_two_lines|host_turn_two_lines: grants [0-9]+ and [0-9]+ of [LM] " ;;
     count_in_hold) echo "host_turn_go_lock|host_turn_go_lock: grants [0-9]+ and [0-9]+ of L " ;;
     turn_age_order) echo "host_turn_slow_fill|host_turn_slow_fill: round [0-9]+: the read of L \\(AR " ;;
+    turn_lock_count) echo "host_turn_snoop_lock|host_turn_snoop_lock: round [0-9]+: port 1's read of L \\(AR [0-9]+, first R [0-9]+\\) returned [^,]+, expected agent 1's store" ;;
   esac
 }
 
-FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn one_turn count_in_hold turn_age_order}
+FAULTS=${FAULTS:-ddat_byte go_op keep_copy phantom_copy lost_sharer no_claim no_hit_claim no_turn one_turn count_in_hold turn_age_order turn_lock_count}
 status=0
 for fault in $FAULTS; do
   list=$BUILD_DIR/$fault.list
