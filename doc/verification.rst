@@ -2599,7 +2599,15 @@ order only, without the preference for the turn's line and without that
 preference's assertion. Run on this tree, it failed host_turn_slow_fill
 seed 711 (9 errors, the read of L of round 1 had its first beat at cycle
 640 and returned agent 1's store) and host_turn_hold_churn seed 721 (6
-errors, first beat at 556), each first on the test's own check.
+errors, first beat at 556), each first on the test's own check. The
+deliberate bug ``turn_lock_count`` lets a pass that finds the turn's line
+locked start the count and leaves out the slots that sleep on a lock. Run
+on this tree, it failed host_turn_snoop_lock seed 731 (9 errors, first R
+of round 1 at 604 with agent 3's store) and host_turn_wb_lock seed 741 (16
+errors, start at 601 with agent 3's store), each first on the test's own
+check. count_in_hold, whose edits now follow the turn's held condition,
+and turn_age_order were run again on this tree with the same results as
+above.
 
 host_turn_go_lock judges the first pair of grants of L in each of its
 rounds, which the rule above leaves out. A write of L accepted before
@@ -3722,47 +3730,48 @@ removal checks on, so the repairs time and mend the release of the reset.
    * - Measure (``make pnr``)
      - Result
    * - Synthesized trial block (step synth)
-     - 381,114 cells, 40,456 registers; the synthesis estimate of the
-       layout meets 360 MHz with 0 ps to spare, on a path from the
-       configuration unit's counter accumulators to a counter macro
+     - 382,778 cells, 40,456 registers; the synthesis estimate of the
+       layout misses 360 MHz by 1 ps, on paths into the pins of kept
+       units, which the layout buffers
    * - Floorplan hook
-     - 377 nets that reach only unread inputs of kept modules marked
+     - 370 nets that reach only unread inputs of kept modules marked
        ``dont_touch``
    * - Cells of the layout
-     - 549,481 standard cells before fill, 92,517 of them tap cells, and
-       234 macros, 41% utilization
+     - 561,729 standard cells before fill, 92,102 of them tap cells, and
+       234 macros, 42% utilization
    * - Global routing
-     - 7,581 tracks over the derated capacity before the repair of timing
+     - 31,031 tracks over the derated capacity before the repair of
+       timing
    * - Detailed routing and sign-off script
-     - 0 unrouted of 492,597 signal nets, 0 router DRC violations, 0 opens
+     - 0 unrouted of 505,196 signal nets, 0 router DRC violations, 0 opens
        and dead ends of the routed metal, every port with a minimum and a
        maximum delay; verdict "sign-off met"
    * - Setup slack with extracted parasitics, recovery included
-     - +120.0 ps at WC, +1,101.7 ps at BC
+     - +141.3 ps at WC, +933.8 ps at BC
    * - Hold slack with extracted parasitics, removal included
-     - +20.9 ps at WC, +19.6 ps at BC
+     - +10.6 ps at WC, +8.5 ps at BC
    * - Reset check from X (step gatesim)
      - passes on the synthesized and on the routed netlist, INIT_DONE read
        35 cycles after reset
    * - ``trial_smoke`` seed 1 on the synthesized netlist (step gatesim)
-     - passes in 1,239 cycles, after a build of 41 s
+     - passes in 1,239 cycles, after a build of 16 s
    * - Equivalence of the synthesized netlist
-     - all 33 jobs proved: fe_rob 6 s, fe_rd 5 to 6 s for each of the 8
-       ports, fe_wr 14 to 18 s, fe_port 2 to 4 s, fe_xbar 12 s, fe 1 s,
-       slice 306 s, host 2 s, cfg 11 s, quota 1 s, glue 2 s, and the block
-       in 333 s (10.1 GB)
+     - all 33 jobs proved: fe_rob 2 s, fe_rd 2 to 4 s for each of the 8
+       ports, fe_wr 5 to 6 s, fe_port 1 to 2 s, fe_xbar 4 s, fe 1 s,
+       slice 150 s, host 1 s, cfg 4 s, quota 1 s, glue 1 s, and the block
+       in 147 s (9.9 GB)
    * - Equivalence of the routed netlist
-     - block proved in 440 s (10.2 GB); the six jobs of the top refused
+     - block proved in 189 s (10.0 GB); the six jobs of the top refused
        (exit 3, a net without a source that is compared) and the 26 jobs
        of the front end's parts without a reference, so the step fails
 
-The synthesis, floorplan and placement ran in one ``make pnr`` on four
-threads. The stages from the clock tree on were then run again from that
-placement with the recovery hook, which the first run lacked, and the
-report, equivalence and gate-level steps ran on that layout. The stages
-from the clock tree on took about 20 minutes beside other layouts on the
-machine, with a peak of 8.6 GB in detailed routing, and the equivalence
-step about 45 minutes.
+Every step ran in one ``make pnr`` on four threads, which took 32.4
+minutes: 45 s of synthesis, 18 minutes of layout (placement 4, clock tree
+2.5, global routing 4 and detailed routing 3), under a minute of sign-off
+script, about 10 minutes of equivalence and 3 minutes of gate-level runs.
+The peak was 9.6 GB in detailed routing and 10.0 GB in the routed block's
+equivalence job. The layout before this one was run in parts, with the
+stages from the clock tree on run again from an earlier placement.
 
 The routed netlist is proved equal to the RTL as a whole, but not unit by
 unit. The layout's later steps give every kept module ports that the RTL

@@ -220,11 +220,11 @@ most tests use.
 | Eight BISnpInv from one slice, cycles from the first to the last on the DBI channel | 8 in each of four rounds | one message per cycle | `make test` (host_dbi_stream) |
 | Flops outside macros per slice, full build | 19,977 in each slice | at most 20,000 | `make synth` |
 | Flops of front end, host port and configuration unit, full build | 19,876 (14,451, 1,449 and 3,976) | at most 20,000 | `make synth` |
-| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +3.9 ps (reorder buffer bank register of port 1 to RRESP); beyond a setup margin of 278 ps, +34.4 ps (a quota flag register to a ready bit of slice 1's retry queue) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
+| Worst setup slack at 360 MHz, full build, slow corner, synthesis estimate of the placed design | +9.7 ps (reorder buffer bank register of port 5 to RRESP); on the tree before the turn held its line for a sleeping access, beyond a setup margin of 278 ps, +34.4 ps (a quota flag register to a ready bit of slice 1's retry queue) | 0 or more | `make synth`, `make synth SYNTH_SETUP_MARGIN=278` |
 | Top-level test on the synthesized netlist of the reduced build | smoke seed 1 passes (1,477 cycles, 878,526 cells) | passes | `make synth SYNTH_SIZE=reduced`, `make synth-gate-test` |
-| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: all 33 jobs proved (the whole block in 333 s with the synthesis stages as hints, slice 306 s, configuration unit 11 s, host port 2 s, quota unit 1 s, glue 2 s, front end 1 s, and its parts 2 to 18 s a job); routed netlist: whole block proved (440 s, 10.2 GB); the checker refuses the six jobs of the top (exit 3) and the 26 jobs of the front end's parts get no reference, so the step fails (see Known issues) | every unit proved | `make pnr` (equivalence step) |
-| Layout trial block (the cache at the reduced size with slice 0, front end, host port, configuration and quota units) at 360 MHz on ASAP7 | routed: 860 x 780 um die, 549,481 standard cells before fill (92,517 of them tap cells) and 234 macros, 41% utilization, 0 unrouted of 492,597 signal nets, 0 router DRC violations, 0 opens in the routed metal; setup +120.0 ps (WC) and +1,101.7 ps (BC), hold +20.9 ps (WC) and +19.6 ps (BC), recovery and removal of the reset included, with extracted parasitics; both netlists leave reset from X with every control output known, INIT_DONE set, a read taken on every port and the initial host credits given | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
-| Top-level test on the trial block's synthesized netlist | trial_smoke seed 1 passes (1,239 cycles, 381,114 cells) | passes | `make pnr` (gate-level step) |
+| Equivalence of the trial block's netlists to its RTL, whole and unit by unit, mode `replace` | synthesized netlist: all 33 jobs proved (the whole block in 147 s with the synthesis stages as hints, 9.9 GB, slice 150 s, configuration unit 4 s, host port 1 s, quota unit 1 s, glue 1 s, front end 1 s, and its parts 1 to 6 s a job); routed netlist: whole block proved (189 s, 10.0 GB); the checker refuses the six jobs of the top (exit 3) and the 26 jobs of the front end's parts get no reference, so the step fails (see Known issues) | every unit proved | `make pnr` (equivalence step) |
+| Layout trial block (the cache at the reduced size with slice 0, front end, host port, configuration and quota units) at 360 MHz on ASAP7 | routed: 860 x 780 um die, 561,729 standard cells before fill (92,102 of them tap cells) and 234 macros, 42% utilization, 0 unrouted of 505,196 signal nets, 0 router DRC violations, 0 opens in the routed metal; setup +141.3 ps (WC) and +933.8 ps (BC), hold +10.6 ps (WC) and +8.5 ps (BC), recovery and removal of the reset included, with extracted parasitics; both netlists leave reset from X with every control output known, INIT_DONE set, a read taken on every port and the initial host credits given | all routed, no DRC violation, no negative slack | `make pnr` (layout, report and gate-level steps) |
+| Top-level test on the trial block's synthesized netlist | trial_smoke seed 1 passes (1,239 cycles, 382,778 cells) | passes | `make pnr` (gate-level step) |
 | Host protocol model, two agents, two lines, with the walker lock, the host claim at the maximum, the claim of a hit line and the turn of the clients | no error: 551,847 states (also with HIT_WAIT set; 353,061 with TURN off); with maintenance (one outstanding operation) CLEAN 1,148,052, INVAL 1,325,861, CLEAN_INV 1,325,861; CLEAN with two host operations 2,093,256; at the partition maximum 1,103,694. It stops on the host request's wait with the claim at the maximum off after 398 states, with the hit claim off and HIT_WAIT set after 375, and on the walker's wait with the lock off after 495. The model never has a client request waiting, so it cannot show the client's wait | | `make model` (host runs) |
 | Tracker sharing model, three ports, three entries | no error with the owed entry (124 states); without it, it stops on the entry wait after 82 states; an owed pass that the client withhold also stops deadlocks after 158 | | `make model` |
 | Slice pipeline model, two agents, two lines | no error, 1,520,818 states without CleanEvict (4,438,793 with it, run by hand); at the partition maximum with one outstanding operation 130,944 | | `make model` |
@@ -254,10 +254,9 @@ parts and the glue), starts both netlists from X through reset, and runs
 the top-level test `trial_smoke` on the synthesized netlist. `make pnr`
 fails today, because the unit jobs of the routed netlist do not pass (see
 Equivalence in the known issues). The figures of the layout below come from
-its steps run on this tree's synthesized netlist and layout settings, in
-parts: the layout from the clock tree on was run again from the placement
-of a run with the same netlist and settings, after the recovery check was
-added.
+one uninterrupted `make pnr` of this tree's RTL and layout settings (four
+threads, 32.4 minutes of wall time in all, 18 of them for the layout and
+about 10 for the equivalence step).
 
 On a clean clone of this tree's RTL, tests and layout scripts, before the
 commits of layout settings and documents that followed the last layout
@@ -374,8 +373,9 @@ as a known issue without failing the run.
 - Layout: the trial block (the whole cache at the reduced size with slice 0
   placed, so every unit is laid out) routes and meets setup, hold,
   recovery and removal at WC and BC (`make pnr`, report step). Global
-  routing ended 7,581 tracks over the derated capacity before the repair
-  of timing, and detailed routing cleared every violation. The front end's
+  routing ended 31,031 tracks over the derated capacity before the repair
+  of timing (7,581 on the tree before), and detailed routing cleared every
+  violation. Hold has 10.6 ps to spare at WC and 8.5 ps at BC. The front end's
   macros are placed by a script of ours (`syn/pnr/fe_macros.tcl`) in a
   column of one tile per client port beside the pins, and the macros of
   the slice and the configuration unit are left to the macro placer. The
@@ -420,8 +420,9 @@ as a known issue without failing the run.
   identical), so it is a proof of a renamed reference.
 - Timing margin: synthesis spends all the time a path does not need on
   area, so the worst slack of `make synth` stays close to zero whatever
-  the RTL (+3.9 ps on this tree). `make synth SYNTH_SETUP_MARGIN=278`
-  takes a tenth of the period off every path and still met the clock by
+  the RTL (+9.7 ps on this tree). On the tree before the turn held its
+  line for a sleeping access, `make synth SYNTH_SETUP_MARGIN=278`
+  took a tenth of the period off every path and still met the clock by
   +34.4 ps, from a quota flag register to a ready bit of a slice's retry
   queue; on the tree before it was +30.5 ps, on a client port's W ready
   (from a write-side register of port 3), and the four worst paths to
@@ -432,12 +433,13 @@ as a known issue without failing the run.
   client port's W ready (+17.2 ps), which waits for the write crossbar's
   choice among the eight ports, so it was not kept. Before repair the data
   array's bank choice into the enables and addresses of its 64 macros
-  reaches -2,284 ps in the slice's unit synthesis of this tree, and
-  the trial block's synthesis estimate meets the clock with 0 ps to spare
-  on this tree (381,114 cells), on a path from the configuration unit's
-  counter accumulators into the address of a counter macro. Registering the
+  reaches -2,284 ps in the slice's unit synthesis of the tree before,
+  and -2,088 ps in `make synth` of this tree. The trial block's synthesis
+  estimate misses the clock by 1 ps on this tree (382,778 cells; it met
+  with 0 ps to spare on the tree before), on paths into the pins of kept
+  units, which the layout buffers. Registering the
   macro inputs would add a cycle to the hit path's credit loop and drop a
-  slice to 0.80 hit reads a cycle. The routed trial block has +120.0 ps of
+  slice to 0.80 hit reads a cycle. The routed trial block has +141.3 ps of
   setup slack at WC.
 - Maintenance: if a lower set ever takes over the walker's record, its
   waiters are woken only by the retry queue's 64-cycle timer (by reasoning,
