@@ -343,8 +343,6 @@ module ia_retry_queue
   end
 
   // TURN'S LINE
-  // Registered, so a new entry counts from the second cycle after its
-  // acceptance, while its first pass is still in flight.
   logic [Entries-1:0] turn_line;
   logic [Entries-1:0] asleep;
 
@@ -356,6 +354,8 @@ module ia_retry_queue
     end
   end
 
+  // The marks are registered, so a new entry counts from the second cycle
+  // after its acceptance, while its first pass is still in flight.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;
